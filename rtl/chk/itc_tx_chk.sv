@@ -1,0 +1,182 @@
+module itc_tx_chk
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input tb_t     ctl_unit_tb,
+    input tx_cfg_t ctl_tx_cfg,
+    input cmd_t    ctl_tx_cmd,
+
+    input logic       [ LANES-1:0] tx_pulse_pos,
+    input logic       [ LANES-1:0] tx_pulse_neg,
+    input logic       [FINE_W-1:0] tx_fine_delay,
+    input logic                    rf_tx_on,
+    input tx_status_t              tx_ctl_status
+);
+
+  localparam int unsigned CHIP_UNITS = CHIP_NS * UNITS_PER_NS;
+  localparam tb_t TB_STEP_TIME = tb_t'(TB_STEP);
+  localparam tb_t LEAD_TIME = tb_t'(TB_STEP * TX_LEAD_CYCLES);
+
+  logic [     LANES-1:0] pulses;
+  logic [CODE_LEN_W-1:0] first_chip;
+  logic                  code_nonzero;
+  tb_t                   tb_previous;
+  logic                  tb_previous_valid;
+  logic                  tb_stepped;
+  logic                  frame_stepped;
+  logic                  first_pending;
+  tb_t                   first_expected;
+  tb_t                   first_seen;
+
+  logic                  check_enable;
+
+  assign pulses = tx_pulse_pos | tx_pulse_neg;
+
+  // first nonzero chip of the active code
+  always_comb begin
+    first_chip   = '0;
+    code_nonzero = 1'b0;
+    for (int k = CODE_LEN_MAX - 1; k >= 0; k--) begin
+      if ((ctl_tx_cfg.code.pos[k] != ctl_tx_cfg.code.neg[k])
+          && CODE_LEN_W'(k) < ctl_tx_cfg.code.len) begin
+        first_chip   = CODE_LEN_W'(k);
+        code_nonzero = 1'b1;
+      end
+    end
+  end
+
+  // timebase continuity seen by the unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_previous       <= '0;
+      tb_previous_valid <= 1'b0;
+    end else begin
+      tb_previous       <= ctl_unit_tb;
+      tb_previous_valid <= 1'b1;
+    end
+  end
+
+  assign tb_stepped = tb_previous_valid && ctl_unit_tb != tb_previous + TB_STEP_TIME;
+
+  // expected time of the first pulse of the frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending  <= 1'b0;
+      frame_stepped  <= 1'b0;
+      first_expected <= '0;
+    end else if (ctl_tx_cmd.start && !ctl_tx_cmd.abort && !tx_ctl_status.busy) begin
+      first_pending <= 1'b1;
+      frame_stepped <= 1'b0;
+      if (ctl_tx_cmd.when == WHEN_TIME) begin
+        first_expected <= ctl_tx_cmd.time_at;
+      end else begin
+        first_expected <= ctl_unit_tb + TB_STEP_TIME + TB_STEP_TIME + LEAD_TIME
+            + tb_t'(first_chip) * tb_t'(CHIP_UNITS);
+      end
+    end else if (ctl_tx_cmd.abort || pulses != '0 || tx_ctl_status.late) begin
+      first_pending <= 1'b0;
+    end else if (tb_stepped) begin
+      frame_stepped <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    first_seen = ctl_unit_tb + TB_STEP_TIME + tb_t'(tx_fine_delay);
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (pulses[lane]) begin
+        first_seen = ctl_unit_tb + TB_STEP_TIME + tb_t'(lane * UNITS_PER_NS) + tb_t'(tx_fine_delay);
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // checks run from the first edge after reset release, so that rst_n itself is only used
+  // as an asynchronous reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_enable <= 1'b0;
+    end else begin
+      check_enable <= 1'b1;
+    end
+  end
+
+  default disable iff (!check_enable);
+
+  // slots
+  a_slot_ternary :
+  assert property ((tx_pulse_pos & tx_pulse_neg) == '0);
+
+  a_one_chip_per_cycle :
+  assert property ($onehot0(pulses));
+
+  a_pulse_needs_enable :
+  assert property (pulses != '0 |-> rf_tx_on && tx_ctl_status.busy);
+
+  a_fine_delay_frame :
+  assert property (rf_tx_on && $past(rf_tx_on) |-> $stable(tx_fine_delay));
+
+  // first pulse on the programmed time, unless the timebase stepped
+  a_first_pulse_time :
+  assert property (first_pending && pulses != '0 && !frame_stepped && !tb_stepped
+                   |-> first_seen == first_expected);
+
+  // status pulses
+  a_done_pulse :
+  assert property (tx_ctl_status.done |=> !tx_ctl_status.done);
+
+  a_late_pulse :
+  assert property (tx_ctl_status.late |=> !tx_ctl_status.late);
+
+  a_late_or_done :
+  assert property (!(tx_ctl_status.late && tx_ctl_status.done));
+
+  a_timestamp_with_done :
+  assert property (tx_ctl_status.ts_valid == tx_ctl_status.done);
+
+  a_timestamp_delay :
+  assert property (tx_ctl_status.ts_valid |-> tx_ctl_status.timestamp - tx_ctl_status.marker_time
+                   == tb_t'(ctl_tx_cfg.ant_delay));
+
+  a_late_sends_nothing :
+  assert property (tx_ctl_status.late |-> pulses == '0 && !rf_tx_on);
+
+  a_busy_ends :
+  assert property ($fell(
+      tx_ctl_status.busy
+  ) |-> tx_ctl_status.done || tx_ctl_status.late || $past(
+      ctl_tx_cmd.abort
+  ));
+
+  a_abort_quiet :
+  assert property (ctl_tx_cmd.abort |=> pulses == '0 && !rf_tx_on && !tx_ctl_status.busy
+                   && !tx_ctl_status.done && !tx_ctl_status.late);
+
+  // commands from control
+  a_start_idle :
+  assert property (ctl_tx_cmd.start && !ctl_tx_cmd.abort |-> !tx_ctl_status.busy);
+
+  a_start_when :
+  assert property (ctl_tx_cmd.start |-> ctl_tx_cmd.when != WHEN_SYNC);
+
+  a_start_config :
+  assert property (ctl_tx_cmd.start |-> code_nonzero
+                   && ctl_tx_cfg.code.len >= CODE_LEN_W'(CODE_LEN_MIN)
+                   && ctl_tx_cfg.npre >= NPRE_W'(NPRE_MIN)
+                   && ctl_tx_cfg.sfd.len >= SFD_LEN_W'(SFD_LEN_MIN)
+                   && ctl_tx_cfg.sfd.len <= SFD_LEN_W'(SFD_LEN_MAX));
+
+  a_config_stable :
+  assert property (tx_ctl_status.busy |-> $stable(ctl_tx_cfg));
+
+  // the sequencer needs four cycles between the decision and the slots
+  if (TX_LEAD_CYCLES < 4) begin : g_lead_check
+    $error("TX_LEAD_CYCLES must be at least 4");
+  end
+
+endmodule
+
+bind itc_tx itc_tx_chk u_itc_tx_chk (.*);
