@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before any design work by readers who had no part in it and were given only the requirements and the plan. Each row is a fault they showed with a concrete case, the fix now in the design, and the test or run that covers it. A row whose covering test does not exist yet says so, and the gap is in the known-issues list of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - L = 127, peak placed at tap 2, first path 3 ns earlier. The searchback returns tap 1015 and the timestamp comes one symbol (65,024 units) late. With L = 31 the sequence code switch at tap 0 correlates tap 246 with the previous block's code.
+     - high
+     - fpd reports the signed offset d = ((fp − p + N/2) mod N) − N/2, the timestamp uses p + d, and the sequence code switch sits at lag p − N/2.
+     - test_rx_searchback_wrap (make test); the sequence half is not built yet
+   * - R2
+     - M = 4 with pattern (+1, 0, −1, −1). Sign changes read as π in the carrier product, the 0 symbol gives a random angle and the match fails. An accumulation that ends inside the pattern takes in pattern symbols silently.
+     - high
+     - Every loop update and the sfd reference are weighted by the ternary decision of their symbol and skipped at 0. At the match, an accumulated symbol at or after marker − M symbols ends the frame with CIR_SHORT.
+     - test_rx_pattern_zero_minus, test_rx_cir_short (make test)
+   * - R3
+     - 64-symbol preamble at 12 dB per symbol leaves about 1.7 mrad/µs of frequency error, so over 64 sequence blocks and a 127-byte payload the phase walks about 2 rad and polarities invert.
+     - high
+     - The loops keep running through the sequence, and dem tracks the residual carrier phase decision-directed.
+     - not built yet (tracking loops and dem)
+   * - R4
+     - L = 127, K = 64, 127-byte payload. The timestamp reaches the registers about 22,000 cycles after it is computed. STS failure returned the block to idle and left the old flag. A refused start aborted the running frame.
+     - high
+     - Results commit in groups (timestamp and first path, sequence, payload), each with its status bit and frame number. Sequence and CRC outcomes and BUSY do not end the frame.
+     - test_regs_start_while_busy (make test); the sequence and payload groups are not built yet
+   * - R5
+     - A code starting (0, +1) sends the first pulse 512 units late. A target 1 µs in the past, read as unsigned, waits about 17 s.
+     - high
+     - Chip 0 is scheduled at T − 512·k0, an all-zero code is refused, and (S − now) is read as signed so a past target flags TX_LATE.
+     - test_tx_leading_zero_chips, test_tx_late_cases, test_tx_zero_code_refused (make test)
+   * - R6
+     - 40 ppm at L = 127. A per-symbol µ step biases each correlation by about +20 ps, and a slip at tap 0 splits the prompt between two lags.
+     - high
+     - µ ramps per sample at the tracked rate, the integer part moves into the framing only at the prompt lag's window start, and accumulation starts after the rate is seeded.
+     - not built yet (delay-lock loop); the framing labels and the seeded flag exist
+   * - R7
+     - Ts 44, Tw 30, tstep 5, dump 2, reset 2, DE delay 8 was accepted, but on downward passes the DE sample and reset land inside the next int_plus.
+     - medium
+     - A listen start is refused unless Ts − Tw − 2·tstep holds the DE delay, the reset pulse and one capture cycle, and Ts + tstep − Tw holds the dump pulse.
+     - test_listen_gap_rules (make test)
+   * - R8
+     - L = 8 with the peak late in the symbol. The first sequence lags enter the adder trees before the match and are correlated with the preamble code.
+     - medium
+     - The switch sits at lag p − N/2, and the decision path reaches the coefficient select within N/6 cycles.
+     - not built yet (sequence check)
+   * - R9
+     - W = 32, B = 2, 40 ns half-symbol. 32 serial products need 32 cycles against 13.3 available.
+     - medium
+     - Three complex multiply-accumulates per cycle, and a half-symbol shorter than 8·(B − 1) + W ns plus the dem pipeline is refused.
+     - not built yet (dem)
+
+The 24-bit accumulation holds 1,024 symbols only with a 7-bit correlator input (1,024 · 127 · 64 = 8.32M against 8.39M), which the design keeps. The reviewers recomputed and found no fault in the listen decision time, the CIR RAM access rate, the first-path and timestamp cycle budgets and the macro sizes.
+
+Second review
+-------------
+
+A second reading of the plan against the requirements found four more cases. Nothing was run for it. The result of each on the design is in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Noiseless path half a sample off the grid, DLL gains 1/8 and 1/256, 30 accumulated symbols and the marker 8 symbols later. The CIR holds the path position averaged over the accumulation (about +36 ps), the true offset at the marker is about −61 ps, so the timestamp is about 6 units late.
+     - high
+     - The timestamp refers the first path to the mean of symbol start plus µ over the accumulated symbols, extrapolated to the marker at the tracked clock rate, instead of the marker's own start and µ.
+     - not built yet (delay-lock loop); with the framing alone µ is 0 and the two references coincide, which test_rx_single_path checks
+   * - S2
+     - 30 dB over 54 accumulated symbols. The frequency seed is off by about 0.23 rad per symbol in each instance and the loop settles during accumulation, so the CIR phase is about 12 degrees from the phase reported at the marker.
+     - high
+     - The block reports the NCO phase averaged over the accumulated symbols, with the centre time of the accumulation and the frequency, so that software refers all four phases to one time.
+     - not built yet (carrier loop); without the loop the NCO frequency is constant and the reported phase is exact
+   * - S3
+     - K = 1, p = 4, a ghost 12 ns before the peak in the sequence only. Its lag lies before tap 0 of block 0, is never stored, and the flag stays set.
+     - high
+     - Sequence accumulation starts with the coefficient switch, at lag p − N/2 of block 0, and runs K·N lags into the same tap addresses. The first N lags write without reading.
+     - not built yet (sequence check)
+   * - S4
+     - Frame sent from counter 100 with K = 4, then a turnaround receive with no new start. Either the receiver expects 100 to 103 again (a replay passes) or it runs on to 104 (a missed frame leaves it behind for good).
+     - high
+     - Every frame takes an explicit starting counter from the KEY window, one for transmit and one for receive, and a start whose counter range overlaps one already used under the same key is refused with CFG_ERR.
+     - not built yet (sequence check); the registers exist
+
+Review of the changed plan
+--------------------------
+
+The fixes S1 to S4 changed the plan, so the changed plan went to a reader who had no part in it and was given only the requirements and the plan. Its faults and their fixes are below. All of them concern parts that are not built yet. Each rule is now in the plan and goes into the specification of its unit when that unit is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - L = 127, 64 accumulated symbols, the timebase wraps after symbol 31. A plain mean of the 40-bit starts is 2^39 units off.
+     - high
+     - Sum signed differences from the first accumulated start and add it back modulo 2^40.
+     - not built yet; test planned with a wrap inside the accumulation
+   * - F2
+     - 260 kHz residual carrier at L = 127. The wrapped phase words wrap eight times in 32 symbols, so their mean is meaningless.
+     - high
+     - Average an unwrapped phase counter that integrates the frequency word, then reduce to one turn.
+     - not built yet
+   * - F3
+     - L = 127, p = 0. The sequence start tap 508 lies in the middle of word 63, so word 63 is half write-only and half accumulate in two different blocks.
+     - high
+     - Start at the word-aligned lag ⌊(p − N/2)/8⌋·8 modulo N.
+     - not built yet; test planned with L = 127, p = 0 and a ghost in word 63
+   * - F4
+     - L = 8. The coefficient switch has 10 cycles after the last pattern prompt, and the tree, decision and match take about 12.
+     - medium
+     - State the bound ⌊N/6⌋ cycles and refuse the sequence check below L = 16.
+     - not built yet
+   * - F5
+     - 40 ppm, L = 127, K = 64. The framing slips twice during the sequence, and a fixed K·N lag count puts the path at p ± 2 in bank 1 only.
+     - medium
+     - Bank 1 follows the tracked framing like bank 0.
+     - not built yet; test planned at 40 ppm with K = 64
+   * - F6
+     - 1,024-symbol packet with the accumulation 990 symbols before the marker. A rate one step of 2^−8 off gives 3.9 units.
+     - medium
+     - Hold the rate to 2^−12 unit per symbol and test the long packet at 40 ppm.
+     - not built yet
+   * - F7
+     - 100 kHz NCO word, 32 symbols, centre 20.5 symbols before the marker. The marker phase differs from the average by 30 degrees.
+     - medium
+     - Report the phase at the accumulation centre, computed from the marker phase and the constant frequency until the loop exists.
+     - not built yet
+   * - F8
+     - A gain step at accumulated symbol 10 of 32 leaves symbols 0 to 9 in the sums, and a mean over 48 symbols needs a divider whose rounding was not stated.
+     - low
+     - Restart the sums with bank 0 and divide by shift-subtract with round-half-up.
+     - not built yet
+   * - F9
+     - Transmit at counter 1000 and then at 0. Overlap alone must accept this and remember both ranges, which needs unbounded state.
+     - medium
+     - One monotonic high-water mark per key, shared by transmit and receive.
+     - not built yet
+   * - F10
+     - A reset halfway through a 64-counter transmit leaves the sent counters unmarked if a range counts as used only at the frame end.
+     - medium
+     - Mark the range at the accepted start. A key write and a reset clear the mark, and firmware owns uniqueness across key loads.
+     - not built yet
+   * - F11
+     - A range starting at 0xFFFF_FFE0 of a 32-bit counter wraps to 0x1F and passes an overlap compare.
+     - low
+     - Refuse a range that wraps the 128-bit counter.
+     - not built yet
