@@ -86,7 +86,7 @@ A second reading of the plan against the requirements found four more cases. Not
      - 30 dB over 54 accumulated symbols. The frequency seed is off by about 0.23 rad per symbol in each instance and the loop settles during accumulation, so the CIR phase is about 12 degrees from the phase reported at the marker.
      - high
      - The block reports the NCO phase averaged over the accumulated symbols, with the centre time of the accumulation and the frequency, so that software refers all four phases to one time.
-     - not built yet (carrier loop); without the loop the NCO frequency is constant and the reported phase is exact
+     - not built yet (carrier loop and the centre-phase report, see F7)
    * - S3
      - K = 1, p = 4, a ghost 12 ns before the peak in the sequence only. Its lag lies before tap 0 of block 0, is never stored, and the flag stays set.
      - high

@@ -144,7 +144,7 @@ Control
      - RO
      - [7:0] captured timebase [39:32]
 
-STATUS bits. Every bit is set by the hardware, cleared by writing one and raises irq while its IRQ_EN bit is set. Bits 16 and above are errors, and each ends the running operation.
+STATUS bits. Every bit is set by the hardware, cleared by writing one and raises irq while its IRQ_EN bit is set. Bits 16 and above are errors. Each of them ends the operation that runs or waits, except CFG_ERR, which only refuses a start.
 
 .. list-table::
    :header-rows: 1
