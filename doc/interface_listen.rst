@@ -1,0 +1,58 @@
+Listen mode
+-----------
+
+A listen operation drives the differential energy detector of the front end through one sweep and reports the phase at which the energy of a repeated pulse rises. The detector integrates for Tw at a phase φ in one pulse period (led_int_plus, then led_dump) and for Tw at φ + tstep in the next (led_int_minus). It then presents one comparison bit on led_de, and led_reset clears it for the next pair. The block steps φ over N = ⌈Ts/tstep⌉ positions, repeats the sweep over PG passes and counts the bits that are 1 per position. A sweep lasts PG·N·2·Ts. The unit specification (itc_led) gives the exact edge of every strobe.
+
+Setup and start
+~~~~~~~~~~~~~~~
+
+Firmware writes LED_CFG0 to LED_CFG2 and issues CMD with OP 3. WHEN 0 starts at once, WHEN 1 at START_TIME and WHEN 2 at the next tb_sync. A start is refused with CFG_ERR, and nothing is driven, unless
+
+- Ts is 20 to 1,000 ns, tstep is 1 to 20 ns and below Ts, Tw is 4 to 100 ns and PG is 1 to 63,
+- Ts − Tw − 2·tstep ≥ DE sample delay + reset pulse + 3 ns,
+- Ts + tstep − Tw ≥ dump pulse.
+
+The sweep start T0 is reported in LED_START. For a start at a time it is START_TIME rounded up to the next nanosecond of the strobe ports. A START_TIME that is less than eight cycles ahead when the start reaches the listen unit, or already past, starts the sweep at once instead, and LED_START shows when it began.
+
+Port behaviour
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Behaviour during a sweep
+   * - rf_listen_on
+     - High from the cycle holding T0 until the cycle of the last reset pulse, low otherwise
+   * - led_int_plus, led_dump, led_int_minus, led_reset
+     - Bit k of a cycle drives the nanosecond at tb_time + 64·k of that cycle. Every edge lies on a whole nanosecond counted from T0, so edges never drift over the sweep, and no two strobes are high in the same nanosecond.
+   * - led_de
+     - Read once per pair at the clock edge that ends the cycle holding the nanosecond one DE sample delay after int_minus ends. The comparator must show the pair's bit at that edge.
+
+A comparator whose output changes at the clock edge after the first cycle without int_minus needs a DE sample delay of at least 5 ns to be read in time.
+
+Results and interrupt
+~~~~~~~~~~~~~~~~~~~~~
+
+When the sweep ends, the block finds the maximum count, searches back from it over the positions whose count is at least the maximum minus one, allowing gaps shorter than the LED_CFG2 window, and reports the first position of that cluster. The listen group (LED_INFO, LED_RESULT, LED_START) commits, STATUS.LISTEN_DONE and STATUS.OP_END are set and irq follows IRQ_EN. With PG 10, Ts 100 ns, tstep 5 ns and Tw 30 ns the result commits about 40.03 µs after T0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Content
+   * - LED_RESULT
+     - Found position, position of the maximum (lowest on a tie) and the maximum count
+   * - LED_START
+     - T0
+   * - ADE window
+     - Count of position i at 0x1000 + 4·i after a completed sweep, zero at and above N
+
+An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running, after a reset until a sweep completes, and after a sweep that was aborted. An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result.
+
+Listen then receive
+~~~~~~~~~~~~~~~~~~~
+
+With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts are handed to acquisition when the sweep ends. They stay valid until the next listen start, and a receive with the ACQ_CFG1 listen window enabled uses them to limit detections to a window around the predicted phase.

@@ -1,0 +1,278 @@
+Listen sequencer (itc_led)
+==========================
+
+The listen sequencer drives the differential energy detector of the front end through a sweep of integration pairs, counts the comparator bits per phase position into the ADE memory and reduces the counts to a found phase. The method is the one of "A 1-bit Synchronization Algorithm for a Reduced Complexity Energy Detection UWB Receiver" (Crepaldi et al.), section II: the integrations of eqs. 2 and 3, the accumulation of eq. 10, the maximum of eq. 13 and the searchback with a window and a threshold of max − 1.
+
+The unit counts time in whole nanoseconds from the sweep start with a phase accumulator that advances by three every cycle. Every strobe edge is a sum of configuration values and that count, so no edge drifts over a sweep. Each cycle the four strobes are compared against the current window of three nanoseconds and the result leaves as four 3-bit masks. The DE bit of each pair passes through a two-flop synchronizer and updates its count with one read-modify-write of the ADE RAM. The maximum is tracked while the last pass finalizes the counts, and a single streaming pass over the counts then finds the start of the cluster that ends at the maximum.
+
+Times in nanoseconds are counted from the sweep start. Times on the timebase are 40-bit values in 1/64 ns, and every sum or difference of them is taken modulo 2^40.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 16 60
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - clk, rst_n
+     - in
+     - 1 each
+     - Clock and asynchronous active-low reset
+   * - led_de
+     - in
+     - 1
+     - Comparator output, asynchronous, synchronized by itc_sync
+   * - ctl_unit_tb
+     - in
+     - tb_t
+     - Registered timebase, tb_time of the previous cycle
+   * - ctl_led_cfg
+     - in
+     - led_cfg_t
+     - Active configuration, stable from one cycle before start until the operation ends
+   * - ctl_led_cmd
+     - in
+     - cmd_t
+     - start, abort, when and time_at
+   * - ctl_led_rd
+     - in
+     - led_rd_req_t
+     - ADE read request for the register window
+   * - led_ctl_rd
+     - out
+     - led_rd_rsp_t
+     - ADE read response, exactly three cycles after the request
+   * - led_int_plus, led_int_minus, led_dump, led_reset
+     - out
+     - 3 each
+     - Strobe masks, bit k is nanosecond k of the cycle
+   * - rf_listen_on
+     - out
+     - 1
+     - Listen front-end enable
+   * - led_acq_phase
+     - out
+     - led_phase_t
+     - Found phase and period for the acquisition window
+   * - led_ctl_result
+     - out
+     - led_result_t
+     - Sweep result, valid for one cycle
+
+Every output is driven from a flop.
+
+Configuration
+-------------
+
+The fields of led_cfg_t are used as follows. Every duration is in nanoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Symbol
+     - Use
+   * - ts_ns
+     - Ts
+     - Pulse repetition interval, 20 to 1,000
+   * - tstep_ns
+     - tstep
+     - Phase step between positions, 1 to 20 and below Ts
+   * - tw_ns
+     - Tw
+     - Integration window, 4 to 100
+   * - pg
+     - PG
+     - Passes per sweep (processing gain), 1 to 63
+   * - de_delay_ns
+     - Dde
+     - DE sample delay after the end of int_minus
+   * - dump_ns
+     - Ddump
+     - Length of the dump pulse
+   * - reset_ns
+     - Drst
+     - Length of the reset pulse
+   * - sb_window
+     - Wsb
+     - Searchback window in positions
+   * - handoff
+     -
+     - Drive led_acq_phase with the found phase
+
+The control unit refuses a start with a configuration outside these ranges or one that breaks either gap rule, so the sequencer never runs with one. Both rules are in nanoseconds.
+
+- Ts − Tw − 2·tstep ≥ Dde + Drst + 3
+- Ts + tstep − Tw ≥ Ddump
+
+The first rule covers the shortest gap between the end of one pair's int_minus and the next pair's int_plus, which occurs on a downward pass. That gap must hold the DE sample delay, up to 3 ns until the end of the sample cycle, and the reset pulse. The second rule covers the gap between int_plus and int_minus of one pair, which must hold the dump pulse. With the edge times below, every configuration that passes both rules gives pulses of one strobe that never overlap, a reset that ends at or before the next int_plus, and a dump that ends at or before its int_minus.
+
+Sweep
+-----
+
+A sweep has N = ⌈Ts/tstep⌉ positions with phases φ_i = i·tstep, so φ_i < Ts for every position. The unit never divides. It detects the last position of an upward pass from φ_i + tstep ≥ Ts.
+
+The sweep consists of PG passes of N pairs, numbered j = 0 to PG·N − 1 in time order. Pair j belongs to pass p = ⌊j/N⌋ and, with r = j mod N, measures position i = r when p is even and i = N − 1 − r when p is odd. Even passes therefore run upward and odd passes downward, and consecutive pairs start 2·Ts + tstep, 2·Ts − tstep or, at a turn, 2·Ts apart.
+
+Pair j has the following edges, in nanoseconds from the sweep start. A pulse from a to b is high in nanoseconds a to b − 1 and is empty when a = b.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Item
+     - From
+     - To
+   * - int_plus
+     - A = 2·j·Ts + φ_i
+     - A + Tw
+   * - dump
+     - A + Tw
+     - A + Tw + Ddump
+   * - int_minus
+     - B = A + Ts + tstep
+     - B + Tw
+   * - DE sample
+     - S = B + Tw + Dde
+     -
+   * - reset
+     - R = first nanosecond of the cycle after the one holding S
+     - R + Drst
+
+The reset starts with the first cycle after the cycle in which the DE bit is captured. With λ0 the lane of the sweep start (below), nanosecond n sits in lane (n + λ0) mod 3 of its cycle, so R = S + 3 − ((S + λ0) mod 3) and R − S is 1, 2 or 3.
+
+The pair schedule spans 2·PG·N pulse periods, so a sweep lasts PG·N·2·Ts. When PG is odd the last pass runs upward and the last int_minus starts at (2·PG·N − 1)·Ts + N·tstep, which is at or after 2·PG·N·Ts.
+
+DE sample and synchronizer
+--------------------------
+
+The DE bit of pair j is the value of led_de captured by the clock edge that ends the output cycle holding nanosecond S. It passes the two flops of itc_sync and updates the ADE count two cycles later. The comparator must therefore present the bit of pair j on led_de at that edge, and hold it until then. The table gives the smallest Dde for which common comparator models meet this whatever the lane of the int_minus end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - led_de changes at the clock edge that ends
+     - Smallest Dde
+   * - the cycle holding the last int_minus nanosecond
+     - 2
+   * - that cycle, or the next one when int_minus ends in lane 2 (the end is seen from the masks)
+     - 3
+   * - the first cycle in which the int_minus mask is zero
+     - 5
+
+A DE bit of 1 (the energy of int_minus above that of int_plus) adds one to the count of its position.
+
+Start
+-----
+
+The sweep start T0 is a time on the port's nanosecond grid, and nanosecond n of the sweep is at T0 + 64·n on the timebase. λ0 is the lane of T0 in its output cycle (0, 1 or 2). The lead is 8 cycles. With b(c) = ctl_unit_tb + 8·192 in cycle c, b(c) is the time of lane 0 of the output cycle c + 7.
+
+Immediate start (when = WHEN_NOW) in cycle s gives T0 = b(s) and λ0 = 0. WHEN_SYNC is treated like WHEN_NOW, because the control unit turns a start on tb_sync into an immediate start in the cycle after tb_sync. With that control unit, T0 is the tb_time value presented with tb_sync plus 8·192.
+
+Start at a time (when = WHEN_TIME) in cycle s evaluates d(c) = time_at − b(c), read as a signed 40-bit value, for c = s, s + 1 and so on. The sweep starts at the first cycle e with d(e) ≤ 128, with
+
+- T0 = b(e) and λ0 = 0 when d(e) ≤ 0,
+- T0 = b(e) + 64·λ0 with λ0 = ⌈d(e)/64⌉ (1 or 2) otherwise.
+
+T0 is thus time_at rounded up to the next nanosecond of the port grid. A time that has passed, or lies fewer than 8 cycles ahead, at the start command gives d(s) ≤ 0 and an immediate start at b(s). So does a timebase step that jumps over the time during the wait. A time_at 2^39 units or more ahead of b(s) reads as passed. led_ctl_result.sweep_start reports T0 in every case.
+
+The lead is counted in cycles, so a timebase step during the wait or the sweep moves the strobes off the new timebase. The control unit flags the operation for it.
+
+ADE memory
+----------
+
+ADE_i is the number of pairs at position i whose DE bit was 1, so 0 ≤ ADE_i ≤ PG (eq. 10). Counts are 6 bits wide (LED_ADE_W) and never saturate. The memory is a 128x64 itc_ram_sp with eight counts per word, position i in word ⌊i/8⌋, bits 6·(i mod 8) + 5 to 6·(i mod 8). Bits 63 to 48 are written as zero.
+
+Pass 0 runs upward and writes each word without reading it. A word register collects the counts of the word being filled, starting from zero at every position with i mod 8 = 0, and the whole word is written at every pair, so positions at and above N in the last word read as zero. Every later pass reads the word, adds the DE bit to the position's count and writes it back. Pairs start at least 34 ns (11 cycles) apart, so one read-modify-write never meets the next.
+
+Maximum and searchback
+----------------------
+
+The maximum M and its index m are taken over the final counts as the last pass writes them. Among equal counts the lowest index wins, whichever way the last pass runs.
+
+The searchback then streams the counts of positions 0 to m, one word per cycle. A position is above when ADE_i ≥ M − 1 (every position is above when M = 0). The found index f is the lowest index of the cluster of above positions that ends at m, where two above positions a < b belong to one cluster when b − a ≤ Wsb, that is when fewer than Wsb positions below the threshold lie between them. Equivalently, f is the highest above position at or below m whose Wsb predecessors f − Wsb to f − 1 are all below, with predecessors before position 0 counting as below. The window is clamped at position 0 and never wraps. The search therefore returns 0 when the cluster reaches position 0, f = m when Wsb = 0, and f = m when no above position lies within Wsb before m.
+
+This is the search of the reference paper: start at the maximum, move back while the window behind the candidate holds a position at or above max − 1, stop when the whole window is below, and shrink the window at the start of the memory.
+
+Result
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - found_index
+     - f
+   * - max_index
+     - m
+   * - max_value
+     - M
+   * - sweep_start
+     - T0
+   * - phase_time (led_acq_phase)
+     - T0 + 64·f·tstep, modulo 2^40
+   * - period_ns (led_acq_phase)
+     - Ts
+
+led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. Let cD be the output cycle whose ending edge captures the last DE bit and cL the last cycle with rf_listen_on high. The result is valid in cycle max(cD + 10 + ⌊m/8⌋, cL + 1), so it never comes before the strobes have ended. With N ≤ 64 that is at most 17 cycles after cD unless a long reset pulse runs later.
+
+The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) has its last pair at position 0 with S = 39,935 + Dde ns, and the gap rule limits Dde to 57 ns. The result therefore comes at most about 40,035 ns after T0, well within 40 µs plus 64 cycles.
+
+When handoff is set, led_acq_phase.valid rises with the result and stays high until the next listen start or a reset. phase_time is the start of the integration window of position f. The energy step that position f detects comes from arrivals between φ_f + Tw and φ_f + Tw + tstep after a pulse period boundary. A listen start clears led_acq_phase.valid, and with handoff clear it stays low.
+
+Strobe enable
+-------------
+
+rf_listen_on is high in every output cycle from the one holding T0 to the one holding nanosecond R + max(Drst, 1) − 1 of the last pair, and low otherwise.
+
+ADE readout
+-----------
+
+A request on ctl_led_rd (req high with a position index) is answered on led_ctl_rd exactly three cycles later with valid high. The answer has err set and data zero in these cases:
+
+- the request came while the unit was not idle (waiting for its start time, sweeping or searching),
+- no sweep has completed since the last reset,
+- the last sweep that started was aborted, because it left the memory part-written.
+
+Otherwise data is the count of the requested position in the last completed sweep, and zero for positions at or above that sweep's N. An abort while waiting for the start time leaves the counts of the previous sweep readable.
+
+Abort and reset
+---------------
+
+An abort in cycle a ends a waiting or running sweep. Every strobe and rf_listen_on are low from cycle a + 1, no ADE write follows and no result is reported. An abort while the unit is idle has no effect, so led_acq_phase survives the abort that the control unit issues when it ends an operation.
+
+A reset clears every control state, drops every strobe and rf_listen_on, clears led_acq_phase.valid and marks the ADE memory invalid. Read requests during reset are not answered. The RAM contents are not reset.
+
+Latencies and constants
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Item
+     - Value
+     - Note
+   * - Start lead
+     - 8 cycles
+     - b(c) = ctl_unit_tb + 8·192
+   * - Synchronizer
+     - 2 cycles
+     - itc_sync, two flops
+   * - ADE read response
+     - 3 cycles
+     - request to led_ctl_rd.valid
+   * - Last DE capture to result
+     - 10 + ⌊m/8⌋ cycles
+     - from cD, or cL + 1 if later
+   * - Nanosecond count width
+     - 28 bits
+     - covers 2·63·1,000·1,000 ns with margin

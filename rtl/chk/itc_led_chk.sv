@@ -1,0 +1,144 @@
+module itc_led_chk
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // whole structs for readability, only some fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input led_cfg_t    ctl_led_cfg,
+    input cmd_t        ctl_led_cmd,
+    input led_rd_req_t ctl_led_rd,
+    input led_rd_rsp_t led_ctl_rd,
+    input led_result_t led_ctl_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [LANES-1:0] led_int_plus,
+    input logic [LANES-1:0] led_int_minus,
+    input logic [LANES-1:0] led_dump,
+    input logic [LANES-1:0] led_reset,
+    input logic             rf_listen_on,
+
+    input logic idle,
+    input logic sample_hit,
+    input logic gen_valid,
+    input logic next_ready,
+    input logic reset_clear,
+
+    input logic ram_fill_write,
+    input logic ram_update_read,
+    input logic ram_update_write,
+    input logic ram_search_read,
+    input logic ram_readout
+);
+
+  localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned CAPTURE_NS = 3;
+
+  logic active;
+  logic [LANES-1:0] strobes;
+  logic gap_minus_ok;
+  logic gap_plus_ok;
+
+  // Checks follow a flop cleared by the reset, so that the reset stays a pure
+  // asynchronous net for lint.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else begin
+      active <= 1'b1;
+    end
+  end
+
+  assign strobes = led_int_plus | led_int_minus | led_dump | led_reset;
+
+  assign gap_minus_ok = int'(ctl_led_cfg.ts_ns) - int'(ctl_led_cfg.tw_ns)
+                        - 2 * int'(ctl_led_cfg.tstep_ns)
+                        >= int'(ctl_led_cfg.de_delay_ns) + int'(ctl_led_cfg.reset_ns) + CAPTURE_NS;
+  assign gap_plus_ok = int'(ctl_led_cfg.ts_ns) + int'(ctl_led_cfg.tstep_ns)
+                       - int'(ctl_led_cfg.tw_ns) >= int'(ctl_led_cfg.dump_ns);
+
+  // control unit contract
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!active) ctl_led_cmd.start |-> idle);
+
+  start_config_valid :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_cmd.start |-> gap_minus_ok && gap_plus_ok
+                   && ctl_led_cfg.tstep_ns != '0 && LED_TS_W'(ctl_led_cfg.tstep_ns) < ctl_led_cfg.ts_ns
+                   && ctl_led_cfg.pg != '0);
+
+  // strobes never share a nanosecond
+  strobes_disjoint :
+  assert property (@(posedge clk) disable iff (!active)
+                   (led_int_plus & led_int_minus) == '0 && (led_int_plus & led_dump) == '0
+                   && (led_int_plus & led_reset) == '0 && (led_int_minus & led_dump) == '0
+                   && (led_int_minus & led_reset) == '0 && (led_dump & led_reset) == '0);
+
+  strobes_inside_enable :
+  assert property (@(posedge clk) disable iff (!active) strobes != '0 |-> rf_listen_on);
+
+  abort_quiet :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_cmd.abort |=> strobes == '0 && !rf_listen_on);
+
+  // sequencer invariants
+  next_pair_ready :
+  assert property (@(posedge clk) disable iff (!active) sample_hit && gen_valid |-> next_ready);
+
+  reset_done_before_sample :
+  assert property (@(posedge clk) disable iff (!active) sample_hit |-> reset_clear);
+
+  result_pulse :
+  assert property (@(posedge clk) disable iff (!active) led_ctl_result.valid |=> !led_ctl_result.valid);
+
+  // readout handshake
+  read_answered :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_rd.req |-> ##READ_LATENCY led_ctl_rd.valid);
+
+  read_requested :
+  assert property (@(posedge clk) disable iff (!active) led_ctl_rd.valid |-> $past(
+      ctl_led_rd.req, READ_LATENCY
+  ));
+
+  read_refused_when_busy :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_rd.req && !idle |-> ##READ_LATENCY led_ctl_rd.err);
+
+  read_error_zero :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_rd.err |-> led_ctl_rd.valid && led_ctl_rd.data == '0);
+
+  // one ade ram user per cycle
+  ram_single_user :
+  assert property (@(posedge clk) disable iff (!active) $onehot0(
+      {ram_fill_write, ram_update_read, ram_update_write, ram_search_read, ram_readout}
+  ));
+
+endmodule
+
+bind itc_led itc_led_chk u_led_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_led_cfg     (ctl_led_cfg),
+    .ctl_led_cmd     (ctl_led_cmd),
+    .ctl_led_rd      (ctl_led_rd),
+    .led_ctl_rd      (led_ctl_rd),
+    .led_ctl_result  (led_ctl_result),
+    .led_int_plus    (led_int_plus),
+    .led_int_minus   (led_int_minus),
+    .led_dump        (led_dump),
+    .led_reset       (led_reset),
+    .rf_listen_on    (rf_listen_on),
+    .idle            (state == STATE_IDLE),
+    .sample_hit      (sample_hit),
+    .gen_valid       (gen_valid),
+    .next_ready      (next_ready),
+    .reset_clear     (reset_left == '0),
+    .ram_fill_write  (u_ade.fill_write),
+    .ram_update_read (u_ade.update_read),
+    .ram_update_write(u_ade.update_write),
+    .ram_search_read (u_ade.search_read),
+    .ram_readout     (u_ade.readout_s1 && !u_ade.error_s1)
+);
