@@ -412,6 +412,8 @@ Windows
 
 .. include:: interface_control.rst
 
+.. include:: interface_frontend.rst
+
 .. include:: interface_receive.rst
 
 .. include:: interface_transmit.rst

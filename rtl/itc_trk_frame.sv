@@ -1,0 +1,218 @@
+module itc_trk_frame
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  start,
+    input logic                  abort,
+    input logic [CODE_LEN_W-1:0] code_len,
+    input tap_t                  peak_tap,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the distance to the peak needs the low tag bits only, and only the framing
+    // labels and taps of the correlator output are watched
+    input acq_detect_t acq_trk_detect,
+    input tb_t         tag_in,
+    input acq_stream_t acq_trk_stream,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic              frame_start,
+    output logic [LANE_W-1:0] frame_lane,
+    output sym_t              frame_sym,
+    output logic              frame_framed,
+    output logic              frame_seeded
+);
+
+  localparam int unsigned ALIGN_STEPS = 12;
+  localparam int unsigned ALIGN_CYCLES = ALIGN_STEPS + 2;
+  localparam int unsigned STEP_W = $clog2(ALIGN_STEPS);
+  localparam int unsigned DELTA_W = 17;
+  localparam int unsigned SPAN_W = DELTA_W + UNIT_SHIFT;
+  localparam int unsigned BIAS_SHIFT = ALIGN_STEPS - 1;
+  localparam int unsigned REMAINDER_W = TAP_W + ALIGN_STEPS;
+  localparam int unsigned TO_START_W = TAP_W + 1;
+  localparam int unsigned PROMPT_COUNT_W = 2;
+  localparam logic [PROMPT_COUNT_W-1:0] SEED_PROMPTS = 2'd2;
+  localparam logic [REMAINDER_W-1:0] REFERENCE_LEAD = REMAINDER_W'(LANES * ALIGN_CYCLES);
+
+  typedef enum logic [2:0] {
+    FRAME_IDLE   = 3'd0,
+    FRAME_WAIT   = 3'd1,
+    FRAME_DIST   = 3'd2,
+    FRAME_LOAD   = 3'd3,
+    FRAME_DIVIDE = 3'd4,
+    FRAME_RUN    = 3'd5
+  } frame_state_e;
+
+  frame_state_e                      state;
+  frame_state_e                      state_next;
+
+  tap_t                              symbol_len;
+  logic         [        SPAN_W-1:0] base_full;
+  logic         [        SPAN_W-1:0] base;
+  logic signed  [       DELTA_W-1:0] delta;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // sub-sample bits of the distance are dropped
+  logic         [        SPAN_W-1:0] span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [   REMAINDER_W-1:0] remainder;
+  logic         [   REMAINDER_W-1:0] divisor;
+  logic         [   REMAINDER_W-1:0] remainder_next;
+  logic         [        STEP_W-1:0] step;
+  logic         [    TO_START_W-1:0] to_start;
+  logic                              symbol_start;
+
+  sym_t                              sym_count;
+  logic                              framed;
+  logic                              seeded;
+  logic                              seed_ready;
+
+  logic                              acq_in_frame;
+  logic         [         LANES-1:0] acq_lane_in_frame;
+  logic         [         LANES-1:0] acq_prompt;
+  logic         [PROMPT_COUNT_W-1:0] prompt_count;
+
+  assign symbol_len = tap_t'(code_len) << $clog2(CHIP_NS);
+
+  // alignment to the detected peak
+  always_comb begin
+    state_next = state;
+    unique case (state)
+      FRAME_WAIT: begin
+        if (acq_trk_detect.valid) begin
+          state_next = FRAME_DIST;
+        end
+      end
+      FRAME_DIST: state_next = FRAME_LOAD;
+      FRAME_LOAD: state_next = FRAME_DIVIDE;
+      FRAME_DIVIDE: begin
+        if (step == '0) begin
+          state_next = FRAME_RUN;
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (start) begin
+      state_next = FRAME_WAIT;
+    end
+    if (abort) begin
+      state_next = FRAME_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= FRAME_IDLE;
+    end else if (state_next != state) begin
+      state <= state_next;
+    end
+  end
+
+  assign base_full = acq_trk_detect.peak_time[SPAN_W-1:0] - (SPAN_W'(peak_tap) << UNIT_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (state == FRAME_WAIT && acq_trk_detect.valid) begin
+      base <= base_full;
+    end
+  end
+
+  assign span = base - tag_in[SPAN_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (state == FRAME_DIST) begin
+      delta <= span[SPAN_W-1:UNIT_SHIFT];
+    end
+  end
+
+  // remainder of (delta - lead) modulo N, biased positive by N * 2^11
+  assign remainder_next = remainder >= divisor ? remainder - divisor : remainder;
+
+  always_ff @(posedge clk) begin
+    if (state == FRAME_LOAD) begin
+      remainder <= REMAINDER_W'(delta) - REFERENCE_LEAD + (REMAINDER_W'(symbol_len) << BIAS_SHIFT);
+      divisor   <= REMAINDER_W'(symbol_len) << BIAS_SHIFT;
+    end else if (state == FRAME_DIVIDE) begin
+      remainder <= remainder_next;
+      divisor   <= divisor >> 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= '0;
+    end else if (state == FRAME_LOAD || state == FRAME_DIVIDE) begin
+      step <= state == FRAME_LOAD ? STEP_W'(ALIGN_STEPS - 1) : step - 1'b1;
+    end
+  end
+
+  // symbol-start counter, samples from lane 0 to the next start
+  assign symbol_start = state == FRAME_RUN && to_start < TO_START_W'(LANES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_start <= '0;
+    end else if (state == FRAME_DIVIDE && step == '0) begin
+      to_start <= TO_START_W'(remainder_next);
+    end else if (state == FRAME_RUN) begin
+      to_start <= to_start - TO_START_W'(LANES) + (symbol_start ? TO_START_W'(symbol_len) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_count <= '0;
+      framed    <= 1'b0;
+    end else if (start || abort || symbol_start) begin
+      sym_count <= start ? '0 : sym_count + 1'b1;
+      framed    <= !start && !abort;
+    end
+  end
+
+  assign frame_start  = symbol_start;
+  assign frame_lane   = LANE_W'(to_start);
+  assign frame_sym    = sym_count;
+  assign frame_framed = framed || symbol_start;
+
+  // prompt lags of symbols 0 and 1 leaving the correlator
+  always_comb begin
+    logic seen;
+    seen = acq_in_frame;
+    for (int k = 0; k < LANES; k++) begin
+      seen = seen || (acq_trk_stream.valid && acq_trk_stream.framed
+          && acq_trk_stream.lane[k].sym_start);
+      acq_lane_in_frame[k] = seen;
+      acq_prompt[k] = seen && acq_trk_stream.valid && acq_trk_stream.framed
+          && acq_trk_stream.lane[k].use_lag && acq_trk_stream.lane[k].tap == peak_tap;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_in_frame <= 1'b0;
+      prompt_count <= '0;
+      seed_ready   <= 1'b0;
+    end else if (start || abort) begin
+      acq_in_frame <= 1'b0;
+      prompt_count <= '0;
+      seed_ready   <= 1'b0;
+    end else if (state == FRAME_RUN && prompt_count != SEED_PROMPTS) begin
+      acq_in_frame <= acq_lane_in_frame[LANES-1];
+      prompt_count <= prompt_count + PROMPT_COUNT_W'(acq_prompt != '0);
+      seed_ready   <= prompt_count + PROMPT_COUNT_W'(acq_prompt != '0) == SEED_PROMPTS;
+    end
+  end
+
+  // seeded rises only in a cycle without a symbol start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeded <= 1'b0;
+    end else if (start || abort || frame_seeded) begin
+      seeded <= frame_seeded && !start && !abort;
+    end
+  end
+
+  assign frame_seeded = seeded || (seed_ready && !symbol_start);
+
+endmodule
