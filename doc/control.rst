@@ -1,0 +1,170 @@
+Control unit
+============
+
+itc_ctl holds the register port, the staging and active configuration, the sequencing of receive, transmit and listen, and the committed results. It has no arithmetic beyond comparisons and additions of times, so this section describes its structure, its timing towards the other units and the exact cycles of its decisions. What software sees at the ports and registers is in the interface section.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - itc_ctl
+     - Wrapper with the ports used in itc_top
+   * - itc_ctl_pkg
+     - Register offsets, STATUS bit positions, writable masks of the configuration words, command and phase encodings
+   * - itc_ctl_apb
+     - APB4 completer, window read requests and their time-out
+   * - itc_ctl_regs
+     - Control registers, STATUS and IRQ_EN, staging configuration, CODE, KEY and TX_BUF windows, command register, read multiplexer
+   * - itc_ctl_check
+     - Configuration checks, registered
+   * - itc_ctl_seq
+     - Timebase register and check, pending start, operation flags, timeouts, active configuration, unit commands, STATUS events, STATE
+   * - itc_ctl_res
+     - Result groups and the captured high words
+
+Register port
+-------------
+
+The completer has three states. In the idle state a transfer starts in any cycle with psel high, so the setup phase is not required to be seen. The start registers the address and the direction and decides the response. A register access moves straight to the done state, in which pready is high for one cycle. A window read moves to the window state and sends one request, a single-cycle pulse on ctl_cir_rd or ctl_led_rd registered from the address of the setup cycle. The unit answers with exactly one valid pulse, and the completer moves to the done state in the cycle after that pulse. If no answer arrives within 64 cycles, the access ends with an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Window request field
+     - Source
+   * - ctl_cir_rd.bank
+     - paddr[13]
+   * - ctl_cir_rd.tap
+     - paddr[12:3]
+   * - ctl_cir_rd.imag
+     - paddr[2]
+   * - ctl_led_rd.index
+     - paddr[11:2]
+
+In the done state, prdata is driven from the register selected by the registered address, or from the window answer held since the window state. A write, the W1C clear of STATUS and the capture of a high word happen at the edge that ends the done state. The error decision is made from the live address in the start cycle and includes the non-secure KEY check.
+
+Commands and starts
+-------------------
+
+A CMD write is registered, so the sequencer sees a command in cycle a + 1, one cycle after the access. It judges the command against its own flags at the start of that cycle. busy is high while a start is pending or any operation runs. A start is refused with BUSY when busy is high, and otherwise with CFG_ERR when the registered check result for its operation is low. An accepted start loads the active configuration at the end of cycle a + 1. A receive start loads ctl_rx_cfg, a transmit start ctl_tx_cfg (and ctl_rx_cfg with TURN), and a listen start ctl_led_cfg. START_TIME, WHEN and, with TURN, TURN_DELAY are copied into the pending start.
+
+The pending start is tested from cycle a + 2 on. For a timed receive the test in cycle c computes
+
+   remaining = (T − tb_time(c)) mod 2^40
+
+and fires when remaining[39] is set or remaining < 192. tb_time(c) is the value on the port, which becomes ctl_unit_tb in cycle c + 1. The start pulse on ctl_rx_cmd is registered, so it appears in cycle c + 1 together with the stage-0 samples of cycle c. A start at tb_sync fires in the cycle of the pulse. Every other start fires in its first test cycle.
+
+Commands to the units use cmd_t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Use
+   * - start
+     - One-cycle pulse in cycle c + 1. The active configuration has been stable since cycle a + 2
+   * - when
+     - Always WHEN_NOW for receive. For transmit and listen WHEN_TIME after a WHEN 1 command and WHEN_NOW otherwise, since a start at tb_sync is resolved by ctl
+   * - time_at
+     - The copied START_TIME, or the turnaround time for a turnaround receive. Valid from the start pulse until the next start
+   * - abort
+     - One-cycle pulse in the cycle after the operation ends
+
+abort is pulsed for the receive on every end, the normal end at the timestamp commit included. It is pulsed for the transmit and the listen only when they are ended by an abort command, an error or a timebase jump, because their normal end is reported by the unit itself. An operation that ends before its start pulse gets no abort pulse. start and abort of one command are never high in the same cycle.
+
+An abort command, TB_JUMP, a receive error and TX_LATE all end every operation that runs or waits. A normal end ends only its own operation.
+
+Receive sequencing
+------------------
+
+The unit events are taken only while the receive runs, which is from the start pulse in cycle s until the cycle in which the receive ends. A run counter is zero in cycle s and advances by one every cycle. An acquisition counter is set to one in the cycle after acq_ctl_detect and advances by one every cycle. Both are TIMEOUT_W bits wide and compared for equality with the active timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Error
+     - Condition in the cycle it is raised
+   * - PRE_TIMEOUT
+     - pre_timeout ≠ 0, no detect so far or in this cycle, run counter = pre_timeout
+   * - SFD_TIMEOUT
+     - sfd_timeout ≠ 0, detected, no sfd_ctl_match so far or in this cycle, acquisition counter = sfd_timeout
+   * - FRAME_TIMEOUT
+     - frame_timeout ≠ 0, no sfd_ctl_result.valid in this cycle, run counter = frame_timeout
+   * - ADC_GAP
+     - rxin_ctl_gap high
+   * - CIR_SHORT
+     - sfd_ctl_result.valid with cir_short
+
+sfd_ctl_result.valid without cir_short commits the receive group and ends the receive. Only the first acq_ctl_detect of a receive counts. The phase shown in STATE is derived from acq_ctl_detect, cir_ctl_status.acc_count, cir_ctl_status.acc_done, fpd_ctl_result.valid and the group commit, each held from its first pulse until the end of the receive.
+
+rf_rx_on is the registered run flag of the receive, so it is high from cycle s to the cycle of the end and low from the cycle of the abort pulse.
+
+Result capture
+--------------
+
+fpd_ctl_result is held when its valid pulse arrives during a receive, because the first path is normally ready before the start-of-frame match. The receive group then commits in the cycle of sfd_ctl_result.valid and takes these values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Register
+     - Source
+   * - RX_TS
+     - sfd_ctl_result.timestamp
+   * - FP_INDEX, FP_TAP, PEAK_MAG, NOISE, THRESHOLD
+     - The held fpd_ctl_result, or the live one if its valid pulse comes in the commit cycle
+   * - FP_VALUE
+     - fp_val[0] (the tap before the first path), fp_val[1] (at it) and fp_val[2] (after it), I then Q
+   * - CLOCK_OFFSET
+     - trk_ctl_result.clock_offset in the commit cycle
+   * - NCO_PHASE, NCO_FREQ_RX
+     - sfd_ctl_result.marker.nco_phase and nco_freq
+   * - RX_DIAG
+     - rxin_ctl_status.gain and sat_count in the commit cycle. The gain is frozen from lock, so it is the gain at lock
+   * - RX_ACC_COUNT
+     - cir_ctl_status.acc_count in the commit cycle
+   * - RX_INFO[17]
+     - A tb_sync in any cycle of the receive up to and including the commit cycle
+
+The TX group takes tx_ctl_status.timestamp on ts_valid during a transmit. The listen group takes found_index, max_index, max_value and sweep_start on led_ctl_result.valid during a listen. With TURN, the turnaround time is tx_ctl_status.marker_time + TURN_DELAY, computed when ts_valid arrives.
+
+Configuration mapping
+---------------------
+
+The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as named in the register map. code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code and the start-of-frame fields with the receive configuration. The check results are registered every cycle from the staging copy. A command is judged at least three cycles after the access cycle of the last staging write, so the registered result is always current.
+
+Wrappers
+--------
+
+Every RAM and synchronizer of the design sits behind one of these modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Behaviour
+   * - itc_ram_sp
+     - Single port, DEPTH words of WIDTH bits, no write mask. en with we writes wdata, en without we reads, and rdata is valid in the next cycle. rdata is undefined after a write cycle
+   * - itc_ram_1r1w
+     - One read and one write port. A read is valid in the cycle after re. A read of the address written in the same cycle returns the old word
+   * - itc_sync
+     - Two flops per bit, reset to zero. Each bit is synchronized on its own, so a multi-bit value must be Gray-coded or held stable
+   * - itc_rst_sync
+     - Asserts asynchronously with rst_n and releases at the second rising edge after rst_n rises
+
+With ITC_ASAP7_MACROS defined, a RAM of more than 4,096 bits is built from ASAP7 macros, fakeram7_128x64 for itc_ram_sp and fakeregfile_128x64 for itc_ram_1r1w, tiled in rows of 128 words and columns of 64 bits. A CIR bank of 128 words by 384 bits takes six macros. Without the define, and for smaller arrays, the behavioural model is used.
+
+Assertions
+----------
+
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, and irq against STATUS and IRQ_EN.

@@ -1,0 +1,253 @@
+Register port
+-------------
+
+The register port is an APB4 completer. A register access completes without wait states, so PREADY is high in the first cycle of the access phase. A read of the CIR or ADE window is passed to the unit that holds the data, and PREADY stays low until that unit answers. A window read that is not answered within 64 wait states completes with PSLVERR and zero data.
+
+Read data are taken from the register in the cycle in which PREADY is high. A write takes effect at the end of that cycle, so the next transfer already sees it. The two low address bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Response
+   * - Mapped register or window, read or write
+     - PSLVERR low
+   * - Address not in the map
+     - PSLVERR high, zero read data, no effect
+   * - KEY window with PPROT[1] high (non-secure)
+     - PSLVERR high, zero read data, no effect
+   * - KEY window with PPROT[1] low
+     - Write stored, read returns zero
+   * - CIR window read while the receive pipeline owns the bank
+     - PSLVERR high, zero read data
+   * - ADE window read while a sweep runs
+     - PSLVERR high, zero read data
+   * - Write to a read-only register, RX_BUF, ADE or CIR
+     - No effect, PSLVERR low
+   * - Read of CMD or the KEY window
+     - Zero, PSLVERR low
+
+PSTRB selects the bytes of a write. A byte whose strobe is low keeps its old value in a read-write register, clears nothing in STATUS, and is taken as zero in CMD, so a CMD write with PSTRB[0] low issues no command. PPROT[0] and PPROT[2] are not decoded.
+
+Every register and every location of the CODE, KEY and TX_BUF windows resets to zero, except ID. RX_BUF reads as zero.
+
+Operations
+----------
+
+Three operations exist: receive, transmit and listen. Only one of them runs or waits at a time. The single exception is the turnaround, in which the receive started by a transmit may run while that transmit finishes. A start is accepted only when no operation runs or waits, and only when the staging configuration passes the checks listed below. An accepted start loads the active configuration from the staging registers and the CODE window, and it copies START_TIME and TURN_DELAY, so later writes to any of them have no effect on that operation.
+
+Cycle numbers below count clock cycles at the ports. Cycle a is the cycle in which PREADY is high for the CMD write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Event
+   * - a
+     - CMD is written
+   * - a + 1
+     - The command is judged against the operations running or waiting in this cycle. A refused start sets BUSY or CFG_ERR, and an accepted one loads the configuration
+   * - a + 2
+     - The operation waits for its trigger. STATE shows it with bit 3 set. The trigger is tested in this cycle and every later one
+   * - c
+     - The first cycle, from a + 2 on, in which the trigger holds
+   * - c + 1
+     - The operation runs. For a receive, rf_rx_on rises
+
+The trigger depends on WHEN and on the operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - WHEN
+     - Operation
+     - Trigger in cycle c
+   * - 0, immediately
+     - any
+     - Always, so c = a + 2
+   * - 1, at START_TIME
+     - receive
+     - (T − tb_time) mod 2^40, read as a signed 40-bit value, is below 192, where T is START_TIME
+   * - 1, at START_TIME
+     - transmit, listen
+     - Always. The unit receives T and times the start itself, as described in its own section
+   * - 2, at tb_sync
+     - any
+     - tb_sync is high
+
+A receive takes the ADC samples presented in cycle c and every later cycle. For a timed receive, cycle c is therefore the cycle whose three samples contain time T (tb_time ≤ T < tb_time + 192). A START_TIME that has already passed when the command is accepted opens the window at once, in cycle a + 2. For a start at tb_sync, the first samples are those presented with the tb_sync pulse, on the new timebase. A tb_sync in cycle a or a + 1 does not trigger the start.
+
+Abort (OP 4) ends every operation that runs or waits in cycle a + 1. An abort while nothing runs or waits has no effect and sets no status bit. A CMD write with an OP value other than 1 to 4, or with WHEN 3, has no effect.
+
+Turnaround
+~~~~~~~~~~
+
+A transmit start with TURN set also checks and loads the receive configuration. When the transmitter reports the ranging marker, which commits the TX group, a receive is armed as a timed receive with
+
+   T = (TX timestamp − TX_ANT_DELAY + TURN_DELAY) mod 2^40
+
+and it starts under the rule for WHEN 1 from the cycle after the TX group commits. The receive can therefore open while the transmit frame is still being sent, so TURN_DELAY must reach past the end of that frame. A transmit that ends without a marker (TX_LATE or abort) arms no receive. The armed receive counts as a new frame.
+
+Frame numbers
+~~~~~~~~~~~~~
+
+A 16-bit frame counter advances on every accepted start and on every armed turnaround receive. The first frame after reset is number 1, and the counter wraps. STATE[31:16] shows the counter. Each result group carries the number of the operation that produced it.
+
+STATE
+~~~~~
+
+STATE[2:0] shows the running receive first, then a running transmit, then a running listen. When none runs, it shows the operation that waits for its trigger, with bit 3 set. During a turnaround it shows the transmit until the receive starts.
+
+The receive phase in STATE[7:4] follows the receive pipeline one cycle after each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Value
+     - Phase
+     - Entered
+   * - 0
+     - idle
+     - At reset and when any start is accepted
+   * - 1
+     - search
+     - When the receive starts
+   * - 2
+     - seed
+     - When acquisition is declared
+   * - 3
+     - accumulate
+     - While the CIR accumulation count is nonzero before it completes (a gain step before lock returns the phase to 2)
+   * - 4
+     - first path
+     - When accumulation completes
+   * - 5
+     - start of frame
+     - When the first-path result is ready
+   * - 6
+     - done
+     - When the timestamp group commits
+
+An error or an abort freezes the phase at the step where the receive stopped, and the phase keeps that value until the next start is accepted.
+
+Receive sequencing
+------------------
+
+A receive runs from cycle s = c + 1, the first cycle with rf_rx_on high. It ends normally in the cycle in which its timestamp and first-path group commits. Every error listed below ends it in the cycle e in which the error is raised, sets the error's STATUS bit and OP_END at the end of cycle e, and takes rf_rx_on low from cycle e + 1. Results of a receive that ended by an error are not committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Error
+     - Raised in cycle
+   * - PRE_TIMEOUT
+     - s + RX_PRE_TIMEOUT, unless acquisition was declared in a cycle up to and including that one. rf_rx_on is then high for exactly RX_PRE_TIMEOUT + 1 cycles
+   * - SFD_TIMEOUT
+     - d + RX_SFD_TIMEOUT, where d is the cycle in which acquisition was declared, unless the start-of-frame pattern matched in a cycle from d up to and including that one
+   * - FRAME_TIMEOUT
+     - s + RX_FRAME_TIMEOUT, unless the timestamp group commits or CIR_SHORT is raised in that cycle or earlier
+   * - ADC_GAP
+     - The cycle in which the ingest reports a gap in the ADC stream
+   * - CIR_SHORT
+     - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol. No group commits
+
+A timeout register of zero disables that timeout. The receive pipeline events that these rules refer to are defined in the receive sections of the specification.
+
+Timebase
+--------
+
+tb_time is checked in every cycle from the second cycle after the reset release. In a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, and tb_sync is low, TB_JUMP is set at the end of cycle j. It is set whether or not an operation runs, and it ends every operation that runs or waits in cycle j.
+
+A tb_sync in a cycle in which an operation runs sets TS_INVALID. If the operation is a receive, its timestamp group carries RX_INFO[17] set. The operation is not ended. A receive runs in the cycles with rf_rx_on high. A transmit runs from cycle c + 1 until the cycle in which TX_DONE or TX_LATE is raised, and a listen from cycle c + 1 until the cycle in which LISTEN_DONE is raised, both inclusive. A tb_sync while an operation waits for its start time marks nothing, and the start time is then compared with the new timebase.
+
+Results and interrupts
+----------------------
+
+A result group commits in one clock edge and then stays unchanged until the next group of the same kind commits. The receive group commits when the timestamp is ready, and the receive ends there. The TX group commits when the transmitter reports the ranging marker, and the listen group when the sweep result is ready.
+
+A read of RX_TS_LO, TX_TS_LO, LED_START_LO or TB_LO captures the matching high word at the end of the access cycle. The HI register returns the captured value, which is zero until the first read of the LO register. A group that commits in the same cycle as the read of its LO word leaves a consistent pair from before the commit.
+
+STATUS bits are set at the end of the cycle of their event and are visible from the next cycle. irq is high in every cycle in which STATUS and IRQ_EN share a set bit.
+
+Configuration checks
+--------------------
+
+A start whose staging configuration fails any of these checks is refused with CFG_ERR, and nothing starts. The checks read the staging registers as they were one cycle before the command is judged, which always includes every earlier write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Refused when
+   * - receive
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; the accumulation count is 0 or above 1,024; the peak tap p is N = 8·L or more
+   * - transmit
+     - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16. With TURN set, also every receive check
+   * - listen
+     - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
+
+The payload layout check is not implemented yet.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Requests that meet
+     - Outcome
+   * - APB read of a CIR bank while the receive pipeline owns it
+     - PSLVERR with zero data. The pipeline is not disturbed
+   * - APB read of the ADE window while a sweep runs
+     - PSLVERR with zero data. The sweep is not disturbed
+   * - Start while an operation runs or waits
+     - Refused with BUSY. The running operation, its active configuration and the frame counter are unchanged
+   * - Start judged in the same cycle as the end of the running operation (error, timeout, completion)
+     - Refused with BUSY, because the command is judged against the state at the start of the cycle
+   * - Start while idle, in the same cycle as TB_JUMP
+     - Accepted. TB_JUMP is set and the new operation is not ended
+   * - Abort while idle
+     - No effect
+   * - Abort while an operation waits for its start time or tb_sync
+     - The operation never starts. ABORTED and OP_END are set
+   * - Abort while a receive runs, in any phase
+     - The receive ends at once and rf_rx_on falls. Groups not yet committed are lost. ABORTED and OP_END are set
+   * - Abort while a transmit runs, before its first pulse or during the frame
+     - The transmitter stops as described in the transmit section. TX_DONE is not set and no turnaround receive is armed. ABORTED and OP_END are set
+   * - Abort while a turnaround receive is armed or runs
+     - The receive and the transmit, if still running, both end. ABORTED and OP_END are set
+   * - Abort while a listen sweep runs
+     - The sweep stops. LISTEN_DONE is not set. ABORTED and OP_END are set
+   * - Abort, error or completion in the same cycle
+     - Every event of that cycle is recorded. A group that commits in that cycle stays committed with its STATUS bit, and every error bit is set
+   * - tb_sync while an operation runs
+     - TS_INVALID is set and the operation continues. A receive's group carries RX_INFO[17]
+   * - Write to a shadowed register (0x0100 to 0x01FF, CODE, KEY) during an operation
+     - The staging copy changes and reads back the new value. The running operation keeps its active copy until the next accepted start
+   * - Write to START_TIME or TURN_DELAY while an operation waits
+     - No effect on that operation
+   * - W1C write to STATUS in the same cycle as a hardware set of the same bit
+     - The bit stays set
+   * - Read of a LO word in the same cycle as its group commits
+     - Returns the old low word and captures the old high word
+   * - Window read that is not answered
+     - PSLVERR with zero data after 64 wait states
+
+Reset
+-----
+
+rst_n clears every control state at once. All registers take their reset values, every operation is dropped without a status bit, rf_rx_on and irq go low and PREADY goes low. The logic leaves reset at the second rising clock edge after rst_n rises. Until then no port accepts a transfer: PREADY stays low, and the ADC stream, tb_time, tb_sync and the front-end inputs are ignored. The contents of the CIR banks and the ADE memory are undefined after reset.
+
+A transfer whose setup phase falls into the reset is answered after the release. The completer starts a transfer in the first cycle after the release in which PSEL is high, whether or not PENABLE is already high, and raises PREADY in the next cycle. Such a transfer sees the reset values.
+
+Not yet implemented
+-------------------
+
+The sequence check group (STS_INFO, STS_FP, STS_PEAK), the payload group (PAY_INFO), RX_BUF and the STATUS bits RX_STS, RX_PAYLOAD, STS_FAIL and CRC_FAIL read as zero, because the units that produce them are not part of the design yet. STS_CFG, PAY_CFG0, PAY_CFG1, the KEY window and TX_BUF are stored and read back (except KEY) but not used. A receive ends when its timestamp group commits.

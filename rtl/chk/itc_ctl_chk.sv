@@ -1,0 +1,178 @@
+module itc_ctl_chk
+  import itc_pkg::*;
+  import itc_ctl_pkg::*;
+(
+    // checks read single fields of the buses
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                          clk,
+    input logic                          rst_n,
+    input tb_t                           tb_time,
+    input logic                          psel,
+    input logic                          penable,
+    input logic                          pwrite,
+    input logic         [APB_ADDR_W-1:0] paddr,
+    input logic         [APB_DATA_W-1:0] pwdata,
+    input logic         [APB_DATA_W-1:0] prdata,
+    input logic                          pready,
+    input logic                          pslverr,
+    input logic                          irq,
+    input logic                          rf_rx_on,
+    input tb_t                           ctl_unit_tb,
+    input rx_cfg_t                       ctl_rx_cfg,
+    input tx_cfg_t                       ctl_tx_cfg,
+    input led_cfg_t                      ctl_led_cfg,
+    input cmd_t                          ctl_rx_cmd,
+    input cmd_t                          ctl_tx_cmd,
+    input cmd_t                          ctl_led_cmd,
+    input cir_apb_req_t                  ctl_cir_rd,
+    input led_rd_req_t                   ctl_led_rd,
+    input logic         [    WORD_W-1:0] status_q,
+    input logic         [    WORD_W-1:0] irq_en_q,
+    input logic                          rx_run_q,
+    input logic                          tx_run_q,
+    input logic                          led_run_q,
+    input logic                          pend_q,
+    input when_e                         pend_when_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic seen_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_cycle_q <= 1'b0;
+    end else begin
+      seen_cycle_q <= 1'b1;
+    end
+  end
+
+  // completer side of the register port
+  /* verilator lint_off SYNCASYNCNET */
+  a_ready_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready);
+  /* verilator lint_on SYNCASYNCNET */
+  a_error_with_ready :
+  assert property (pslverr |-> pready);
+  a_ready_in_access :
+  assert property (pready |-> psel && penable);
+  a_error_reads_zero :
+  assert property (pready && pslverr && !pwrite |-> prdata == '0);
+
+  // requester rules the checks above rely on
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+  a_access_held :
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  // window reads
+  a_cir_req_pulse :
+  assert property (ctl_cir_rd.req |=> !ctl_cir_rd.req);
+  a_led_req_pulse :
+  assert property (ctl_led_rd.req |=> !ctl_led_rd.req);
+  a_one_window_req :
+  assert property (!(ctl_cir_rd.req && ctl_led_rd.req));
+
+  // commands are single pulses and never start and end together
+  a_rx_start_pulse :
+  assert property (ctl_rx_cmd.start |=> !ctl_rx_cmd.start);
+  a_tx_start_pulse :
+  assert property (ctl_tx_cmd.start |=> !ctl_tx_cmd.start);
+  a_led_start_pulse :
+  assert property (ctl_led_cmd.start |=> !ctl_led_cmd.start);
+  a_rx_abort_pulse :
+  assert property (ctl_rx_cmd.abort |=> !ctl_rx_cmd.abort);
+  a_rx_start_alone :
+  assert property (!(ctl_rx_cmd.start && ctl_rx_cmd.abort));
+  a_tx_start_alone :
+  assert property (!(ctl_tx_cmd.start && ctl_tx_cmd.abort));
+  a_led_start_alone :
+  assert property (!(ctl_led_cmd.start && ctl_led_cmd.abort));
+  a_rx_when_now :
+  assert property (ctl_rx_cmd.start |-> ctl_rx_cmd.when == WHEN_NOW);
+
+  // active configuration holds from one cycle before start to the end
+  a_rx_cfg_start :
+  assert property (ctl_rx_cmd.start |-> $stable(ctl_rx_cfg));
+  a_tx_cfg_start :
+  assert property (ctl_tx_cmd.start |-> $stable(ctl_tx_cfg));
+  a_led_cfg_start :
+  assert property (ctl_led_cmd.start |-> $stable(ctl_led_cfg));
+  a_rx_cfg_run :
+  assert property (rx_run_q |=> $stable(ctl_rx_cfg));
+  a_tx_cfg_run :
+  assert property (tx_run_q |=> $stable(ctl_tx_cfg));
+  a_led_cfg_run :
+  assert property (led_run_q |=> $stable(ctl_led_cfg));
+
+  // receive enable follows start and end
+  a_rx_on_start :
+  assert property ($rose(rf_rx_on) |-> ctl_rx_cmd.start);
+  a_rx_on_end :
+  assert property (seen_cycle_q |-> ctl_rx_cmd.abort == $fell(rf_rx_on));
+
+  // a timed receive never opens before its time
+  a_rx_time :
+  assert property (ctl_rx_cmd.start && $past(
+      pend_when_q
+  ) == WHEN_TIME |-> signed'(ctl_rx_cmd.time_at - ctl_unit_tb) < signed'(TB_W'(TB_STEP)));
+
+  // listen excludes the other operations; transmit and receive overlap only in a turnaround
+  a_listen_alone :
+  assert property (!(led_run_q && (rx_run_q || tx_run_q)));
+  a_start_idle :
+  assert property (ctl_tx_cmd.start || ctl_led_cmd.start |-> $past(
+      !rx_run_q && !tx_run_q && !led_run_q
+  ));
+  a_pend_alone :
+  assert property (pend_q |-> !rx_run_q && !led_run_q);
+
+  // timebase register and interrupt
+  a_tb_register :
+  assert property (seen_cycle_q |-> ctl_unit_tb == $past(tb_time));
+  a_irq :
+  assert property (irq == |(status_q & irq_en_q));
+
+endmodule
+
+bind itc_ctl itc_ctl_chk u_ctl_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tb_time    (tb_time),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .prdata     (prdata),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .irq        (irq),
+    .rf_rx_on   (rf_rx_on),
+    .ctl_unit_tb(ctl_unit_tb),
+    .ctl_rx_cfg (ctl_rx_cfg),
+    .ctl_tx_cfg (ctl_tx_cfg),
+    .ctl_led_cfg(ctl_led_cfg),
+    .ctl_rx_cmd (ctl_rx_cmd),
+    .ctl_tx_cmd (ctl_tx_cmd),
+    .ctl_led_cmd(ctl_led_cmd),
+    .ctl_cir_rd (ctl_cir_rd),
+    .ctl_led_rd (ctl_led_rd),
+    .status_q   (u_regs.status_q),
+    .irq_en_q   (u_regs.irq_en_q),
+    .rx_run_q   (u_seq.rx_run_q),
+    .tx_run_q   (u_seq.tx_run_q),
+    .led_run_q  (u_seq.led_run_q),
+    .pend_q     (u_seq.pend_q),
+    .pend_when_q(u_seq.pend_when_q)
+);
