@@ -1,0 +1,347 @@
+Correlator and acquisition (itc_acq)
+====================================
+
+itc_acq correlates the receive stream with the programmed ternary code, three lags per cycle, and passes every lag to the CIR engine, to tracking and to start-of-frame detection. Before the symbol framing runs, it also forms the energy statistic of every lag, tests the Trigg-Leach state that the CIR engine returns, verifies a candidate over a few symbols and hands the peak lag time to tracking.
+
+The unit is split into five modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - itc_acq
+     - Values derived from the configuration, coefficient registers, tap and symbol numbers, output stages
+   * - itc_acq_corr
+     - Lane realignment, sample delay line, span flags, three adder trees
+   * - itc_acq_tree
+     - One lag's ternary adder tree for I and Q
+   * - itc_acq_stat
+     - Lag energy, running mean, statistic ε, warm-up
+   * - itc_acq_tl
+     - Trigg-Leach test, candidate, dwell verification, listen window, detection
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - clk, rst_n
+     - in
+     - logic
+     - Clock and asynchronous active-low reset
+   * - ctl_rx_cfg
+     - in
+     - rx_cfg_t
+     - code (L, pos, neg), acq (κ, λ, W, V, window), rho_shift is used by the CIR engine only
+   * - ctl_rx_cmd
+     - in
+     - cmd_t
+     - start and abort (when and time_at are not used)
+   * - trk_acq_stream
+     - in
+     - trk_stream_t
+     - Framed correlator input, three samples per cycle
+   * - cir_acq_tl
+     - in
+     - cir_tl_stream_t
+     - Updated Trigg-Leach state of three lags per cycle
+   * - led_acq_phase
+     - in
+     - led_phase_t
+     - Found listen phase and period
+   * - acq_unit_stream
+     - out
+     - acq_stream_t
+     - Correlator output, three lags per cycle
+   * - acq_trk_detect
+     - out
+     - acq_detect_t
+     - One-cycle pulse with the verified peak lag time
+
+Sample numbering
+----------------
+
+Sample n of the receive stream is lane n mod 3 of the cycle that presents it on trk_acq_stream, and x(n) is its 7-bit complex value. Lag t is the correlation window that starts at sample t. A sample is part of the operation when it is presented in the start cycle or later and before the abort cycle. Samples outside the operation count as invalid, not held, not framed and not seeded.
+
+Correlator
+----------
+
+Coefficients
+~~~~~~~~~~~~
+
+Chip k of the code (0 ≤ k < L) is c(k) = +1 when pos[k] is set and neg[k] is clear, −1 when neg[k] is set and pos[k] is clear, and 0 otherwise. Chips at k ≥ L are never used. The coefficients are held in one register per tap slot. These registers follow the configuration while the unit is idle and hold it from the start cycle until the operation ends. Slot s holds chip L − 1 − s for s < L and zero for L ≤ s < 127, so the newest sample of a window always meets slot 0. The number of −1 chips, n_minus, is loaded with them.
+
+Every adder tree takes its own copy of the slot vector and of n_minus, and n_minus travels through the tree stages with its lag. All three trees are fed from the one loaded set, so a second set can later be selected per lag without changing the trees.
+
+Delay line and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+The correlation is
+
+.. math::
+
+   y(t) = \sum_{k=0}^{L-1} c(k)\, x(t + 8k)
+
+computed separately for I and Q. The delay line holds 337 words of three samples (1,011 samples) with the use_lag and sym_start flags of every sample. The input is delayed by e = (L − 1) mod 3 samples before it enters the line, so that in every cycle the newest sample of the three lags in flight sits in the same place for every L. All samples of the three lags of input cycle c′ are in the line in the cycle after cycle c′ + D, which presents the newest of them (sample 3c′ + 2 + 8(L − 1), lane 2 − e), with
+
+.. math::
+
+   D = \frac{8(L-1) + e}{3} = \left\lceil \frac{8(L-1)}{3} \right\rceil
+
+Tap slot s of lane j reads the sample 8s + 2 − j places behind the newest sample of the line.
+
+Each term is x, the bitwise complement ~x, or 0, so no negation or multiplier is needed. The complement equals −x − 1, and n_minus is added once at the end to correct it. The tree is pipelined in three stages, each with at most three levels of adders no wider than 13 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20
+
+   * - Stage
+     - Work
+     - Result width
+   * - s1
+     - Term select, sums of 8 slots (16 groups, slot 127 is zero)
+     - 10 bits
+   * - s2
+     - Sums of 8 group sums (2 results)
+     - 13 bits
+   * - s3
+     - Sum of both, plus n_minus
+     - 14 bits (CORR_W)
+
+No sum overflows, because the magnitude of y is at most 127 · 64 = 8,128. The whole pipeline is fixed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Registers
+   * - s0
+     - Delay line input word, span flags, tag of the lag cycle
+   * - s1 to s3
+     - Adder trees, flags of the first sample of each window
+   * - s4
+     - Squares of y_I and y_Q, tap and symbol numbers
+   * - s5
+     - Energy e
+   * - s6
+     - κ · M and the mean, fill and warm-up update
+   * - s7
+     - ε and the output stream
+
+Lag t of lane j of cycle c′ therefore appears on acq_unit_stream in cycle c′ + D + 8, counted in cycles of trk_acq_stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - L
+     - e
+     - D
+     - Latency D + 8 in cycles
+   * - 8
+     - 1
+     - 19
+     - 27
+   * - 31
+     - 0
+     - 80
+     - 88
+   * - 64
+     - 0
+     - 168
+     - 176
+   * - 127
+     - 0
+     - 336
+     - 344
+   * - general
+     - (L − 1) mod 3
+     - (8(L − 1) + e) / 3
+     - D + 8
+
+Output stream
+~~~~~~~~~~~~~
+
+Output cycle c′ carries lags 3c′, 3c′ + 1 and 3c′ + 2 in lanes 0 to 2. Its span is the set of samples 3c′ to 3c′ + 2 + 8(L − 1), which covers the three windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - valid
+     - Every sample of the span is valid. Cleared in the cycle after abort and held clear until the span of a new operation is complete
+   * - hold
+     - At least one sample of the span has hold
+   * - framed, seeded
+     - Every sample of the span has the flag
+   * - tag
+     - tag of the input cycle c′, reconstructed as tag(c′ + D) − 64 · (8(L − 1) + e) modulo 2^40. It equals the real tag when the timebase advanced by 192 in every cycle of the span
+   * - lane[j].use_lag, lane[j].sym_start
+     - Flags of sample 3c′ + j, forced to 0 in a cycle without valid
+   * - lane[j].y
+     - y(3c′ + j), I and Q
+   * - lane[j].eps
+     - Statistic ε of the lag, see below
+   * - lane[j].tap
+     - CIR tap of the lag
+   * - sym
+     - Symbol number of lane 0
+
+Tap and symbol numbers run in output lane order. The tap counter is 0 until the first output cycle with valid, whose lane 0 gets tap 0. Before the first sym_start lane of the operation the tap advances by one per lane modulo N = 8L. A sym_start lane has tap 0, and from the first sym_start on the tap advances by one after a lane with use_lag set and stays after a lane with use_lag clear, still modulo N. The symbol number is 2^16 − 1 until the first sym_start lane and increases by one (modulo 2^16) at every sym_start lane, so the first symbol is 0. sym is the number of lane 0 after lane 0 has been counted, and a later lane at or after a sym_start lane of the same cycle belongs to sym + 1.
+
+Statistic
+---------
+
+Energy and running mean
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The energy of a lag is e = y_I² + y_Q², an unsigned 27-bit value, formed in two stages (squares in s4, sum in s5).
+
+An output cycle is qualified when it is valid, not held and not framed. Every lane keeps its own running mean state M (32 bits, unsigned), updated once per qualified cycle with the energy of its lag. The update is exact integer arithmetic, with S = 5:
+
+#. Fill. The first 2^S = 32 qualified cycles of the operation add: M ← M + e.
+#. Run. Every later qualified cycle leaks: M ← M − ⌊M / 2^S⌋ + e.
+
+M therefore approximates 2^S times the mean lag energy of the lane. A cycle that is valid and held restarts the fill: all three M are set to 0, and the next qualified cycle is the first of a new fill. M is set to 0 by start. Framed cycles leave M unchanged.
+
+Statistic ε
+~~~~~~~~~~~
+
+A lag is measured when its cycle is qualified and the fill was complete before the cycle (the 33rd qualified cycle of a fill and later). For a measured lag
+
+.. math::
+
+   \varepsilon = \mathrm{sat}_{24}\left( e - \left\lceil \frac{\kappa \cdot M}{2^{S+6}} \right\rceil \right)
+
+where κ is the 8-bit register value (u2.6), M is the lane's state before the update with this lag's energy, and sat_24 saturates to the signed range −2^23 to 2^23 − 1. In the RTL this is the floor of ((e · 2^11) − κ · M) / 2^11. Every lag that is not measured has ε = 0.
+
+Warm-up
+~~~~~~~
+
+The measured lags of an operation are counted in lane order from the end of the fill. The lag whose count reaches W · N (counting from 0) arms the detector, and its time (tag + 64 · lane) becomes the arm time. With W = 0 the first measured lag arms it. A held cycle disarms the detector and restarts the fill, so the count starts again from 0 after the next fill. Arming and disarming are decided in stage s6, so they take effect in the cycle before the output cycle that causes them appears on acq_unit_stream.
+
+Decision
+--------
+
+Trigg-Leach test
+~~~~~~~~~~~~~~~~
+
+The CIR engine returns e_f and e_a of three lags per cycle on cir_acq_tl. The time of lane k of a returned cycle is τ = tag + 64k. A returned lane hits when
+
+.. math::
+
+   e_f > 0 \quad\text{and}\quad 16\, e_f \ge \lambda \cdot e_a
+
+with λ the 8-bit register value (u4.4), compared exactly. A lane is armed when the detector is armed and τ − arm time, read as a signed 40-bit value, is at least 0.
+
+Listen window
+~~~~~~~~~~~~~
+
+The window is active when window_enable is set, led_acq_phase.valid is set and period_ns is not 0. With P = 64 · period_ns and H = 64 · window_ns, a lane is inside the window when δ = (τ − phase_time) mod P satisfies δ ≤ H or δ ≥ P − H. Here τ − phase_time is first taken modulo 2^40 as an unsigned value, so the found phase must lie less than 2^40 units before the lag. A lane is always inside when the window is not active.
+
+The unit keeps δ as a running phase that advances by 192 per returned cycle, so no divider is needed. The phase is derived serially from the first returned cycle of an operation and again from any returned cycle whose tag is not 192 above the tag of the previous returned cycle. The derivation takes 18 cycles, and during it no lane is inside the window. The fill before arming lasts at least 32 cycles, so every armed lane of a contiguous return stream sees the exact test.
+
+Candidate and dwell
+~~~~~~~~~~~~~~~~~~~
+
+The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order, and at most one state change happens per returned cycle.
+
+#. Search. The lowest lane that is valid, armed, inside the window and hits becomes the candidate, with candidate time τ_c. With V = 0 the detection is declared at once with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N.
+#. Dwell. For a dwell symbol centred on time T, the lanes with τ − T equal to −64, 0 or +64 form its triple. The symbol closes at the first returned lane with τ − T ≥ 64 (signed), and it passes when any lane of its triple, up to and including the closing lane, hits. Armed and window are not tested here. When the symbol passes and is the V-th, the detection is declared with peak time T. When it passes and is not the last, the next symbol is centred on T + 64N. When it fails, the candidate is dropped and the search resumes with the next returned cycle.
+#. A disarm (a held output cycle) drops any candidate, and the search waits for the next arm.
+
+A detection pulses acq_trk_detect.valid for one cycle, two cycles after the returned cycle that caused it, with peak_time as above. The detector then stays done until the operation ends, so there is exactly one pulse or none per operation.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 16 52
+
+   * - Field
+     - Format
+     - Default
+     - Use
+   * - acq.kappa
+     - u2.6
+     - 0x80 (2.0)
+     - Mean multiplier κ in ε
+   * - acq.rho_shift
+     - 4 bits
+     - 3
+     - Forgetting shift r of the CIR engine, ρ = 2^−r
+   * - acq.lambda
+     - u4.4
+     - 0x0C (0.75)
+     - Test threshold λ
+   * - acq.warmup
+     - symbols
+     - 3
+     - Warm-up W, counted in measured lags of N
+   * - acq.dwell
+     - symbols
+     - 2
+     - Dwell symbols V
+   * - acq.window_enable
+     - 1 bit
+     - 0
+     - Use the listen window
+   * - acq.window_ns
+     - ns
+     - 4
+     - Window half-width
+
+The defaults are provisional. They rest on an idealized estimate (exponential lag energy, an exact mean, independent neighbouring lags), which gave a candidate rate of about 10^−4 per noise lag and symbol, a dwell pass rate far below that and acquisition of every trial preamble within 8 symbols. They will be replaced by values tuned on the model against the acquisition target of the specification (acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags). Note that the fill (32 cycles), W symbols and V symbols all count against the 8 symbols, and the fill alone is 1.5 symbols at L = 8. S is a design constant, not a register.
+
+Start, abort and reset
+----------------------
+
+The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters and the detector. abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort. Every operation must end with abort before the next start, because the derived values are only taken while the unit is idle. The unit has one clock and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
+
+Assertions
+----------
+
+rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, and that the running listen phase stays below the period.
+
+Unit testbench
+--------------
+
+dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. acq_ref.py computes the expected values independently from this document: the correlation with NumPy, the span flags, tag, tap and symbol numbers, ε, the warm-up, a Trigg-Leach stand-in for the CIR engine (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) and the detector. Every recorded field and the cycle of every output and detection must match. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus
+   * - correlator_l8, _l31, _l127
+     - Random codes with junk above L and a chip coded as both +1 and −1, random 7-bit samples, invalid cycles, a hold burst, framing with symbol slips and dropped lags, timebase wrapping inside the run
+   * - abort_and_restart
+     - Abort in mid-stream, then a new operation with another L
+   * - reset_mid_stream
+     - Reset in mid-stream, then a start in the first cycle after reset ends
+   * - acquisition
+     - L = 31 preamble in noise, the detection must lie within one lag of the true peak
+   * - listen_window
+     - The same with the window on the true phase (detected) and half a period off (the true peak is never taken)
+   * - decision_in_noise
+     - Noise with loose thresholds and a short preamble burst, so that candidates are dropped in the dwell
+   * - dwell_neighbour_lags
+     - A peak that moves by one lag per symbol, so that dwell symbols pass on a side lag alone
+   * - hold_restarts_warmup
+     - A hold during the warm-up
+
+Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq). It passed for seeds 1 to 6, and each of nine single-line faults placed by hand across the five modules failed at least one test.

@@ -1,0 +1,451 @@
+"""Cocotb cases of the itc_acq unit testbench, checked against acq_ref.py."""
+
+from __future__ import annotations
+
+import os
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import acq_ref
+from acq_ref import Config, Stream
+
+CLOCK_NS = 3
+TIME_MASK = (1 << 40) - 1
+
+
+def random_code(rng, length: int, zero_fraction: float = 0.2) -> tuple[int, int]:
+    pos = neg = 0
+    while pos == 0 and neg == 0:
+        pos = neg = 0
+        for k in range(length):
+            draw = rng.random()
+            if draw < zero_fraction:
+                continue
+            if rng.random() < 0.5:
+                pos |= 1 << k
+            else:
+                neg |= 1 << k
+    # chips beyond L must be ignored, so fill them with junk
+    for k in range(length, 127):
+        if rng.random() < 0.5:
+            pos |= 1 << k
+        else:
+            neg |= 1 << k
+    # both bits set is a zero chip
+    k = int(rng.integers(0, length))
+    pos |= 1 << k
+    neg |= 1 << k
+    return pos, neg
+
+
+def random_stream(rng, length: int, cycles: int, gaps: bool = True) -> Stream:
+    taps = acq_ref.CHIP_NS * length
+    valid = np.ones(cycles, dtype=np.int64)
+    hold = np.zeros(cycles, dtype=np.int64)
+    framed = np.zeros(cycles, dtype=np.int64)
+    seeded = np.zeros(cycles, dtype=np.int64)
+    use_lag = np.ones((cycles, 3), dtype=np.int64)
+    sym_start = np.zeros((cycles, 3), dtype=np.int64)
+    if gaps:
+        at = int(rng.integers(cycles // 4, cycles // 2))
+        valid[at:at + int(rng.integers(1, 4))] = 0
+        valid[: int(rng.integers(0, 3))] = 0
+        at = int(rng.integers(cycles // 8, cycles // 3))
+        hold[at:at + int(rng.integers(1, 20))] = 1
+    frame_at = int(rng.integers(cycles // 2, 3 * cycles // 4))
+    framed[frame_at:] = 1
+    seeded[frame_at + int(rng.integers(1, cycles // 8)):] = 1
+    sample = 3 * frame_at + int(rng.integers(0, 3))
+    while sample < 3 * cycles:
+        sym_start[sample // 3, sample % 3] = 1
+        sample += taps + int(rng.choice([-1, 0, 0, 0, 1]))
+    drops = rng.random((cycles, 3)) < 0.02
+    drops[:frame_at] = False
+    use_lag[drops] = 0
+    xi = rng.integers(-64, 64, size=(cycles, 3))
+    xq = rng.integers(-64, 64, size=(cycles, 3))
+    return Stream(valid, hold, framed, seeded, use_lag, sym_start, xi, xq)
+
+
+def preamble_stream(rng, cfg: Config, cycles: int, first_lag: int, amplitude: float,
+                    sigma: float, spacing: int = 0) -> Stream:
+    """Code symbols every spacing samples (N by default) from first_lag on, with complex
+    noise, saturated to 7 bits."""
+    code = acq_ref.chips(cfg)
+    taps = spacing or acq_ref.CHIP_NS * cfg.length
+    samples = 3 * cycles
+    angle = rng.uniform(0, 2 * np.pi)
+    clean_i = np.zeros(samples)
+    clean_q = np.zeros(samples)
+    start = first_lag
+    while start + taps <= samples:
+        idx = start + acq_ref.CHIP_NS * np.arange(cfg.length)
+        clean_i[idx] += amplitude * code * np.cos(angle)
+        clean_q[idx] += amplitude * code * np.sin(angle)
+        start += taps
+    xi = np.clip(np.rint(clean_i + rng.normal(0, sigma, samples)), -64, 63).astype(np.int64)
+    xq = np.clip(np.rint(clean_q + rng.normal(0, sigma, samples)), -64, 63).astype(np.int64)
+    zeros = np.zeros(cycles, dtype=np.int64)
+    return Stream(np.ones(cycles, dtype=np.int64), zeros.copy(), zeros.copy(), zeros.copy(),
+                  np.ones((cycles, 3), dtype=np.int64), np.zeros((cycles, 3), dtype=np.int64),
+                  xi.reshape(cycles, 3), xq.reshape(cycles, 3))
+
+
+async def reset(dut) -> None:
+    for name in ("load_request", "go_request", "dump_request"):
+        getattr(dut, name).value = 0
+    dut.length.value = 0
+    dut.abort_at.value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 2)
+
+
+def apply_config(dut, cfg: Config) -> None:
+    dut.code_len.value = cfg.length
+    dut.code_pos.value = cfg.pos
+    dut.code_neg.value = cfg.neg
+    dut.kappa.value = cfg.kappa
+    dut.rho_shift.value = cfg.rho_shift
+    dut.lambda_cfg.value = cfg.lam
+    dut.warmup.value = cfg.warmup
+    dut.dwell.value = cfg.dwell
+    dut.window_enable.value = cfg.window_enable
+    dut.window_ns.value = cfg.window_ns
+    dut.phase_valid.value = cfg.phase_valid
+    dut.phase_time.value = cfg.phase_time
+    dut.period_ns.value = cfg.period_ns
+    dut.tag_start.value = cfg.tag_start
+    dut.abort_at.value = cfg.abort_at
+
+
+async def run_stream(dut, cfg: Config, stream: Stream, slots: int):
+    """Play one operation and return the recorded lags and detections."""
+    words = acq_ref.to_words(stream)
+    Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
+    apply_config(dut, cfg)
+    dut.length.value = len(words)
+    dut.load_request.value = 1 - int(dut.load_request.value)
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.go_request.value = 1 - int(dut.go_request.value)
+    await RisingEdge(dut.clk)
+    # start is high in the next cycle, which is cycle 0
+    await ClockCycles(dut.clk, slots + 1)
+    dut.dump_request.value = 1 - int(dut.dump_request.value)
+    await ClockCycles(dut.clk, 2)
+    return read_record()
+
+
+def read_record(split: bool = False):
+    """Parse the recorder file; with split, one (lanes, detections) pair per operation."""
+    runs = [({}, [])]
+    last_cycle = -1
+    for line in Path("acq_out.txt").read_text().splitlines():
+        fields = line.split()
+        cycle = int(fields[1])
+        if split and cycle < last_cycle:
+            runs.append(({}, []))
+        last_cycle = cycle
+        lanes, detections = runs[-1]
+        if fields[0] == "S":
+            values = [int(v) for v in fields[1:]]
+            record = {"hold": values[1], "framed": values[2], "seeded": values[3],
+                      "tag": values[4], "sym": values[5], "lanes": []}
+            for k in range(3):
+                use_lag, sym_start, tap, yi, yq, eps = values[6 + 6 * k: 12 + 6 * k]
+                record["lanes"].append({"use_lag": use_lag, "sym_start": sym_start, "tap": tap,
+                                        "yi": yi, "yq": yq, "eps": eps})
+            lanes[cycle] = record
+        elif fields[0] == "D":
+            detections.append((cycle, int(fields[2])))
+    return runs if split else runs[0]
+
+
+def compare(dut, expected: acq_ref.Expected, lanes: dict, detections: list, slots: int) -> None:
+    want = {slot: rec for slot, rec in expected.lanes.items() if slot < slots}
+    missing = sorted(set(want) - set(lanes))
+    extra = sorted(set(lanes) - set(want))
+    assert not missing, f"valid lags missing at cycles {missing[:8]}"
+    assert not extra, f"unexpected valid lags at cycles {extra[:8]}"
+    errors = 0
+    for slot in sorted(want):
+        if lanes[slot] != want[slot]:
+            errors += 1
+            if errors <= 4:
+                dut._log.error("cycle %d\n got  %s\n want %s", slot, lanes[slot], want[slot])
+    assert errors == 0, f"{errors} of {len(want)} output cycles differ"
+    assert detections == expected.detections, (
+        f"detections {detections}, expected {expected.detections}")
+    dut._log.info("%d output cycles and %d detections match", len(want), len(detections))
+
+
+def seed_of(name: str) -> int:
+    return int(os.environ.get("ACQ_SEED", "1")) * 1000 + sum(map(ord, name))
+
+
+async def start_clock(dut) -> None:
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    await reset(dut)
+
+
+async def random_case(dut, length: int, cycles: int, tag_start: int, name: str) -> None:
+    rng = np.random.default_rng(seed_of(name))
+    pos, neg = random_code(rng, length)
+    cfg = Config(length=length, pos=pos, neg=neg, kappa=int(rng.integers(0, 256)),
+                 warmup=int(rng.integers(0, 3)), dwell=int(rng.integers(0, 3)),
+                 lam=int(rng.integers(0, 16)), tag_start=tag_start)
+    stream = random_stream(rng, length, cycles)
+    _, latency = acq_ref.latency(length)
+    slots = cycles + latency + acq_ref.EXTRA_STAGES + 4
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    compare(dut, acq_ref.expected(cfg, stream, slots), lanes, detections, slots)
+    assert len(lanes) > cycles // 3
+
+
+@cocotb.test()
+async def correlator_l8(dut):
+    """Random code, samples and flags at L = 8, timebase wrapping mid-stream."""
+    await start_clock(dut)
+    await random_case(dut, 8, 1500, TIME_MASK + 1 - 192 * 700, "l8")
+
+
+@cocotb.test()
+async def correlator_l31(dut):
+    """Random code, samples and flags at L = 31."""
+    await start_clock(dut)
+    await random_case(dut, 31, 1800, 0x12_3456_7890, "l31")
+
+
+@cocotb.test()
+async def correlator_l127(dut):
+    """Random code, samples and flags at L = 127, timebase wrapping inside the span."""
+    await start_clock(dut)
+    await random_case(dut, 127, 2600, TIME_MASK + 1 - 192 * 100 + 17, "l127")
+
+
+@cocotb.test()
+async def abort_and_restart(dut):
+    """Abort in mid-stream, then a new operation with another code length."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("abort"))
+    pos, neg = random_code(rng, 16)
+    cfg = Config(length=16, pos=pos, neg=neg, tag_start=5000, abort_at=300)
+    stream = random_stream(rng, 16, 600, gaps=False)
+    slots = 600
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    compare(dut, acq_ref.expected(cfg, stream, slots), lanes, detections, slots)
+    assert max(lanes) == 300, "output must stop in the cycle after abort"
+
+    pos, neg = random_code(rng, 11)
+    cfg = Config(length=11, pos=pos, neg=neg, tag_start=77)
+    stream = random_stream(rng, 11, 700)
+    slots = 760
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    compare(dut, acq_ref.expected(cfg, stream, slots), lanes, detections, slots)
+
+
+async def preamble_case(dut, name: str, cfg: Config, cycles: int, amplitude: float,
+                        sigma: float, first_lag: int):
+    rng = np.random.default_rng(seed_of(name))
+    stream = preamble_stream(rng, cfg, cycles, first_lag, amplitude, sigma)
+    slots = cycles + acq_ref.latency(cfg.length)[1] + acq_ref.EXTRA_STAGES + 4
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    expected = acq_ref.expected(cfg, stream, slots)
+    compare(dut, expected, lanes, detections, slots)
+    return expected
+
+
+def peak_distance(cfg: Config, time: int, first_lag: int) -> int:
+    """Distance in lags from a detected time to the nearest true peak."""
+    taps = acq_ref.CHIP_NS * cfg.length
+    lag = ((time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+    offset = (lag - first_lag) % taps
+    return min(offset, taps - offset)
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    """Reset in mid-stream, then a start in the first cycle after reset ends."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("reset"))
+    pos, neg = random_code(rng, 9, zero_fraction=0.0)
+    cfg = Config(length=9, pos=pos & 0x1FF, neg=neg & 0x1FF, kappa=0x80, rho_shift=2,
+                 lam=0x0C, warmup=2, dwell=2, tag_start=123 << 8)
+    cycles = 800
+    stream = preamble_stream(rng, cfg, cycles, 30, 8.0, 6.0)
+    words = acq_ref.to_words(stream)
+    Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
+    apply_config(dut, cfg)
+    dut.length.value = len(words)
+    dut.load_request.value = 1 - int(dut.load_request.value)
+    await ClockCycles(dut.clk, 2)
+    dut.go_request.value = 1 - int(dut.go_request.value)
+    await RisingEdge(dut.clk)
+    # cycles 0 to cut - 1 of the first operation run before reset
+    cut = 150
+    await ClockCycles(dut.clk, cut)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    dut.go_request.value = 1 - int(dut.go_request.value)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    slots = cycles + acq_ref.latency(9)[1] + acq_ref.EXTRA_STAGES + 4
+    await ClockCycles(dut.clk, slots + 1)
+    dut.dump_request.value = 1 - int(dut.dump_request.value)
+    await ClockCycles(dut.clk, 2)
+    runs = read_record(split=True)
+    assert len(runs) == 2, "the second operation must start right after reset"
+    first = acq_ref.expected(cfg, stream, slots)
+    first.lanes = {slot: rec for slot, rec in first.lanes.items() if slot < cut}
+    first.detections = [d for d in first.detections if d[0] < cut]
+    assert first.lanes, "the first operation must produce lags before reset"
+    compare(dut, first, *runs[0], cut)
+    second = acq_ref.expected(cfg, stream, slots)
+    compare(dut, second, *runs[1], slots)
+    assert len(second.detections) == 1
+
+
+@cocotb.test()
+async def acquisition(dut):
+    """Preamble in noise: the verified peak matches the reference and the true peak."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("acquisition"))
+    pos, neg = random_code(rng, 31, zero_fraction=0.0)
+    cfg = Config(length=31, pos=pos & ((1 << 31) - 1), neg=neg & ((1 << 31) - 1),
+                 kappa=0x80, rho_shift=3, lam=0x0C, warmup=3, dwell=2,
+                 tag_start=0xFF_FFFF_0000)
+    first_lag = 101
+    expected = await preamble_case(dut, "acquisition", cfg, 1400, 6.0, 8.0, first_lag)
+    assert len(expected.detections) == 1, "the preamble must be acquired"
+    assert peak_distance(cfg, expected.detections[0][1], first_lag) <= 1
+
+
+@cocotb.test()
+async def listen_window(dut):
+    """The listen window keeps a correct phase and rejects every lag away from a wrong one."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("window"))
+    pos, neg = random_code(rng, 31, zero_fraction=0.0)
+    length = 31
+    taps = acq_ref.CHIP_NS * length
+    first_lag = 57
+    tag_start = 0x40_0000_0000
+    true_time = tag_start + acq_ref.UNITS * first_lag
+    for shift, name in ((0, "window_right"), (taps // 2, "window_wrong")):
+        phase_time = (true_time - 9 * taps * acq_ref.UNITS + shift * acq_ref.UNITS) & TIME_MASK
+        cfg = Config(length=length, pos=pos & ((1 << 31) - 1), neg=neg & ((1 << 31) - 1),
+                     kappa=0x80, rho_shift=3, lam=0x0C, warmup=3, dwell=2,
+                     window_enable=1, window_ns=3, phase_valid=1, phase_time=phase_time,
+                     period_ns=taps, tag_start=tag_start)
+        expected = await preamble_case(dut, name, cfg, 1400, 6.0, 8.0, first_lag)
+        period = taps * acq_ref.UNITS
+        for _, time in expected.detections:
+            delta = ((time - phase_time) & TIME_MASK) % period
+            assert delta <= cfg.window_ns * 64 or delta >= period - cfg.window_ns * 64
+        if shift == 0:
+            assert len(expected.detections) == 1, "the preamble must be acquired in the window"
+        else:
+            for _, time in expected.detections:
+                assert peak_distance(cfg, time, first_lag) > 1
+
+
+@cocotb.test()
+async def decision_in_noise(dut):
+    """Noise with loose thresholds: candidates, dropped dwells and a detection, all exact."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("noise"))
+    totals = {"candidates": 0, "passes": 0, "drops": 0}
+    for length, dwell, lam in ((8, 3, 10), (12, 2, 11), (8, 0, 12), (9, 6, 13)):
+        pos, neg = random_code(rng, length, zero_fraction=0.1)
+        cfg = Config(length=length, pos=pos, neg=neg, kappa=int(rng.integers(40, 70)),
+                     rho_shift=int(rng.integers(1, 4)), lam=lam,
+                     warmup=1, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
+        cycles = 1200
+        zeros = np.zeros(cycles, dtype=np.int64)
+        stream = Stream(np.ones(cycles, dtype=np.int64), zeros.copy(), zeros.copy(),
+                        zeros.copy(), np.ones((cycles, 3), dtype=np.int64),
+                        np.zeros((cycles, 3), dtype=np.int64),
+                        np.clip(np.rint(rng.normal(0, 10, (cycles, 3))), -64, 63).astype(np.int64),
+                        np.clip(np.rint(rng.normal(0, 10, (cycles, 3))), -64, 63).astype(np.int64))
+        slots = cycles + acq_ref.latency(length)[1] + acq_ref.EXTRA_STAGES + 4
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        expected = acq_ref.expected(cfg, stream, slots)
+        compare(dut, expected, lanes, detections, slots)
+        dut._log.info("L %d dwell %d: %s", length, dwell, expected.stats)
+        for key in totals:
+            totals[key] += expected.stats[key]
+
+    # a short burst of preamble: the candidate forms, then its dwell fails
+    pos, neg = random_code(rng, 8, zero_fraction=0.0)
+    cfg = Config(length=8, pos=pos & 0xFF, neg=neg & 0xFF, kappa=0x40, rho_shift=1, lam=12,
+                 warmup=1, dwell=10, tag_start=0)
+    cycles = 900
+    stream = preamble_stream(rng, cfg, cycles, 5, 10.0, 6.0)
+    burst = preamble_stream(rng, cfg, cycles, 5, 0.0, 6.0)
+    stream.xi[85:] = burst.xi[85:]
+    stream.xq[85:] = burst.xq[85:]
+    slots = cycles + acq_ref.latency(8)[1] + acq_ref.EXTRA_STAGES + 4
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    expected = acq_ref.expected(cfg, stream, slots)
+    compare(dut, expected, lanes, detections, slots)
+    dut._log.info("burst: %s", expected.stats)
+    for key in totals:
+        totals[key] += expected.stats[key]
+    assert totals["candidates"] > 0 and totals["passes"] > 0 and totals["drops"] > 0, totals
+
+
+@cocotb.test()
+async def dwell_neighbour_lags(dut):
+    """A peak that moves by one lag per symbol passes the dwell through the side lags."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("neighbours"))
+    # a code with low periodic sidelobes, so that only the main lobe is a candidate
+    best = None
+    for _ in range(300):
+        draw = rng.choice([-1, 1], size=16)
+        sidelobe = max(abs(int(np.dot(draw, np.roll(draw, shift)))) for shift in range(1, 16))
+        if best is None or sidelobe < best[0]:
+            best = (sidelobe, draw)
+    pos = sum(1 << k for k in range(16) if best[1][k] > 0)
+    neg = sum(1 << k for k in range(16) if best[1][k] < 0)
+    side_passes = 0
+    for drift in (-1, 1):
+        cfg = Config(length=16, pos=pos, neg=neg, kappa=0xC0, rho_shift=0,
+                     lam=12, warmup=1, dwell=1, tag_start=3 << 30)
+        taps = acq_ref.CHIP_NS * cfg.length
+        cycles = 700
+        stream = preamble_stream(rng, cfg, cycles, 40, 10.0, 5.0, spacing=taps + drift)
+        slots = cycles + acq_ref.latency(16)[1] + acq_ref.EXTRA_STAGES + 4
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        expected = acq_ref.expected(cfg, stream, slots)
+        compare(dut, expected, lanes, detections, slots)
+        dut._log.info("drift %d: %s", drift, expected.stats)
+        assert len(expected.detections) == 1
+        side_passes += expected.stats["side_passes"]
+    assert side_passes > 0, "no dwell symbol passed on a side lag alone"
+
+
+@cocotb.test()
+async def hold_restarts_warmup(dut):
+    """A gain-settling hold during the warm-up restarts the mean and the warm-up."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("hold"))
+    pos, neg = random_code(rng, 8, zero_fraction=0.0)
+    cfg = Config(length=8, pos=pos & 0xFF, neg=neg & 0xFF, kappa=0x80, rho_shift=2,
+                 lam=0x0C, warmup=2, dwell=1, tag_start=1 << 20)
+    cycles = 900
+    stream = preamble_stream(rng, cfg, cycles, 13, 8.0, 6.0)
+    stream.hold[120:140] = 1
+    slots = cycles + acq_ref.latency(8)[1] + acq_ref.EXTRA_STAGES + 4
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    expected = acq_ref.expected(cfg, stream, slots)
+    compare(dut, expected, lanes, detections, slots)
+    assert any(not armed for _, armed, _ in expected.arm_events), "the hold must disarm"
+    assert len(expected.detections) == 1

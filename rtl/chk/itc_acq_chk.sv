@@ -1,0 +1,107 @@
+// verilator lint_off SYNCASYNCNET
+// the assertions sample rst_n in their disable condition, the counter resets on it
+module itc_acq_chk
+  import itc_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input cmd_t                           ctl_rx_cmd,
+    input acq_stream_t                    acq_unit_stream,
+    input acq_detect_t                    acq_trk_detect,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                           active,
+    input tap_t                           sym_taps,
+    input logic        [  CODE_LEN_W-1:0] flag_slot,
+    input logic        [CODE_LEN_MAX-1:0] coef_plus,
+    input logic        [CODE_LEN_MAX-1:0] coef_minus,
+    input logic                           arm_valid,
+    input logic                           fill_done,
+    input logic                           phase_ready,
+    input logic        [    LED_TS_W-1:0] phase_ns,
+    input logic        [    LED_TS_W-1:0] period
+);
+
+  logic detected;
+
+  // detections since start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detected <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      detected <= 1'b0;
+    end else if (acq_trk_detect.valid) begin
+      detected <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // output stream
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    a_tap_range :
+    assert property (acq_unit_stream.valid |-> acq_unit_stream.lane[k].tap < sym_taps);
+    a_sym_start_tap :
+    assert property (acq_unit_stream.lane[k].sym_start |-> acq_unit_stream.lane[k].tap == '0);
+    a_flags_need_valid :
+    assert property (
+      acq_unit_stream.lane[k].sym_start || acq_unit_stream.lane[k].use_lag
+      |-> acq_unit_stream.valid);
+    a_eps_measured :
+    assert property (
+      acq_unit_stream.lane[k].eps != '0
+      |-> acq_unit_stream.valid && !acq_unit_stream.hold && !acq_unit_stream.framed);
+  end
+
+  a_idle_quiet :
+  assert property (!active |-> !acq_unit_stream.valid);
+  a_start_when_idle :
+  assert property (ctl_rx_cmd.start |-> !active);
+
+  // coefficients
+  a_coef_ternary :
+  assert property (active |-> (coef_plus & coef_minus) == '0);
+  a_coef_above_length :
+  assert property (active |-> ((coef_plus | coef_minus) >> (flag_slot + 1'b1)) == '0);
+
+  // detection
+  a_detect_once :
+  assert property (acq_trk_detect.valid |-> !detected);
+  a_detect_active :
+  assert property (acq_trk_detect.valid |-> active);
+  a_detect_armed :
+  assert property (acq_trk_detect.valid |-> $past(arm_valid));
+  a_arm_after_fill :
+  assert property (arm_valid |-> fill_done);
+
+  // listen window phase
+  a_phase_range :
+  assert property (phase_ready |-> phase_ns < period);
+
+  c_detect :
+  cover property (acq_trk_detect.valid);
+  c_hold_in_stream :
+  cover property (acq_unit_stream.valid && acq_unit_stream.hold);
+
+endmodule
+
+bind itc_acq itc_acq_chk u_acq_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_rx_cmd     (ctl_rx_cmd),
+    .active         (active),
+    .acq_unit_stream(acq_unit_stream),
+    .acq_trk_detect (acq_trk_detect),
+    .sym_taps       (sym_taps),
+    .flag_slot      (flag_slot),
+    .coef_plus      (coef_plus),
+    .coef_minus     (coef_minus),
+    .arm_valid      (arm_valid),
+    .fill_done      (u_stat.fill_done),
+    .phase_ready    (u_tl.phase_ready),
+    .phase_ns       (u_tl.phase_ns),
+    .period         (u_tl.period)
+);

@@ -1,0 +1,270 @@
+module itc_acq
+  import itc_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // the unit reads only its own fields of the shared configuration and command
+    input  rx_cfg_t        ctl_rx_cfg,
+    input  cmd_t           ctl_rx_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input  trk_stream_t    trk_acq_stream,
+    input  cir_tl_stream_t cir_acq_tl,
+    input  led_phase_t     led_acq_phase,
+    output acq_stream_t    acq_unit_stream,
+    output acq_detect_t    acq_trk_detect
+);
+
+  localparam int unsigned SPAN_W = TAP_W;
+  localparam int unsigned WARM_W = $bits(ctl_rx_cfg.acq.warmup) + TAP_W;
+  localparam int unsigned SYM_UNITS_W = TAP_W + UNIT_SHIFT;
+  localparam int unsigned CHIP_SHIFT = $clog2(CHIP_NS);
+
+  typedef logic [CODE_LEN_MAX-1:0] code_vec_t;
+
+  logic                                    active;
+  logic                                    take;
+  logic                                    pipe_en;
+  logic                                    flush;
+
+  logic        [ CODE_LEN_W-1:0]           code_len;
+  code_vec_t                               plus_rev;
+  code_vec_t                               minus_rev;
+  code_vec_t                               coef_plus_next;
+  code_vec_t                               coef_minus_next;
+  logic        [ CODE_LEN_W-1:0]           n_minus_next;
+  logic        [            1:0]           align_next;
+
+  code_vec_t                               coef_plus;
+  code_vec_t                               coef_minus;
+  logic        [ CODE_LEN_W-1:0]           n_minus;
+  logic        [            1:0]           align;
+  logic        [     SPAN_W-1:0]           span_len;
+  logic        [ CODE_LEN_W-1:0]           flag_slot;
+  tb_t                                     tag_offset;
+  tap_t                                    sym_taps;
+  logic        [SYM_UNITS_W-1:0]           sym_units;
+  logic        [     WARM_W-1:0]           warm_lags;
+
+  acq_stream_t                             corr_s3;
+  acq_stream_t                             stream_s4;
+  acq_stream_t                             stream_s5;
+  acq_stream_t                             stream_s6;
+  acq_stream_t                             stream_s7;
+  acq_stream_t                             stream_next;
+
+  logic                                    tap_started;
+  logic                                    sym_seen;
+  tap_t                                    tap_next;
+  sym_t                                    sym_last;
+  logic                                    tap_started_next;
+  logic                                    sym_seen_next;
+  tap_t                                    tap_next_next;
+  sym_t                                    sym_last_next;
+
+  logic signed [      LANES-1:0][TL_W-1:0] eps_s7;
+  logic                                    arm_valid;
+  tb_t                                     arm_time;
+
+  function automatic logic [1:0] mod3(input logic [CODE_LEN_W-1:0] value);
+    logic [2:0] rest;
+    rest = '0;
+    for (int b = CODE_LEN_W - 1; b >= 0; b--) begin
+      rest = {rest[1:0], value[b]};
+      if (rest >= 3'd3) rest = rest - 3'd3;
+    end
+    return rest[1:0];
+  endfunction
+
+  // operation state
+  assign take    = (ctl_rx_cmd.start | active) & ~ctl_rx_cmd.abort;
+  assign pipe_en = ctl_rx_cmd.start | active;
+  assign flush   = ctl_rx_cmd.start | ctl_rx_cmd.abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (flush) begin
+      active <= ~ctl_rx_cmd.abort;
+    end
+  end
+
+  // coefficient slots: slot s holds chip L - 1 - s
+  assign code_len = ctl_rx_cfg.code.len;
+
+  always_comb begin
+    code_vec_t plus_chip;
+    code_vec_t minus_chip;
+    plus_chip  = ctl_rx_cfg.code.pos & ~ctl_rx_cfg.code.neg;
+    minus_chip = ctl_rx_cfg.code.neg & ~ctl_rx_cfg.code.pos;
+    for (int s = 0; s < CODE_LEN_MAX; s++) begin
+      plus_rev[s]  = plus_chip[CODE_LEN_MAX-1-s];
+      minus_rev[s] = minus_chip[CODE_LEN_MAX-1-s];
+    end
+    coef_plus_next = plus_rev >> (CODE_LEN_W'(CODE_LEN_MAX) - code_len);
+    coef_minus_next = minus_rev >> (CODE_LEN_W'(CODE_LEN_MAX) - code_len);
+    n_minus_next = '0;
+    for (int s = 0; s < CODE_LEN_MAX; s++) begin
+      n_minus_next = n_minus_next + CODE_LEN_W'(coef_minus_next[s]);
+    end
+    align_next = mod3(code_len - 1'b1);
+  end
+
+  // the configuration is stable from the cycle before start, so the derived
+  // values follow it while idle (and in reset) and are in place in the start cycle
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      coef_plus <= coef_plus_next;
+      coef_minus <= coef_minus_next;
+      n_minus <= n_minus_next;
+      align <= align_next;
+      span_len <= SPAN_W'({code_len - 1'b1, CHIP_SHIFT'(0)}) + SPAN_W'(LANES);
+      flag_slot <= code_len - 1'b1;
+      tag_offset <= tb_t'({
+        SPAN_W'({code_len - 1'b1, CHIP_SHIFT'(0)}) + SPAN_W'(align_next), UNIT_SHIFT'(0)
+      });
+      sym_taps <= tap_t'({code_len, CHIP_SHIFT'(0)});
+      sym_units <= SYM_UNITS_W'({code_len, CHIP_SHIFT'(0), UNIT_SHIFT'(0)});
+      warm_lags <= ctl_rx_cfg.acq.warmup * tap_t'({code_len, CHIP_SHIFT'(0)});
+    end
+  end
+
+  // correlator
+  itc_acq_corr #(
+      .SPAN_W(SPAN_W)
+  ) u_corr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take          (take),
+      .pipe_en       (pipe_en),
+      .start         (ctl_rx_cmd.start),
+      .flush         (flush),
+      .align         (align),
+      .span_len      (span_len),
+      .flag_slot     (flag_slot),
+      .tag_offset    (tag_offset),
+      .trk_acq_stream(trk_acq_stream),
+      .coef_plus     ({LANES{coef_plus}}),
+      .coef_minus    ({LANES{coef_minus}}),
+      .n_minus       ({LANES{n_minus}}),
+      .corr_s3       (corr_s3)
+  );
+
+  // tap and symbol numbers, in lane order
+  always_comb begin
+    tap_t tap;
+    sym_t sym;
+    logic seen;
+    logic go;
+
+    go = tap_started | corr_s3.valid;
+    tap = tap_next;
+    sym = sym_last;
+    seen = sym_seen;
+    stream_next = corr_s3;
+    for (int k = 0; k < LANES; k++) begin
+      logic [TAP_W:0] step;
+      if (corr_s3.lane[k].sym_start) begin
+        tap  = '0;
+        sym  = sym + 1'b1;
+        seen = 1'b1;
+      end
+      stream_next.lane[k].tap = go ? tap : '0;
+      if (k == 0) begin
+        stream_next.sym = sym;
+      end
+      step = {1'b0, tap} + (TAP_W + 1)'(seen ? corr_s3.lane[k].use_lag : 1'b1);
+      tap  = step == {1'b0, sym_taps} ? '0 : step[TAP_W-1:0];
+    end
+    tap_started_next = go;
+    sym_seen_next    = seen;
+    tap_next_next    = go ? tap : '0;
+    sym_last_next    = sym;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_started <= 1'b0;
+      sym_seen    <= 1'b0;
+      tap_next    <= '0;
+      sym_last    <= '1;
+    end else if (flush) begin
+      tap_started <= 1'b0;
+      sym_seen    <= 1'b0;
+      tap_next    <= '0;
+      sym_last    <= '1;
+    end else if (pipe_en) begin
+      tap_started <= tap_started_next;
+      sym_seen    <= sym_seen_next;
+      tap_next    <= tap_next_next;
+      sym_last    <= sym_last_next;
+    end
+  end
+
+  // output stream stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_s4 <= '0;
+      stream_s5 <= '0;
+      stream_s6 <= '0;
+      stream_s7 <= '0;
+    end else begin
+      if (pipe_en) begin
+        stream_s4 <= stream_next;
+        stream_s5 <= stream_s4;
+        stream_s6 <= stream_s5;
+        stream_s7 <= stream_s6;
+      end
+      if (flush) begin
+        stream_s4.valid <= 1'b0;
+        stream_s5.valid <= 1'b0;
+        stream_s6.valid <= 1'b0;
+        stream_s7.valid <= 1'b0;
+      end
+    end
+  end
+
+  // statistic
+  itc_acq_stat #(
+      .WARM_W(WARM_W)
+  ) u_stat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe_en  (pipe_en),
+      .flush    (flush),
+      .acq_cfg  (ctl_rx_cfg.acq),
+      .warm_lags(warm_lags),
+      .corr_s3  (corr_s3),
+      .stream_s5(stream_s5),
+      .eps_s7   (eps_s7),
+      .arm_valid(arm_valid),
+      .arm_time (arm_time)
+  );
+
+  always_comb begin
+    acq_unit_stream = stream_s7;
+    for (int k = 0; k < LANES; k++) begin
+      acq_unit_stream.lane[k].use_lag   = stream_s7.lane[k].use_lag & stream_s7.valid;
+      acq_unit_stream.lane[k].sym_start = stream_s7.lane[k].sym_start & stream_s7.valid;
+      acq_unit_stream.lane[k].eps       = eps_s7[k];
+    end
+  end
+
+  // decision
+  itc_acq_tl #(
+      .SYM_UNITS_W(SYM_UNITS_W)
+  ) u_tl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (ctl_rx_cmd.start),
+      .abort         (ctl_rx_cmd.abort),
+      .acq_cfg       (ctl_rx_cfg.acq),
+      .sym_units     (sym_units),
+      .arm_valid     (arm_valid),
+      .arm_time      (arm_time),
+      .cir_acq_tl    (cir_acq_tl),
+      .led_acq_phase (led_acq_phase),
+      .acq_trk_detect(acq_trk_detect)
+  );
+
+endmodule

@@ -1,0 +1,285 @@
+module itc_acq_tl
+  import itc_pkg::*;
+#(
+    parameter int unsigned SYM_UNITS_W = 16
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic                             abort,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the fields of the shared structs that the decision needs are read
+    input  acq_cfg_t                         acq_cfg,
+    input  cir_tl_stream_t                   cir_acq_tl,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           [SYM_UNITS_W-1:0] sym_units,
+    input  logic                             arm_valid,
+    input  tb_t                              arm_time,
+    input  led_phase_t                       led_acq_phase,
+    output acq_detect_t                      acq_trk_detect
+);
+
+  localparam int unsigned LAMBDA_W = $bits(acq_cfg.lambda);
+  localparam int unsigned LAMBDA_FRAC = 4;
+  localparam int unsigned THR_W = TL_W + LAMBDA_W;
+  localparam int unsigned DWELL_W = $bits(acq_cfg.dwell);
+  localparam int unsigned PERIOD_W = LED_TS_W;
+  localparam int unsigned PHASE_W = PERIOD_W + UNIT_SHIFT;
+  localparam int unsigned DIVIDEND_W = TB_W - UNIT_SHIFT;
+  localparam int unsigned STEPS_PER_CYCLE = 2;
+  localparam int unsigned PHASE_CYCLES = DIVIDEND_W / STEPS_PER_CYCLE;
+  localparam int unsigned PHASE_COUNT_W = $clog2(PHASE_CYCLES + 1);
+  localparam tb_t LANE_UNITS = tb_t'(UNITS_PER_NS);
+  localparam tb_t CYCLE_UNITS = tb_t'(TB_STEP);
+
+  typedef enum logic [1:0] {
+    ST_IDLE   = 2'd0,
+    ST_SEARCH = 2'd1,
+    ST_DWELL  = 2'd2,
+    ST_DONE   = 2'd3
+  } state_e;
+
+  typedef logic signed [TB_W-1:0] stime_t;
+  typedef logic [PERIOD_W-1:0] period_t;
+  typedef logic signed [TL_W-1:0] ef_t;
+
+  localparam stime_t LANE_STEP = stime_t'(UNITS_PER_NS);
+
+  state_e                                 state;
+  logic                                   flush;
+
+  logic                                   valid_s1;
+  tb_t                                    tag_s1;
+  tb_t                                    tag_ahead_s1;
+  ef_t     [        LANES-1:0]            ef_s1;
+  logic    [        LANES-1:0][THR_W-1:0] thr_s1;
+
+  logic    [        LANES-1:0]            hit;
+  logic    [        LANES-1:0]            armed;
+  logic    [        LANES-1:0]            in_window;
+  logic    [        LANES-1:0]            in_triple;
+  logic    [        LANES-1:0]            closing;
+  logic    [        LANES-1:0]            qualifies;
+  stime_t                                 arm_delta;
+  stime_t                                 dwell_delta;
+  tb_t     [        LANES-1:0]            lane_time;
+
+  tb_t                                    cand_centre;
+  logic    [      DWELL_W-1:0]            dwell_count;
+  logic                                   triple_hit;
+
+  logic                                   win_active;
+  period_t                                period;
+  logic    [      PHASE_W-1:0]            period_units;
+  logic    [      PHASE_W-1:0]            half_width;
+  logic                                   have_last;
+  tb_t                                    next_tag;
+  logic                                   contiguous;
+  logic                                   phase_busy;
+  logic                                   phase_ready;
+  logic    [PHASE_COUNT_W-1:0]            phase_count;
+  logic    [   DIVIDEND_W-1:0]            dividend;
+  period_t                                remainder;
+  logic    [   UNIT_SHIFT-1:0]            phase_frac;
+  period_t                                offset_ns;
+  period_t                                phase_ns;
+  period_t                                phase_cur;
+  period_t                                offset_cur;
+  period_t                                remainder_next;
+  logic    [   DIVIDEND_W-1:0]            dividend_next;
+  tb_t                                    phase_start;
+
+  function automatic period_t add_mod(input period_t value, input period_t step,
+                                      input period_t modulus);
+    logic [PERIOD_W:0] sum;
+    sum = {1'b0, value} + {1'b0, step};
+    if (sum >= {1'b0, modulus}) sum = sum - {1'b0, modulus};
+    return sum[PERIOD_W-1:0];
+  endfunction
+
+  assign flush = start | abort;
+
+  // stage 1: threshold product
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else if (flush) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= cir_acq_tl.valid && state != ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cir_acq_tl.valid) begin
+      tag_s1 <= cir_acq_tl.tag;
+      tag_ahead_s1 <= cir_acq_tl.tag + tb_t'(sym_units);
+      for (int k = 0; k < LANES; k++) begin
+        ef_s1[k]  <= cir_acq_tl.lane[k].ef;
+        thr_s1[k] <= acq_cfg.lambda * cir_acq_tl.lane[k].ea;
+      end
+    end
+  end
+
+  // lane tests
+  always_comb begin
+    arm_delta   = stime_t'(tag_s1 - arm_time);
+    dwell_delta = stime_t'(tag_s1 - cand_centre);
+    for (int k = 0; k < LANES; k++) begin
+      lane_time[k] = tag_s1 + tb_t'(k) * LANE_UNITS;
+      hit[k] = valid_s1 && ef_s1[k] > 0 && THR_W'({ef_s1[k], LAMBDA_FRAC'(0)}) >= thr_s1[k];
+      // lane k lies 64k after the tag, so compare the tag difference with shifted constants
+      armed[k] = arm_valid && arm_delta >= -LANE_STEP * stime_t'(k);
+      in_triple[k] = dwell_delta == -LANE_STEP - LANE_STEP * stime_t'(k)
+                   || dwell_delta == -LANE_STEP * stime_t'(k)
+                   || dwell_delta == LANE_STEP - LANE_STEP * stime_t'(k);
+      closing[k] = dwell_delta >= LANE_STEP - LANE_STEP * stime_t'(k);
+      qualifies[k] = valid_s1 && armed[k] && in_window[k] && hit[k];
+    end
+  end
+
+  // listen window: running phase of the returned lag times modulo the period
+  assign period = led_acq_phase.period_ns;
+  assign period_units = {period, UNIT_SHIFT'(0)};
+  assign half_width = {acq_cfg.window_ns, UNIT_SHIFT'(0)};
+  assign win_active = acq_cfg.window_enable && led_acq_phase.valid && period != '0;
+  assign contiguous = have_last && tag_s1 == next_tag;
+  assign phase_cur = add_mod(phase_ns, period_t'(LANES), period);
+  assign offset_cur = (valid_s1 && contiguous) ? add_mod(
+      offset_ns, period_t'(LANES), period
+  ) : offset_ns;
+  assign phase_start = tag_s1 - led_acq_phase.phase_time;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [PHASE_W-1:0] delta;
+      delta = {add_mod(phase_cur, period_t'(k), period), phase_frac};
+      in_window[k] = !win_active
+                || (phase_ready && contiguous
+                    && (delta <= half_width
+                        || {1'b0, delta} >= {1'b0, period_units} - {1'b0, half_width}));
+    end
+  end
+
+  // two restoring remainder steps per cycle
+  always_comb begin
+    logic [PERIOD_W:0] partial;
+    remainder_next = remainder;
+    dividend_next  = dividend;
+    for (int n = 0; n < STEPS_PER_CYCLE; n++) begin
+      partial = {remainder_next, dividend_next[DIVIDEND_W-1]};
+      if (partial >= {1'b0, period}) partial = partial - {1'b0, period};
+      remainder_next = partial[PERIOD_W-1:0];
+      dividend_next  = {dividend_next[DIVIDEND_W-2:0], 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_last   <= 1'b0;
+      next_tag    <= '0;
+      phase_busy  <= 1'b0;
+      phase_ready <= 1'b0;
+      phase_count <= '0;
+      dividend    <= '0;
+      remainder   <= '0;
+      phase_frac  <= '0;
+      offset_ns   <= '0;
+      phase_ns    <= '0;
+    end else if (flush) begin
+      have_last   <= 1'b0;
+      phase_busy  <= 1'b0;
+      phase_ready <= 1'b0;
+    end else if (win_active) begin
+      if (valid_s1) begin
+        have_last <= 1'b1;
+        next_tag  <= tag_s1 + CYCLE_UNITS;
+      end
+      if (valid_s1 && !contiguous) begin
+        phase_busy  <= 1'b1;
+        phase_ready <= 1'b0;
+        phase_count <= PHASE_COUNT_W'(PHASE_CYCLES);
+        dividend    <= phase_start[TB_W-1:UNIT_SHIFT];
+        phase_frac  <= phase_start[UNIT_SHIFT-1:0];
+        remainder   <= '0;
+        offset_ns   <= '0;
+      end else if (phase_busy) begin
+        dividend    <= dividend_next;
+        remainder   <= remainder_next;
+        phase_count <= phase_count - 1'b1;
+        offset_ns   <= offset_cur;
+        if (phase_count == PHASE_COUNT_W'(1)) begin
+          phase_busy  <= 1'b0;
+          phase_ready <= 1'b1;
+          phase_ns    <= add_mod(remainder_next, offset_cur, period);
+        end
+      end else if (phase_ready && valid_s1) begin
+        phase_ns <= phase_cur;
+      end
+    end
+  end
+
+  // candidate, dwell and detection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state          <= ST_IDLE;
+      cand_centre    <= '0;
+      dwell_count    <= '0;
+      triple_hit     <= 1'b0;
+      acq_trk_detect <= '0;
+    end else begin
+      acq_trk_detect.valid <= 1'b0;
+      if (abort) begin
+        state <= ST_IDLE;
+      end else if (start) begin
+        state <= ST_SEARCH;
+      end else begin
+        case (state)
+          ST_SEARCH: begin
+            if (|qualifies) begin
+              for (int k = LANES - 1; k >= 0; k--) begin
+                if (qualifies[k]) begin
+                  cand_centre <= tag_ahead_s1 + tb_t'(k) * LANE_UNITS;
+                  acq_trk_detect.peak_time <= lane_time[k];
+                end
+              end
+              dwell_count <= '0;
+              triple_hit  <= 1'b0;
+              if (acq_cfg.dwell == '0) begin
+                acq_trk_detect.valid <= 1'b1;
+                state <= ST_DONE;
+              end else begin
+                state <= ST_DWELL;
+              end
+            end
+          end
+
+          ST_DWELL: begin
+            if (!arm_valid) begin
+              state <= ST_SEARCH;
+            end else if (valid_s1 && |closing) begin
+              if (triple_hit || |(in_triple & hit)) begin
+                if (dwell_count + 1'b1 == acq_cfg.dwell) begin
+                  acq_trk_detect.valid     <= 1'b1;
+                  acq_trk_detect.peak_time <= cand_centre;
+                  state                    <= ST_DONE;
+                end else begin
+                  cand_centre <= cand_centre + tb_t'(sym_units);
+                  dwell_count <= dwell_count + 1'b1;
+                  triple_hit  <= 1'b0;
+                end
+              end else begin
+                state <= ST_SEARCH;
+              end
+            end else if (valid_s1) begin
+              triple_hit <= triple_hit | (|(in_triple & hit));
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+endmodule
