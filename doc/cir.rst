@@ -1,0 +1,222 @@
+CIR banks and engine (itc_cir)
+==============================
+
+itc_cir holds the two CIR banks and the read-modify-write engine that updates them from the correlator stream. Before the symbol framing runs, the engine keeps the Trigg-Leach state of every lag in bank 1 and returns the updated state to acquisition. After the loops are seeded it accumulates exactly the programmed number of symbols into bank 0. It also serves the word reads of first-path detection and the tap reads of the APB CIR windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - itc_cir
+     - Mode and accumulation control, lane decode, word schedule, read ports, status
+   * - itc_cir_lane
+     - Per-lane update pipeline (accumulation and Trigg-Leach operators)
+   * - itc_cir_bank
+     - One bank of six itc_ram_sp 128x64 instances
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - clk, rst_n
+     - in
+     - logic
+     - Clock and asynchronous active-low reset
+   * - ctl_rx_cfg
+     - in
+     - rx_cfg_t
+     - code.len (L, N = 8L), cir (acc_symbols, lock_symbols), acq.rho_shift (r)
+   * - ctl_rx_cmd
+     - in
+     - cmd_t
+     - start and abort
+   * - acq_cir_stream
+     - in
+     - acq_stream_t
+     - Correlator output, three lags per cycle
+   * - cir_acq_tl
+     - out
+     - cir_tl_stream_t
+     - Updated Trigg-Leach state of the same three lags
+   * - cir_rxin_lock
+     - out
+     - logic
+     - Lock, high until the receive ends
+   * - cir_unit_status
+     - out
+     - cir_status_t
+     - acc_done, lock, owned, acc_count, last_sym
+   * - fpd_cir_rd, cir_fpd_rd
+     - in, out
+     - cir_rd_req_t, cir_rd_rsp_t
+     - Word read port for first-path detection
+   * - ctl_cir_rd, cir_ctl_rd
+     - in, out
+     - cir_apb_req_t, cir_apb_rsp_t
+     - Tap read port for the APB windows
+
+Banks
+-----
+
+Each bank is 128 words of 384 bits, built from six itc_ram_sp instances of 128 x 64 that are always enabled and written together. Word w holds taps 8w to 8w + 7. Tap k of a word (k = tap mod 8) occupies bits [48k + 47 : 48k], with the I value in the upper 24 bits and the Q value in the lower 24 bits, which is the packing of cir_word_t. Macro m holds bits [64m + 63 : 64m]. A word is always read and written whole.
+
+Bank 0 holds the preamble CIR as 24-bit signed I and Q sums. While the Trigg-Leach state is kept, bank 1 holds e_f (24-bit signed) in the I half and e_a (24-bit unsigned) in the Q half of every tap. Taps at and above N are never written by the engine.
+
+RAM contents are undefined after reset. The engine therefore never reads a word before it has written it in the same pass: the first visit of a word in a pass writes without reading, and the taps of that word that the visit does not update are written as zero. The rules below define a pass for each operator.
+
+Lanes and stream order
+----------------------
+
+The engine takes the lanes of acq_cir_stream in stream order, lane 0 to lane 2 of one cycle and then the next cycle. Each lane carries its tap and its symbol number. The symbol number of lane j is sym, plus one when a lane k with 0 < k ≤ j of the same cycle has sym_start.
+
+A lane is engaged when it belongs to the current pass of the active operator (defined below) and its tap is below N. An engaged lane is updated when its cycle is valid, the lane has use_lag set and, for the Trigg-Leach operator, the cycle is not held. Every engaged lane occupies its tap in the word being visited. An engaged lane that is not updated leaves its tap unchanged (zero on a first visit).
+
+Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it); only the lane with use_lag set updates the tap.
+
+Trigg-Leach operator
+--------------------
+
+The Trigg-Leach pass runs on bank 1 from the start of the receive until the first framed cycle. A lane is engaged while the receive runs, its cycle is valid and not framed, and its tap is below N. The visited flags of bank 1 are cleared at start, so the first visit of every word in the receive writes without reading and a tap is zero until its first update.
+
+For an updated lane with statistic ε (24-bit signed) and the stored state e_f, e_a of its tap, the new state is
+
+.. code-block:: text
+
+   e_f' = e_f + ((ε   - e_f) >>> r)
+   e_a' = e_a + ((|ε| - e_a) >>> r)
+
+with r = ctl_rx_cfg.acq.rho_shift (0 to 15). The differences are formed in 25-bit signed arithmetic, >>> is an arithmetic shift right (rounding towards minus infinity), and the magnitude of ε = −2^23 is 2^23. Each result lies between the old state and its target, so e_f' fits 24 bits signed and e_a' fits 24 bits unsigned without saturation.
+
+Return stream
+~~~~~~~~~~~~~
+
+Every cycle of acq_cir_stream appears on cir_acq_tl exactly 6 cycles later (input cycle c, output cycle c + 6), with valid, tag and sym copied. Lane j carries the tap of lane j and
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lane
+     - ef, ea
+   * - engaged in the Trigg-Leach pass and updated
+     - The new state e_f', e_a'
+   * - engaged in the Trigg-Leach pass, not updated
+     - The stored state (zero if its word had not been visited before in this receive)
+   * - any other lane
+     - Zero
+
+Accumulation operator
+---------------------
+
+Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane in stream order by the states WAIT, RUN and DONE, with a count C of completed symbols. Lanes of cycles without valid are never engaged and change no state. A cycle holds at most one sym_start lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - State
+     - Lane condition
+     - Action
+   * - WAIT
+     - valid, framed, seeded, sym_start, not held
+     - Enter RUN with C = 0, clear the visited flags of bank 0. The lane is engaged as tap 0 of the first symbol
+   * - RUN
+     - valid and held
+     - Restart: the accumulation is discarded, C = 0, enter WAIT. The lane is not engaged
+   * - RUN
+     - sym_start
+     - The symbol ends: C ← C + 1 and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols, enter DONE and the lane is not engaged. Otherwise the lane is engaged as tap 0 of the next symbol
+   * - RUN
+     - any other lane
+     - Engaged (when its tap is below N)
+   * - DONE
+     - any lane
+     - Not engaged
+
+RUN also ends when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
+
+For an updated lane with correlator output y (14-bit signed I and Q) the tap becomes
+
+.. code-block:: text
+
+   v     = y >>> s                    (I and Q separately)
+   s     = max(0, ceil(log2(acc_symbols)) - 10)
+   acc' = acc + v                    (24-bit two's complement, I and Q separately)
+
+where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it.
+
+A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
+
+Lock
+~~~~
+
+cir_rxin_lock rises when C reaches lock_symbols at a symbol end, at the WAIT to RUN transition when lock_symbols is 0, or when the accumulation enters DONE, whichever comes first. It stays high until the receive ends. It is registered with the engine state, so it rises 2 cycles after the acq_cir_stream cycle of the lane that caused it.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - acc_done
+     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen
+   * - lock
+     - Same as cir_rxin_lock
+   * - owned
+     - High from the cycle after start up to and including the cycle of abort
+   * - acc_count
+     - C, updated 2 cycles after the lane that changed it, zero from start and after a restart
+   * - last_sym
+     - Symbol number of the last completed accumulated symbol, updated with acc_count
+
+Sequence accumulation
+---------------------
+
+The sequence check is not built yet. When it is, the engine will accumulate the K sequence blocks into bank 1 with the accumulation operator and the same tap addresses as the preamble framing. The pass starts with the coefficient switch of the correlator, at lag (p − N/2) mod N of block 0, and covers exactly K·N lags, so every tap, including the taps of a searchback window that wraps through tap 0, sums exactly K lags taken with the code of one block each. The first visit of each word in the pass writes without reading. The word that holds tap p − N/2 is visited at the start and again N lags later: the first visit writes the taps from p − N/2 on and zeros below them, and the second visit reads the word and adds the remaining taps. This is the visited-flag rule of the Trigg-Leach pass, which also starts at any tap, so the engine needs no new mechanism for it.
+
+Word schedule
+-------------
+
+Each visit makes at most one read and one write of its word, on a fixed schedule relative to its lanes. The engine registers the stream (stage s0), decodes the lanes (s1) and updates a lane in two stages (s3, s4). The read of a visit that is not a first visit is issued when its first lane is in s1, so the word arrives in time for s3. The write of a visit is issued when its last lane is in s8, from one of four word buffers. Seven cycles between the read stage and the write stage keep every read and write of a bank in separate cycles for contiguous visits of 7, 8 and 9 lanes, which covers symbols of N − 1, N or N + 1 samples with one slip per symbol at a fixed tap. A shorter distance fails for some of these framings. With L ≥ 8 a word is visited again at the earliest 63 lanes later, after its write. The bound checker asserts that no bank sees two accesses in one cycle, and the unit testbench runs framings with random slips at early and late slip taps under it.
+
+Read ports
+----------
+
+First-path port
+~~~~~~~~~~~~~~~
+
+A request on fpd_cir_rd (req high for one cycle, bank, word address) in cycle c is answered on cir_fpd_rd in cycle c + CIR_RD_LATENCY = c + 2 with valid high and the whole word. Requests can be issued every cycle. First-path detection reads bank 0 only after acc_done, when the engine no longer uses it. A request to a bank in a cycle in which the engine accesses that bank is an error that the bound checker reports.
+
+APB port
+~~~~~~~~
+
+A request on ctl_cir_rd (req high for one cycle, bank, tap, imag) in cycle c is answered on cir_ctl_rd in cycle c + 2 with valid high. When the bank is owned in cycle c or start is pulsed in cycle c, the answer has err = 1 and data 0 and the RAM is not accessed. Otherwise err is 0 and data is the I (imag = 0) or Q (imag = 1) value of the tap, sign-extended from 24 to 32 bits. A tap at or above N of the last receive reads whatever the bank holds. The control unit issues one request at a time.
+
+While a receive runs both banks are owned, so the engine and first-path detection are the only users of the RAMs and an APB read never meets them. Ownership is released by abort, which the control unit pulses at the end of every receive. The word reads of first-path detection need no ownership check, because they are issued only during the receive.
+
+CIR contents seen by software
+-----------------------------
+
+Bank 0 holds a valid preamble CIR after a receive whose timestamp group committed, until the next receive starts. After reset, after an aborted or failed receive and while a receive runs, its contents are undefined. After a receive, bank 1 holds the Trigg-Leach state of acquisition, not a CIR.
+
+Start, abort and reset
+----------------------
+
+start clears the mode, the accumulation state, the count, lock and the visited flags of both banks, and sets owned. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
+
+Checks
+------
+
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.

@@ -1,0 +1,70 @@
+Receive
+-------
+
+A receive searches the ADC stream for the programmed preamble, places the acquired peak at CIR tap p (RX_PEAK), accumulates a fixed number of preamble symbols into the preamble CIR, finds the first path in it, matches the start-of-frame pattern and reports the RX timestamp of the ranging marker. The marker is the start of the first symbol after the pattern, and the timestamp is its arrival at the ADC through the first path, in 1/64 ns on the timebase. The receive antenna delay is not part of the block, so software subtracts it.
+
+Steps
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Step
+     - Behaviour
+   * - Search
+     - The correlator runs on every lag and the Trigg-Leach detector tests each lag after the warm-up. A candidate is verified over the dwell symbols. While settling after a gain step the detector restarts its warm-up
+   * - Seed
+     - The symbol framing starts so that the peak lag falls at tap p. Accumulation waits until the loops have taken their two seed symbols
+   * - Accumulate
+     - Exactly RX_ACC[10:0] symbols are summed into the preamble CIR, starting at a symbol boundary. A gain step before lock discards the sum and restarts it at the first symbol boundary after the gain has settled. Lock is declared after RX_ACC[26:16] symbols without a gain step, and the gain and DC estimate are frozen from then on
+   * - First path
+     - The first path is searched in the accumulated CIR, as described below. Its result is ready within 400 cycles after the last symbol has been accumulated
+   * - Start of frame
+     - Every symbol is decided as +1, 0 or −1 and the last M decisions are compared with the pattern. At least SFD_MATCH of them must agree. The timestamp is ready within 600 cycles after the end of the pattern
+   * - Done
+     - The timestamp and first-path group commits and the receive ends
+
+Results
+~~~~~~~
+
+The timestamp and first-path group commits as one. The CIR taps and magnitudes below refer to the preamble CIR of N = 8·L taps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Register
+     - Meaning
+   * - RX_TS
+     - start time of the marker symbol + 64·(p + d) + fraction, modulo 2^40. The start time is the time of the sample that the framing places at tap 0 of the marker symbol
+   * - FP_INDEX
+     - d, the first-path tap relative to p, from −N/2 to N/2 − 1, and the fraction (0 in this release, because interpolation is not built)
+   * - FP_TAP
+     - The first-path tap and the peak tap, 0 to N − 1
+   * - FP_VALUE
+     - I and Q of the taps before, at and after the first path, modulo N, as accumulated
+   * - PEAK_MAG
+     - Magnitude of the peak tap, the larger of abs(I) and abs(Q) plus a quarter of the smaller
+   * - NOISE
+     - Mean magnitude of a block of 2^k taps centred half a symbol from the peak, with k = min(FPD_CFG0[19:16], ⌊log2 L⌋ + 2)
+   * - THRESHOLD
+     - max(a·NOISE, b·PEAK_MAG), with a = FPD_CFG0[7:0] (u4.4) and b = FPD_CFG0[15:8] (u0.8)
+   * - RX_ACC_COUNT
+     - Number of accumulated symbols, equal to RX_ACC[10:0] for every committed group
+   * - NCO_PHASE, NCO_FREQ_RX
+     - NCO phase and frequency word of the tap-0 sample of the marker symbol
+
+The first path is the oldest tap in the searchback window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], at most N − 1) whose magnitude is strictly above THRESHOLD. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
+
+CIR short
+~~~~~~~~~
+
+The accumulated symbols must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last accumulated symbol is at or after the first pattern symbol (marker symbol − M). The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the two seed symbols and the accumulation.
+
+CIR windows
+~~~~~~~~~~~
+
+CIR0 (0x4000) holds the preamble CIR: tap t at 0x4000 + 8·t (I) and 0x4004 + 8·t (Q), 24-bit signed and sign-extended. CIR1 (0x6000) has the same layout. While a receive runs, both banks belong to the receive pipeline, and a read of either window completes with PSLVERR and zero data. The read is answered in the same way when the receive starts in the cycle of the request. Once the receive has ended, reads return the bank contents.
+
+The banks are RAMs whose contents are undefined after reset, so a window reads meaningful data only after a receive has written it. CIR0 holds the CIR of a frame from the commit of that frame's timestamp group until the next receive starts. Software therefore knows that CIR0 is valid when RX_INFO[16] is set and no receive has been started since the frame in RX_INFO[15:0]. After reset, and after a receive that ended without a group (error or abort), CIR0 is undefined. Taps at and above N read old contents. CIR1 holds the acquisition state of the last receive, not a CIR, until the sequence check is built.

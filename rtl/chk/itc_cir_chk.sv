@@ -1,0 +1,160 @@
+// verilator lint_off SYNCASYNCNET
+// the assertions sample rst_n in their disable condition, the trackers reset on it
+module itc_cir_chk
+  import itc_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input cmd_t                                          ctl_rx_cmd,
+    input acq_stream_t                                   acq_cir_stream,
+    input cir_rd_req_t                                   fpd_cir_rd,
+    input cir_rd_rsp_t                                   cir_fpd_rd,
+    input cir_apb_req_t                                  ctl_cir_rd,
+    input cir_apb_rsp_t                                  cir_ctl_rd,
+    input cir_status_t                                   cir_unit_status,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                          running,
+    input logic                                          lock,
+    input logic                                          acc_enter,
+    input logic         [ ACC_SYM_W-1:0]                 acc_target,
+    input logic         [ CIR_BANKS-1:0]                 bank_en,
+    input logic         [ CIR_BANKS-1:0]                 bank_we,
+    input logic         [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
+    input logic                                          read_valid_s1,
+    input logic                                          read_bank_s1,
+    input logic         [CIR_ADDR_W-1:0]                 read_word_s1,
+    input logic                                          apb_take,
+    input logic         [     LANES-1:0]                 end_s1,
+    input logic         [     LANES-1:0]                 capture_s2,
+    input logic         [     LANES-1:0][           1:0] capture_buffer_s2,
+    input logic         [     LANES-1:0]                 lane_write_s4,
+    input logic         [     LANES-1:0][           1:0] lane_write_buffer_s4
+);
+
+  logic [CIR_BANKS-1:0][CIR_WORDS-1:0] written;
+  logic                                done_seen;
+  logic [CIR_BANKS-1:0][          3:0] users;
+
+  // words written since the pass began
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else begin
+      for (int b = 0; b < CIR_BANKS; b++) begin
+        if (ctl_rx_cmd.start || (b == 0 && acc_enter)) begin
+          written[b] <= '0;
+        end else if (bank_en[b] && bank_we[b]) begin
+          written[b][bank_addr[b]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      done_seen <= 1'b0;
+    end else if (cir_unit_status.acc_done) begin
+      done_seen <= 1'b1;
+    end
+  end
+
+  // requesters of each bank in this cycle
+  always_comb begin
+    for (int b = 0; b < CIR_BANKS; b++) begin
+      users[b][0] = bank_en[b] && bank_we[b];
+      users[b][1] = read_valid_s1 && read_bank_s1 == b[0];
+      users[b][2] = fpd_cir_rd.req && fpd_cir_rd.bank == b[0];
+      users[b][3] = apb_take && ctl_cir_rd.bank == b[0];
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  for (genvar b = 0; b < CIR_BANKS; b++) begin : g_bank
+    a_one_access :
+    assert property ($onehot0(users[b]));
+    a_engine_owned :
+    assert property (users[b][0] || users[b][1] |-> running);
+  end
+
+  a_read_written :
+  assert property (read_valid_s1 |-> written[read_bank_s1][read_word_s1]);
+
+  // stream assumptions and word schedule
+  a_one_symbol_start :
+  assert property (acq_cir_stream.valid |-> $onehot0(
+      {
+        acq_cir_stream.lane[2].sym_start,
+        acq_cir_stream.lane[1].sym_start,
+        acq_cir_stream.lane[0].sym_start
+      }
+  ));
+  a_one_visit_end :
+  assert property ($onehot0(end_s1));
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar k = 0; k < LANES; k++) begin : g_other
+      a_buffer_disjoint :
+      assert property (
+        !(capture_s2[l] && lane_write_s4[k] && capture_buffer_s2[l] == lane_write_buffer_s4[k]));
+    end
+  end
+
+  // accumulation
+  a_done_once :
+  assert property (cir_unit_status.acc_done |-> !done_seen && running);
+  a_done_count :
+  assert property (cir_unit_status.acc_done |-> cir_unit_status.acc_count == acc_target);
+  a_lock_kept :
+  assert property (lock && !ctl_rx_cmd.abort && !ctl_rx_cmd.start |=> lock);
+  a_owned :
+  assert property (cir_unit_status.owned == running);
+
+  // read ports
+  a_fpd_answer :
+  assert property (fpd_cir_rd.req |-> ##2 cir_fpd_rd.valid);
+  a_fpd_no_extra :
+  assert property (cir_fpd_rd.valid |-> $past(fpd_cir_rd.req, 2));
+  a_apb_answer :
+  assert property (ctl_cir_rd.req |-> ##2 cir_ctl_rd.valid);
+  a_apb_no_extra :
+  assert property (cir_ctl_rd.valid |-> $past(ctl_cir_rd.req, 2));
+  a_apb_owned :
+  assert property (ctl_cir_rd.req && (running || ctl_rx_cmd.start)
+                   |-> ##2 cir_ctl_rd.err && cir_ctl_rd.data == '0);
+
+endmodule
+
+bind itc_cir itc_cir_chk u_cir_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctl_rx_cmd          (ctl_rx_cmd),
+    .acq_cir_stream      (acq_cir_stream),
+    .fpd_cir_rd          (fpd_cir_rd),
+    .cir_fpd_rd          (cir_fpd_rd),
+    .ctl_cir_rd          (ctl_cir_rd),
+    .cir_ctl_rd          (cir_ctl_rd),
+    .cir_unit_status     (cir_unit_status),
+    .running             (running),
+    .lock                (lock),
+    .acc_enter           (acc_enter),
+    .acc_target          (acc_target),
+    .bank_en             (bank_en),
+    .bank_we             (bank_we),
+    .bank_addr           (bank_addr),
+    .read_valid_s1       (read_valid_s1),
+    .read_bank_s1        (read_bank_s1),
+    .read_word_s1        (read_word_s1),
+    .apb_take            (apb_take),
+    .end_s1              (end_s1),
+    .capture_s2          (capture_s2),
+    .capture_buffer_s2   (capture_buffer_s2),
+    .lane_write_s4       (lane_write_s4),
+    .lane_write_buffer_s4(lane_write_buffer_s4)
+);

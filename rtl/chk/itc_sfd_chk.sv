@@ -1,0 +1,90 @@
+// verilator lint_off SYNCASYNCNET
+// the assertions sample rst_n in their disable condition, the trackers reset on it
+module itc_sfd_chk
+  import itc_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input cmd_t                ctl_rx_cmd,
+    input fpd_result_t         fpd_sfd_result,
+    input sfd_decision_t       sfd_trk_decision,
+    input logic                sfd_ctl_match,
+    input sfd_result_t         sfd_ctl_result,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                running,
+    input logic          [6:0] ref_count
+);
+
+  logic matched;
+  logic reported;
+  logic first_path;
+  logic decided;
+  sym_t last_decision;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matched    <= 1'b0;
+      reported   <= 1'b0;
+      first_path <= 1'b0;
+      decided    <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      matched    <= 1'b0;
+      reported   <= 1'b0;
+      first_path <= 1'b0;
+      decided    <= 1'b0;
+    end else begin
+      if (sfd_ctl_match) begin
+        matched <= 1'b1;
+      end
+      if (sfd_ctl_result.valid) begin
+        reported <= 1'b1;
+      end
+      if (fpd_sfd_result.valid) begin
+        first_path <= 1'b1;
+      end
+      if (sfd_trk_decision.valid) begin
+        decided <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sfd_trk_decision.valid) begin
+      last_decision <= sfd_trk_decision.sym;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_decision_running :
+  assert property (sfd_trk_decision.valid |-> running);
+  a_decision_order :
+  assert property (sfd_trk_decision.valid && decided |-> sfd_trk_decision.sym != last_decision);
+  a_decision_code :
+  assert property (sfd_trk_decision.valid |-> sfd_trk_decision.decision != 2'b10);
+  a_match_once :
+  assert property (sfd_ctl_match |-> !matched && running);
+  a_result_once :
+  assert property (sfd_ctl_result.valid |-> !reported && running);
+  a_result_after_match :
+  assert property (sfd_ctl_result.valid |-> matched);
+  a_result_after_first_path :
+  assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> first_path);
+  a_reference_count :
+  assert property (ref_count <= 7'd64);
+
+endmodule
+
+bind itc_sfd itc_sfd_chk u_sfd_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_rx_cmd      (ctl_rx_cmd),
+    .fpd_sfd_result  (fpd_sfd_result),
+    .sfd_trk_decision(sfd_trk_decision),
+    .sfd_ctl_match   (sfd_ctl_match),
+    .sfd_ctl_result  (sfd_ctl_result),
+    .running         (running),
+    .ref_count       (ref_count)
+);

@@ -1,0 +1,9 @@
+chk/itc_ctl_chk.sv
+chk/itc_rxin_chk.sv
+chk/itc_trk_chk.sv
+chk/itc_acq_chk.sv
+chk/itc_cir_chk.sv
+chk/itc_fpd_chk.sv
+chk/itc_sfd_chk.sv
+chk/itc_tx_chk.sv
+chk/itc_led_chk.sv

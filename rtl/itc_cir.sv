@@ -1,0 +1,646 @@
+module itc_cir
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // shared configuration and command structs
+    input rx_cfg_t     ctl_rx_cfg,
+    input cmd_t        ctl_rx_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input acq_stream_t acq_cir_stream,
+
+    output cir_tl_stream_t cir_acq_tl,
+    output logic           cir_rxin_lock,
+    output cir_status_t    cir_unit_status,
+
+    input  cir_rd_req_t  fpd_cir_rd,
+    output cir_rd_rsp_t  cir_fpd_rd,
+    input  cir_apb_req_t ctl_cir_rd,
+    output cir_apb_rsp_t cir_ctl_rd
+);
+
+  localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
+  localparam int unsigned BUFFERS = 4;
+  localparam int unsigned BUFFER_W = $clog2(BUFFERS);
+  localparam int unsigned WRITE_STAGE = 8;
+  localparam int unsigned DONE_STAGE = 9;
+  localparam int unsigned ACC_SHIFT_FREE = 1024;
+  localparam logic BANK_ACC = 1'b0;
+  localparam logic BANK_TL = 1'b1;
+
+  typedef enum logic [1:0] {
+    ACC_WAIT,
+    ACC_RUN,
+    ACC_DONE
+  } acc_state_e;
+
+  typedef struct packed {
+    logic engaged;
+    logic update;
+    logic start;
+    logic first;
+  } lane_ctl_t;
+
+  typedef struct packed {
+    logic                  trigg;
+    logic [CIR_ADDR_W-1:0] word;
+    logic [SLOT_W-1:0]     slot;
+    logic [BUFFER_W-1:0]   buffer;
+    tap_t                  tap;
+    logic signed [CIR_W:0] raw_i;
+    logic signed [CIR_W:0] raw_q;
+  } lane_data_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;
+    logic [CIR_ADDR_W-1:0] word;
+    logic [BUFFER_W-1:0]   buffer;
+  } access_t;
+
+  // receive control
+  logic                                         rx_start;
+  logic                                         rx_abort;
+  logic                                         running;
+  logic                                         running_next;
+  tap_t                                         taps;
+  logic                                         acc_shift;
+  logic        [ ACC_SYM_W-1:0]                 acc_target;
+
+  // stage s0 and lane decode; the valid bit of the copy is replaced by valid_s0
+  /* verilator lint_off UNUSEDSIGNAL */
+  acq_stream_t                                  stream_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         valid_s0;
+  logic                                         sym_any_s0;
+  logic        [    LANE_W-1:0]                 sym_lane_s0;
+  sym_t                                         sym_next_s0;
+  logic        [     LANES-1:0]                 tap_ok;
+  logic        [     LANES-1:0]                 trigg_lane;
+  logic        [     LANES-1:0]                 acc_lane;
+  logic        [     LANES-1:0]                 engaged;
+  logic        [     LANES-1:0]                 start;
+  logic        [     LANES-1:0]                 first;
+  logic        [     LANES-1:0]                 update;
+  logic        [     LANES-1:0][  BUFFER_W-1:0] buffer;
+  logic        [     LANES-1:0]                 prev_engaged;
+  logic        [     LANES-1:0][CIR_ADDR_W-1:0] prev_word;
+  logic        [     LANES-1:0][CIR_ADDR_W-1:0] word;
+  logic                                         cycle_bank;
+  logic        [  BUFFER_W-1:0]                 buffer_count;
+  logic        [  BUFFER_W-1:0]                 buffer_base;
+  logic        [ CIR_WORDS-1:0]                 visited_acc;
+  logic        [ CIR_WORDS-1:0]                 visited_tl;
+  logic        [ CIR_WORDS-1:0]                 visited_view;
+  logic        [ CIR_WORDS-1:0]                 visited_set;
+  lane_ctl_t   [     LANES-1:0]                 ctl_next;
+  lane_data_t  [     LANES-1:0]                 data_next;
+
+  // accumulation control
+  acc_state_e                                   acc_state;
+  acc_state_e                                   acc_state_next;
+  logic        [ ACC_SYM_W-1:0]                 acc_count;
+  logic        [ ACC_SYM_W-1:0]                 acc_count_inc;
+  sym_t                                         last_sym;
+  logic                                         lock;
+  logic                                         acc_enter;
+  logic                                         acc_restart;
+  logic                                         acc_symbol_end;
+  logic                                         acc_finish;
+  logic                                         lock_set;
+
+  // pipeline stages s1 to s9
+  logic                                         valid_s1;
+  logic                                         bank_s1;
+  tb_t                                          tag_s1;
+  sym_t                                         sym_s1;
+  lane_ctl_t   [     LANES-1:0]                 ctl_s1;
+  lane_data_t  [     LANES-1:0]                 data_s1;
+  logic                                         valid_s2;
+  tb_t                                          tag_s2;
+  sym_t                                         sym_s2;
+  lane_ctl_t   [     LANES-1:0]                 ctl_s2;
+  lane_data_t  [     LANES-1:0]                 data_s2;
+  logic                                         valid_s3;
+  tb_t                                          tag_s3;
+  sym_t                                         sym_s3;
+  lane_ctl_t   [     LANES-1:0]                 ctl_s3;
+  lane_data_t  [     LANES-1:0]                 data_s3;
+  logic                                         valid_s4;
+  tb_t                                          tag_s4;
+  sym_t                                         sym_s4;
+  logic                                         valid_s5;
+  tb_t                                          tag_s5;
+  sym_t                                         sym_s5;
+  tl_lane_t    [     LANES-1:0]                 tl_s5;
+  logic        [     LANES-1:0]                 end_s1;
+  logic                                         read_valid_s1;
+  logic                                         read_bank_s1;
+  logic        [CIR_ADDR_W-1:0]                 read_word_s1;
+  logic                                         read_bank_s2;
+  access_t     [ WRITE_STAGE:2]                 write_pipe;
+  logic        [  DONE_STAGE:1]                 done_pipe;
+
+  // word buffers
+  cir_word_t   [   BUFFERS-1:0]                 word_buffer;
+  logic        [     LANES-1:0]                 capture_s2;
+  logic        [     LANES-1:0][  BUFFER_W-1:0] capture_buffer_s2;
+  cir_val_t    [     LANES-1:0]                 old_s3;
+  logic        [     LANES-1:0]                 lane_write_s4;
+  logic        [     LANES-1:0][    SLOT_W-1:0] lane_write_slot_s4;
+  logic        [     LANES-1:0][  BUFFER_W-1:0] lane_write_buffer_s4;
+  cir_val_t    [     LANES-1:0]                 lane_write_value_s4;
+
+  // banks and read ports
+  logic        [ CIR_BANKS-1:0]                 bank_en;
+  logic        [ CIR_BANKS-1:0]                 bank_we;
+  logic        [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr;
+  cir_word_t   [ CIR_BANKS-1:0]                 bank_rdata;
+  cir_word_t                                    write_data;
+  logic                                         apb_take;
+  logic                                         apb_valid_s1;
+  logic                                         apb_err_s1;
+  logic                                         apb_bank_s1;
+  logic        [    SLOT_W-1:0]                 apb_slot_s1;
+  logic                                         apb_imag_s1;
+  logic                                         fpd_valid_s1;
+  logic                                         fpd_bank_s1;
+  logic                                         fpd_valid_s2;
+  cir_word_t                                    fpd_data_s2;
+  logic                                         apb_valid_s2;
+  logic                                         apb_err_s2;
+  logic        [APB_DATA_W-1:0]                 apb_data_s2;
+  cir_val_t                                     apb_value;
+
+  assign rx_start     = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
+  assign rx_abort     = ctl_rx_cmd.abort;
+  assign running_next = (running || rx_start) && !rx_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      running <= rx_start;
+    end
+  end
+
+  // configuration, stable while the receive runs
+  assign taps = {ctl_rx_cfg.code.len, {SLOT_W{1'b0}}};
+  assign acc_shift = ctl_rx_cfg.cir.acc_symbols > ACC_SYM_W'(ACC_SHIFT_FREE);
+  assign acc_target = (ctl_rx_cfg.cir.acc_symbols == '0) ? ACC_SYM_W'(1)
+      : ctl_rx_cfg.cir.acc_symbols;
+
+  // stage s0: stream register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0 <= 1'b0;
+    end else begin
+      valid_s0 <= acq_cir_stream.valid && running_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq_cir_stream.valid) begin
+      stream_s0 <= acq_cir_stream;
+    end
+  end
+
+  // symbol start of the cycle; at most one because N >= 64
+  always_comb begin
+    sym_any_s0  = 1'b0;
+    sym_lane_s0 = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (stream_s0.lane[l].sym_start) begin
+        sym_any_s0  = 1'b1;
+        sym_lane_s0 = LANE_W'(l);
+      end
+    end
+  end
+
+  assign sym_next_s0   = stream_s0.sym + sym_t'(sym_lane_s0 != '0);
+
+  // accumulation state per cycle
+  assign acc_count_inc = acc_count + 1'b1;
+
+  always_comb begin
+    acc_enter      = 1'b0;
+    acc_restart    = 1'b0;
+    acc_symbol_end = 1'b0;
+    acc_finish     = 1'b0;
+    acc_state_next = acc_state;
+    for (int l = 0; l < LANES; l++) begin
+      tap_ok[l]     = stream_s0.lane[l].tap < taps;
+      trigg_lane[l] = running && valid_s0 && !stream_s0.framed && tap_ok[l];
+      acc_lane[l]   = 1'b0;
+    end
+
+    if (running && valid_s0) begin
+      unique case (acc_state)
+        ACC_WAIT: begin
+          if (stream_s0.framed && stream_s0.seeded && !stream_s0.hold && sym_any_s0) begin
+            acc_enter      = 1'b1;
+            acc_state_next = ACC_RUN;
+            for (int l = 0; l < LANES; l++) begin
+              acc_lane[l] = tap_ok[l] && (LANE_W'(l) >= sym_lane_s0);
+            end
+          end
+        end
+        ACC_RUN: begin
+          if (stream_s0.hold) begin
+            acc_restart    = 1'b1;
+            acc_state_next = ACC_WAIT;
+          end else if (sym_any_s0) begin
+            acc_symbol_end = 1'b1;
+            acc_finish     = acc_count_inc >= acc_target;
+            if (acc_finish) begin
+              acc_state_next = ACC_DONE;
+            end
+            for (int l = 0; l < LANES; l++) begin
+              acc_lane[l] = tap_ok[l] && (LANE_W'(l) < sym_lane_s0 || !acc_finish);
+            end
+          end else begin
+            acc_lane = tap_ok;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign lock_set = (acc_enter && ctl_rx_cfg.cir.lock_symbols == '0)
+      || (acc_symbol_end && acc_count_inc >= ctl_rx_cfg.cir.lock_symbols) || acc_finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_state <= ACC_WAIT;
+      acc_count <= '0;
+      last_sym  <= '0;
+      lock      <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      acc_state <= ACC_WAIT;
+      acc_count <= '0;
+      last_sym  <= '0;
+      lock      <= 1'b0;
+    end else if (running) begin
+      acc_state <= acc_state_next;
+      if (acc_enter || acc_restart) begin
+        acc_count <= '0;
+      end else if (acc_symbol_end) begin
+        acc_count <= acc_count_inc;
+        last_sym  <= sym_next_s0 - 1'b1;
+      end
+      if (lock_set) begin
+        lock <= 1'b1;
+      end
+    end
+  end
+
+  // lane decode: engagement, word visits and buffers
+  assign cycle_bank   = stream_s0.framed ? BANK_ACC : BANK_TL;
+  assign engaged      = trigg_lane | acc_lane;
+  assign visited_view = (cycle_bank == BANK_TL) ? visited_tl : (acc_enter ? '0 : visited_acc);
+
+  always_comb begin
+    visited_set = '0;
+    buffer_base = buffer_count;
+    for (int l = 0; l < LANES; l++) begin
+      word[l] = stream_s0.lane[l].tap[TAP_W-1:SLOT_W];
+      if (l == 0) begin
+        prev_engaged[l] = ctl_s1[LANES-1].engaged && (bank_s1 == cycle_bank);
+        prev_word[l]    = data_s1[LANES-1].word;
+      end else begin
+        prev_engaged[l] = engaged[l-1];
+        prev_word[l]    = word[l-1];
+      end
+      start[l]  = engaged[l] && (!prev_engaged[l] || prev_word[l] != word[l]);
+      first[l]  = start[l] && !visited_view[word[l]];
+      update[l] = engaged[l] && stream_s0.lane[l].use_lag && !(trigg_lane[l] && stream_s0.hold);
+      if (start[l]) begin
+        visited_set[word[l]] = 1'b1;
+        buffer_base = buffer_base + 1'b1;
+      end
+      buffer[l] = buffer_base - 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      ctl_next[l].engaged = engaged[l] && !rx_abort;
+      ctl_next[l].update  = update[l] && !rx_abort;
+      ctl_next[l].start   = start[l] && !rx_abort;
+      ctl_next[l].first   = first[l] && !rx_abort;
+      data_next[l].trigg  = trigg_lane[l];
+      data_next[l].word   = word[l];
+      data_next[l].slot   = stream_s0.lane[l].tap[SLOT_W-1:0];
+      data_next[l].buffer = buffer[l];
+      data_next[l].tap    = stream_s0.lane[l].tap;
+      if (trigg_lane[l]) begin
+        data_next[l].raw_i = (CIR_W + 1)'(stream_s0.lane[l].eps);
+        data_next[l].raw_q = stream_s0.lane[l].eps[TL_W-1] ? -(CIR_W + 1)'(stream_s0.lane[l].eps)
+            : (CIR_W + 1)'(stream_s0.lane[l].eps);
+      end else begin
+        data_next[l].raw_i = (CIR_W + 1)'(stream_s0.lane[l].y.i >>> acc_shift);
+        data_next[l].raw_q = (CIR_W + 1)'(stream_s0.lane[l].y.q >>> acc_shift);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visited_acc  <= '0;
+      visited_tl   <= '0;
+      buffer_count <= '0;
+    end else if (rx_start) begin
+      visited_acc  <= '0;
+      visited_tl   <= '0;
+      buffer_count <= '0;
+    end else if (running && valid_s0) begin
+      buffer_count <= buffer_base;
+      if (cycle_bank == BANK_TL) begin
+        visited_tl <= visited_tl | visited_set;
+      end else begin
+        visited_acc <= visited_view | visited_set;
+      end
+    end
+  end
+
+  // stage s1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      ctl_s1   <= '0;
+    end else begin
+      valid_s1 <= valid_s0 && !rx_abort;
+      ctl_s1   <= ctl_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      bank_s1 <= cycle_bank;
+      tag_s1  <= stream_s0.tag;
+      sym_s1  <= stream_s0.sym;
+      data_s1 <= data_next;
+    end
+  end
+
+  // visit ends; a visit cut by a restart, the end of the trigg-leach pass or a gap is dropped
+  always_comb begin
+    for (int l = 0; l < LANES - 1; l++) begin
+      end_s1[l] = ctl_s1[l].engaged && (!ctl_s1[l+1].engaged || ctl_s1[l+1].start);
+    end
+    end_s1[LANES-1] = ctl_s1[LANES-1].engaged && (!engaged[0] || start[0]) && !(!valid_s0
+        || acc_restart || (bank_s1 == BANK_TL && stream_s0.framed));
+  end
+
+  // engine read: at most one visit per cycle needs its word
+  always_comb begin
+    read_valid_s1 = 1'b0;
+    read_word_s1  = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (ctl_s1[l].start && !ctl_s1[l].first) begin
+        read_valid_s1 = 1'b1;
+        read_word_s1  = data_s1[l].word;
+      end
+    end
+  end
+
+  assign read_bank_s1 = bank_s1;
+
+  // stages s2 and s3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      ctl_s2   <= '0;
+      ctl_s3   <= '0;
+    end else begin
+      valid_s2 <= valid_s1 && !rx_abort;
+      valid_s3 <= valid_s2 && !rx_abort;
+      for (int l = 0; l < LANES; l++) begin
+        ctl_s2[l] <= rx_abort ? '0 : ctl_s1[l];
+        ctl_s3[l] <= rx_abort ? '0 : ctl_s2[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s1) begin
+      read_bank_s2 <= read_bank_s1;
+    end
+    if (valid_s1) begin
+      tag_s2  <= tag_s1;
+      sym_s2  <= sym_s1;
+      data_s2 <= data_s1;
+    end
+    if (valid_s2) begin
+      tag_s3  <= tag_s2;
+      sym_s3  <= sym_s2;
+      data_s3 <= data_s2;
+    end
+  end
+
+  // word buffers: cleared or loaded when a visit starts (s2), updated per lane (s4)
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      capture_s2[l]        = ctl_s2[l].start;
+      capture_buffer_s2[l] = data_s2[l].buffer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (capture_s2[l] && capture_buffer_s2[l] == BUFFER_W'(b)) begin
+          word_buffer[b] <= ctl_s2[l].first ? '0 : bank_rdata[read_bank_s2];
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_write_s4[l] && lane_write_buffer_s4[l] == BUFFER_W'(b)) begin
+          word_buffer[b][lane_write_slot_s4[l]] <= lane_write_value_s4[l];
+        end
+      end
+    end
+  end
+
+  // stages s4 and s5: lane operators
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign old_s3[l] = word_buffer[data_s3[l].buffer][data_s3[l].slot];
+
+    itc_cir_lane u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (rx_abort),
+        .valid_s3       (valid_s3),
+        .engaged_s3     (ctl_s3[l].engaged),
+        .update_s3      (ctl_s3[l].update),
+        .trigg_s3       (data_s3[l].trigg),
+        .slot_s3        (data_s3[l].slot),
+        .buffer_s3      (data_s3[l].buffer),
+        .tap_s3         (data_s3[l].tap),
+        .raw_i_s3       (data_s3[l].raw_i),
+        .raw_q_s3       (data_s3[l].raw_q),
+        .old_s3         (old_s3[l]),
+        .rho_shift      (ctl_rx_cfg.acq.rho_shift),
+        .write_s4       (lane_write_s4[l]),
+        .write_slot_s4  (lane_write_slot_s4[l]),
+        .write_buffer_s4(lane_write_buffer_s4[l]),
+        .write_value_s4 (lane_write_value_s4[l]),
+        .tl_s5          (tl_s5[l])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3 && !rx_abort;
+      valid_s5 <= valid_s4 && !rx_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      tag_s4 <= tag_s3;
+      sym_s4 <= sym_s3;
+    end
+    if (valid_s4) begin
+      tag_s5 <= tag_s4;
+      sym_s5 <= sym_s4;
+    end
+  end
+
+  assign cir_acq_tl.valid = valid_s5;
+  assign cir_acq_tl.tag   = tag_s5;
+  assign cir_acq_tl.sym   = sym_s5;
+  assign cir_acq_tl.lane  = tl_s5;
+
+  // write schedule: seven cycles after the read stage keeps reads and writes apart
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pipe <= '0;
+      done_pipe  <= '0;
+    end else begin
+      write_pipe[2] <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (end_s1[l] && !rx_abort) begin
+          write_pipe[2].valid  <= 1'b1;
+          write_pipe[2].bank   <= bank_s1;
+          write_pipe[2].word   <= data_s1[l].word;
+          write_pipe[2].buffer <= data_s1[l].buffer;
+        end
+      end
+      for (int s = 3; s <= WRITE_STAGE; s++) begin
+        write_pipe[s]       <= write_pipe[s-1];
+        write_pipe[s].valid <= write_pipe[s-1].valid && !rx_abort;
+      end
+      done_pipe[1] <= running && acc_finish && !rx_abort;
+      for (int s = 2; s <= DONE_STAGE; s++) begin
+        done_pipe[s] <= done_pipe[s-1] && !rx_abort;
+      end
+    end
+  end
+
+  assign write_data = word_buffer[write_pipe[WRITE_STAGE].buffer];
+
+  // bank ports
+  assign apb_take   = ctl_cir_rd.req && !running && !ctl_rx_cmd.start;
+
+  always_comb begin
+    for (int b = 0; b < CIR_BANKS; b++) begin
+      bank_en[b]   = 1'b0;
+      bank_we[b]   = 1'b0;
+      bank_addr[b] = '0;
+      if (write_pipe[WRITE_STAGE].valid && write_pipe[WRITE_STAGE].bank == b[0]) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = write_pipe[WRITE_STAGE].word;
+      end else if (read_valid_s1 && read_bank_s1 == b[0]) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = read_word_s1;
+      end else if (fpd_cir_rd.req && fpd_cir_rd.bank == b[0]) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = fpd_cir_rd.addr;
+      end else if (apb_take && ctl_cir_rd.bank == b[0]) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = ctl_cir_rd.tap[TAP_W-1:SLOT_W];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < CIR_BANKS; b++) begin : g_bank
+    itc_cir_bank u_bank (
+        .clk  (clk),
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(write_data),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // first-path and apb read ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fpd_valid_s1 <= 1'b0;
+      apb_valid_s1 <= 1'b0;
+      apb_err_s1   <= 1'b0;
+      fpd_valid_s2 <= 1'b0;
+      apb_valid_s2 <= 1'b0;
+      apb_err_s2   <= 1'b0;
+    end else begin
+      fpd_valid_s1 <= fpd_cir_rd.req;
+      apb_valid_s1 <= ctl_cir_rd.req;
+      apb_err_s1   <= ctl_cir_rd.req && !apb_take;
+      fpd_valid_s2 <= fpd_valid_s1;
+      apb_valid_s2 <= apb_valid_s1;
+      apb_err_s2   <= apb_valid_s1 && apb_err_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fpd_cir_rd.req) begin
+      fpd_bank_s1 <= fpd_cir_rd.bank;
+    end
+    if (ctl_cir_rd.req) begin
+      apb_bank_s1 <= ctl_cir_rd.bank;
+      apb_slot_s1 <= ctl_cir_rd.tap[SLOT_W-1:0];
+      apb_imag_s1 <= ctl_cir_rd.imag;
+    end
+    if (fpd_valid_s1) begin
+      fpd_data_s2 <= bank_rdata[fpd_bank_s1];
+    end
+    if (apb_valid_s1) begin
+      if (apb_err_s1) begin
+        apb_data_s2 <= '0;
+      end else begin
+        apb_data_s2 <= apb_imag_s1 ? {{(APB_DATA_W - CIR_W) {apb_value.q[CIR_W-1]}}, apb_value.q}
+            : {{(APB_DATA_W - CIR_W) {apb_value.i[CIR_W-1]}}, apb_value.i};
+      end
+    end
+  end
+
+  assign apb_value = bank_rdata[apb_bank_s1][apb_slot_s1];
+
+  assign cir_fpd_rd.valid = fpd_valid_s2;
+  assign cir_fpd_rd.data = fpd_data_s2;
+  assign cir_ctl_rd.valid = apb_valid_s2;
+  assign cir_ctl_rd.err = apb_err_s2;
+  assign cir_ctl_rd.data = apb_data_s2;
+
+  // status
+  assign cir_rxin_lock = lock;
+
+  always_comb begin
+    cir_unit_status.acc_done  = done_pipe[DONE_STAGE];
+    cir_unit_status.lock      = lock;
+    cir_unit_status.owned     = running;
+    cir_unit_status.acc_count = acc_count;
+    cir_unit_status.last_sym  = last_sym;
+  end
+
+endmodule

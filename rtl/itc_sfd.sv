@@ -1,0 +1,444 @@
+module itc_sfd
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // shared configuration, command, stream and status structs
+    input rx_cfg_t     ctl_rx_cfg,
+    input cmd_t        ctl_rx_cmd,
+    input acq_stream_t acq_sfd_stream,
+    input fpd_result_t fpd_sfd_result,
+    input cir_status_t cir_sfd_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input trk_sym_t    trk_sfd_sym,
+
+    output sfd_decision_t sfd_trk_decision,
+    output logic          sfd_ctl_match,
+    output sfd_result_t   sfd_ctl_result
+);
+
+  localparam int unsigned REF_W = 21;
+  localparam int unsigned REF_LOG2 = 6;
+  localparam int unsigned COUNT_W = REF_LOG2 + 1;
+  localparam int unsigned PROD_W = CORR_W + REF_W;
+  localparam int unsigned DOT_W = PROD_W + 1;
+  localparam int unsigned SCALED_W = DOT_W + COUNT_W + 1;
+  localparam int unsigned POWER_W = 2 * REF_W;
+  localparam int unsigned RECORDS = 4;
+  localparam int unsigned RECORD_W = $clog2(RECORDS);
+  localparam int unsigned HISTORY = SFD_LEN_MAX;
+  localparam int unsigned MATCH_W = $clog2(SFD_LEN_MAX + 1);
+  localparam int unsigned MU_ROUND = MU_FRAC_W - UNIT_SHIFT;
+  localparam int unsigned SMALL_W = 20;
+  localparam logic [COUNT_W-1:0] REF_FULL = COUNT_W'(1 << REF_LOG2);
+
+  logic                            rx_start;
+  logic                            rx_abort;
+  logic                            running;
+
+  // prompt lane
+  logic                            prompt_any;
+  logic          [     LANE_W-1:0] prompt_lane;
+  logic                            prompt_next;
+  logic                            clear_in;
+  logic                            prompt_s1;
+  logic                            held_s1;
+  logic                            clear_s1;
+  sym_t                            sym_s1;
+  corr_t                           y_s1;
+
+  // decision pipeline
+  logic                            prompt_s2;
+  logic                            held_s2;
+  logic                            clear_s2;
+  sym_t                            sym_s2;
+  corr_t                           y_s2;
+  logic signed   [     PROD_W-1:0] prod_i_s2;
+  logic signed   [     PROD_W-1:0] prod_q_s2;
+  logic                            prompt_s3;
+  logic                            held_s3;
+  logic                            clear_s3;
+  sym_t                            sym_s3;
+  corr_t                           y_s3;
+  logic signed   [      DOT_W-1:0] dot_s3;
+  logic                            prompt_s4;
+  logic                            held_s4;
+  logic                            clear_s4;
+  sym_t                            sym_s4;
+  corr_t                           y_s4;
+  logic signed   [   SCALED_W-1:0] scaled_s4;
+  tern_t                           decision;
+
+  // reference
+  logic signed   [      REF_W-1:0] ref_i;
+  logic signed   [      REF_W-1:0] ref_q;
+  logic          [    COUNT_W-1:0] ref_count;
+  logic          [    POWER_W-1:0] power_i;
+  logic          [    POWER_W-1:0] power_q;
+  logic          [    POWER_W-1:0] power;
+  logic signed   [      REF_W-1:0] base_i;
+  logic signed   [      REF_W-1:0] base_q;
+  logic signed   [      REF_W-1:0] plus_i;
+  logic signed   [      REF_W-1:0] plus_q;
+  logic signed   [      REF_W-1:0] minus_i;
+  logic signed   [      REF_W-1:0] minus_q;
+
+  // decisions and match
+  sfd_decision_t                   decision_out;
+  tern_t         [    HISTORY-1:0] history;
+  logic          [    MATCH_W-1:0] history_count;
+  tern_t         [SFD_LEN_MAX-1:0] pattern;
+  logic          [    MATCH_W-1:0] agree_next;
+  logic          [    MATCH_W-1:0] agree_old;
+  logic          [    MATCH_W-1:0] count_next;
+  logic                            match_now;
+  logic                            matched;
+  logic                            match_pulse;
+  sym_t                            marker_sym;
+  logic                            cir_short;
+  sym_t                            short_distance;
+
+  // timestamp inputs
+  trk_sym_t      [    RECORDS-1:0] records;
+  trk_sym_t                        marker_record;
+  logic                            marker_seen;
+  logic                            acc_done_seen;
+  logic                            fp_seen;
+  logic signed   [   OFFSET_W-1:0] fp_offset;
+  logic signed   [     FRAC_W-1:0] fp_frac;
+  logic                            result_ready;
+  logic                            result_done;
+  logic                            sum_valid;
+  logic signed   [    SMALL_W-1:0] small_sum;
+  logic signed   [         MU_W:0] mu_rounded;
+  logic signed   [         MU_W:0] mu_units;
+  logic                            result_valid;
+  tb_t                             timestamp;
+
+  assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
+  assign rx_abort = ctl_rx_cmd.abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      running <= rx_start;
+    end
+  end
+
+  // prompt lane: tap p with use_lag set in a valid framed cycle
+  always_comb begin
+    prompt_any  = 1'b0;
+    prompt_lane = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (acq_sfd_stream.lane[l].tap == ctl_rx_cfg.cir.peak_tap && acq_sfd_stream.lane[l].use_lag) begin
+        prompt_any  = 1'b1;
+        prompt_lane = LANE_W'(l);
+      end
+    end
+    prompt_next = 1'b0;
+    for (int l = 1; l < LANES; l++) begin
+      if (LANE_W'(l) <= prompt_lane && acq_sfd_stream.lane[l].sym_start) begin
+        prompt_next = 1'b1;
+      end
+    end
+  end
+
+  assign clear_in = acq_sfd_stream.hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_s1 <= 1'b0;
+      clear_s1  <= 1'b0;
+    end else begin
+      prompt_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed
+          && prompt_any;
+      clear_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed && clear_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq_sfd_stream.valid && prompt_any) begin
+      held_s1 <= acq_sfd_stream.hold;
+      sym_s1  <= acq_sfd_stream.sym + sym_t'(prompt_next);
+      y_s1    <= acq_sfd_stream.lane[prompt_lane].y;
+    end
+  end
+
+  // s2: products with the reference
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_s2 <= 1'b0;
+      clear_s2  <= 1'b0;
+      prompt_s3 <= 1'b0;
+      clear_s3  <= 1'b0;
+      prompt_s4 <= 1'b0;
+      clear_s4  <= 1'b0;
+    end else begin
+      prompt_s2 <= prompt_s1 && !rx_abort;
+      clear_s2  <= clear_s1 && !rx_abort;
+      prompt_s3 <= prompt_s2 && !rx_abort;
+      clear_s3  <= clear_s2 && !rx_abort;
+      prompt_s4 <= prompt_s3 && !rx_abort;
+      clear_s4  <= clear_s3 && !rx_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prompt_s1) begin
+      held_s2   <= held_s1;
+      sym_s2    <= sym_s1;
+      y_s2      <= y_s1;
+      prod_i_s2 <= PROD_W'(y_s1.i) * PROD_W'(ref_i);
+      prod_q_s2 <= PROD_W'(y_s1.q) * PROD_W'(ref_q);
+    end
+    if (prompt_s2) begin
+      held_s3 <= held_s2;
+      sym_s3  <= sym_s2;
+      y_s3    <= y_s2;
+      dot_s3  <= DOT_W'(prod_i_s2) + DOT_W'(prod_q_s2);
+    end
+    if (prompt_s3) begin
+      held_s4   <= held_s3;
+      sym_s4    <= sym_s3;
+      y_s4      <= y_s3;
+      scaled_s4 <= (SCALED_W'(dot_s3) * SCALED_W'($signed({1'b0, ref_count}))) <<< 1;
+    end
+  end
+
+  // s5: decision against the reference power, then the ordered updates
+  always_comb begin
+    if (held_s4) begin
+      decision = TERN_ZERO;
+    end else if (ref_count == '0) begin
+      decision = TERN_PLUS;
+    end else if (scaled_s4 > SCALED_W'($signed({1'b0, power}))) begin
+      decision = TERN_PLUS;
+    end else if (scaled_s4 < -SCALED_W'($signed({1'b0, power}))) begin
+      decision = TERN_MINUS;
+    end else begin
+      decision = TERN_ZERO;
+    end
+  end
+
+  // both update candidates are formed beside the decision compare, which only selects
+  assign base_i  = (ref_count == REF_FULL) ? ref_i - (ref_i >>> REF_LOG2) : ref_i;
+  assign base_q  = (ref_count == REF_FULL) ? ref_q - (ref_q >>> REF_LOG2) : ref_q;
+  assign plus_i  = base_i + REF_W'(y_s4.i);
+  assign plus_q  = base_q + REF_W'(y_s4.q);
+  assign minus_i = base_i - REF_W'(y_s4.i);
+  assign minus_q = base_q - REF_W'(y_s4.q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_count <= '0;
+    end else if (rx_start) begin
+      ref_count <= '0;
+    end else if (running) begin
+      if (prompt_s4 && !matched && decision != TERN_ZERO && ref_count != REF_FULL) begin
+        ref_count <= ref_count + 1'b1;
+      end
+      if (clear_s4 && !matched && !match_now) begin
+        ref_count <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_start) begin
+      ref_i <= '0;
+      ref_q <= '0;
+    end else if (running) begin
+      if (prompt_s4 && !matched && decision == TERN_PLUS) begin
+        ref_i <= plus_i;
+        ref_q <= plus_q;
+      end else if (prompt_s4 && !matched && decision == TERN_MINUS) begin
+        ref_i <= minus_i;
+        ref_q <= minus_q;
+      end
+      if (clear_s4 && !matched && !match_now) begin
+        ref_i <= '0;
+        ref_q <= '0;
+      end
+    end
+  end
+
+  // reference power, settled three cycles after an update
+  always_ff @(posedge clk) begin
+    if (running) begin
+      power_i <= POWER_W'(ref_i * ref_i);
+      power_q <= POWER_W'(ref_q * ref_q);
+      power   <= power_i + power_q;
+    end
+  end
+
+  // decisions out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_out <= '0;
+    end else begin
+      decision_out.valid <= running && !rx_abort && prompt_s4;
+      if (prompt_s4) begin
+        decision_out.sym      <= sym_s4;
+        decision_out.decision <= decision;
+      end
+    end
+  end
+
+  assign sfd_trk_decision = decision_out;
+
+  // pattern and match
+  always_comb begin
+    for (int m = 0; m < SFD_LEN_MAX; m++) begin
+      if (ctl_rx_cfg.sfd.pos[m] && !ctl_rx_cfg.sfd.neg[m]) begin
+        pattern[m] = TERN_PLUS;
+      end else if (ctl_rx_cfg.sfd.neg[m] && !ctl_rx_cfg.sfd.pos[m]) begin
+        pattern[m] = TERN_MINUS;
+      end else begin
+        pattern[m] = TERN_ZERO;
+      end
+    end
+  end
+
+  // agreement of the older M - 1 decisions, ready long before the next decision
+  always_comb begin
+    agree_next = '0;
+    for (int i = 0; i < HISTORY - 1; i++) begin
+      if (SFD_LEN_W'(i) < ctl_rx_cfg.sfd.len - 1'b1
+          && history[i] == pattern[ctl_rx_cfg.sfd.len - SFD_LEN_W'(2) - SFD_LEN_W'(i)]) begin
+        agree_next = agree_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running) begin
+      agree_old <= agree_next;
+    end
+  end
+
+  assign count_next = (history_count == MATCH_W'(HISTORY)) ? history_count : history_count + 1'b1;
+  assign match_now  = running && prompt_s4 && !matched
+      && count_next >= MATCH_W'(ctl_rx_cfg.sfd.len)
+      && agree_old + MATCH_W'(decision == pattern[ctl_rx_cfg.sfd.len - 1'b1])
+      >= MATCH_W'(ctl_rx_cfg.sfd.match_min);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history       <= '0;
+      history_count <= '0;
+      matched       <= 1'b0;
+      match_pulse   <= 1'b0;
+      marker_sym    <= '0;
+    end else if (rx_start || rx_abort) begin
+      history       <= '0;
+      history_count <= '0;
+      matched       <= 1'b0;
+      match_pulse   <= 1'b0;
+    end else begin
+      match_pulse <= match_now;
+      if (running && prompt_s4) begin
+        history       <= {history[HISTORY-2:0], decision};
+        history_count <= count_next;
+      end
+      if (match_now) begin
+        matched    <= 1'b1;
+        marker_sym <= sym_s4 + 1'b1;
+      end
+    end
+  end
+
+  assign sfd_ctl_match  = match_pulse;
+
+  // cir short: last accumulated symbol at or after the first pattern symbol
+  assign short_distance = cir_sfd_status.last_sym - (marker_sym - sym_t'(ctl_rx_cfg.sfd.len));
+
+  // marker record, first path and accumulation status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records       <= '0;
+      marker_seen   <= 1'b0;
+      acc_done_seen <= 1'b0;
+      fp_seen       <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      records       <= '0;
+      marker_seen   <= 1'b0;
+      acc_done_seen <= 1'b0;
+      fp_seen       <= 1'b0;
+    end else if (running) begin
+      if (trk_sfd_sym.valid) begin
+        records[trk_sfd_sym.sym[RECORD_W-1:0]] <= trk_sfd_sym;
+      end
+      if (matched && !marker_seen && records[marker_sym[RECORD_W-1:0]].valid
+          && records[marker_sym[RECORD_W-1:0]].sym == marker_sym) begin
+        marker_seen <= 1'b1;
+      end
+      if (cir_sfd_status.acc_done) begin
+        acc_done_seen <= 1'b1;
+      end
+      if (fpd_sfd_result.valid) begin
+        fp_seen <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (matched && !marker_seen) begin
+      marker_record <= records[marker_sym[RECORD_W-1:0]];
+    end
+    if (fpd_sfd_result.valid) begin
+      fp_offset <= fpd_sfd_result.fp_offset;
+      fp_frac   <= fpd_sfd_result.fp_frac;
+    end
+    if (match_pulse) begin
+      cir_short <= !acc_done_seen || !short_distance[SYM_W-1];
+    end
+  end
+
+  // timestamp; mu in 1/64 ns rounded to the nearest unit, halves upwards
+  assign mu_rounded = (MU_W + 1)'(marker_record.mu) + (MU_W + 1)'(1 << (MU_ROUND - 1));
+  assign mu_units = mu_rounded >>> MU_ROUND;
+
+  assign result_ready = running && marker_seen && !result_done && !sum_valid
+      && (cir_short || fp_seen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_done  <= 1'b0;
+      sum_valid    <= 1'b0;
+      result_valid <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      result_done  <= 1'b0;
+      sum_valid    <= 1'b0;
+      result_valid <= 1'b0;
+    end else begin
+      sum_valid    <= result_ready;
+      result_valid <= sum_valid;
+      if (sum_valid) begin
+        result_done <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_ready) begin
+      small_sum <= ((SMALL_W'($signed({1'b0, ctl_rx_cfg.cir.peak_tap})) + SMALL_W'(fp_offset)) <<<
+                    UNIT_SHIFT) + SMALL_W'(mu_units) + SMALL_W'(fp_frac);
+    end
+    if (sum_valid) begin
+      timestamp <= cir_short ? '0 : marker_record.start_time + TB_W'(small_sum);
+    end
+  end
+
+  always_comb begin
+    sfd_ctl_result            = '0;
+    sfd_ctl_result.valid      = result_valid;
+    sfd_ctl_result.cir_short  = cir_short;
+    sfd_ctl_result.timestamp  = timestamp;
+    sfd_ctl_result.marker_sym = marker_sym;
+    sfd_ctl_result.marker     = marker_record;
+  end
+
+endmodule
