@@ -226,9 +226,9 @@ module itc_ctl_regs
   assign cmd_write = apb_reg_write && hit.ctl && ctl_index == REG_CMD[5:2];
   assign cmd_op = op_e'(wdata_masked[CMD_OP_LSB+:3]);
   assign cmd_when = when_e'(wdata_masked[CMD_WHEN_LSB+:2]);
-  assign cmd_known = cmd_op == OP_ABORT
-                  || ((cmd_op == OP_RX || cmd_op == OP_TX || cmd_op == OP_LISTEN)
-                      && cmd_when != 2'd3);
+  assign cmd_known = (cmd_op == OP_ABORT || cmd_op == OP_RX || cmd_op == OP_TX
+                      || cmd_op == OP_LISTEN)
+                  && cmd_when != 2'd3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,449 @@
+"""Register file of the APB port: map, access types, reset values, W1C, shadowing and the start checks."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+
+ID_VALUE = 0x49544301
+WORD_MASK = 0xFFFFFFFF
+FRAME_MASK = 0xFFFF
+PPROT_NONSECURE = 0b010
+
+OP_RECEIVE = 1
+OP_TRANSMIT = 2
+OP_LISTEN = 3
+OP_ABORT = 4
+OPERATION_NAMES = {OP_RECEIVE: "receive", OP_TRANSMIT: "transmit", OP_LISTEN: "listen"}
+
+WHEN_NOW = 0
+WHEN_TIME = 1
+WHEN_SYNC = 2
+
+STATUS_BITS = {
+    "RX_TS": 0,
+    "RX_STS": 1,
+    "RX_PAYLOAD": 2,
+    "TX_DONE": 3,
+    "LISTEN_DONE": 4,
+    "OP_END": 5,
+    "BUSY": 8,
+    "STS_FAIL": 9,
+    "CRC_FAIL": 10,
+    "TS_INVALID": 11,
+    "ADC_GAP": 16,
+    "PRE_TIMEOUT": 17,
+    "SFD_TIMEOUT": 18,
+    "FRAME_TIMEOUT": 19,
+    "CIR_SHORT": 20,
+    "TX_LATE": 21,
+    "TB_JUMP": 22,
+    "CFG_ERR": 23,
+    "ABORTED": 24,
+}
+STATUS_MASK = sum(1 << bit for bit in STATUS_BITS.values())
+
+
+def status(*names: str) -> int:
+    return sum(1 << STATUS_BITS[name] for name in names)
+
+
+def status_names(value: int) -> list[str]:
+    return [name for name, bit in STATUS_BITS.items() if (value >> bit) & 1]
+
+
+def bits(*fields: tuple[int, int]) -> int:
+    """Mask of the fields given as (msb, lsb)."""
+    return sum(((1 << (msb - lsb + 1)) - 1) << lsb for msb, lsb in fields)
+
+
+@dataclass(frozen=True)
+class Register:
+    name: str
+    address: int
+    access: str
+    mask: int
+    reset: int = 0
+    shadowed: bool = False
+    # set by the design, so the model knows the value only after reset
+    hardware: bool = False
+
+
+def _config(name: str, address: int, *fields: tuple[int, int]) -> Register:
+    return Register(name, address, "RW", bits(*fields), shadowed=True)
+
+
+def _result(name: str, address: int, *fields: tuple[int, int]) -> Register:
+    return Register(name, address, "RO", bits(*fields), hardware=True)
+
+
+REGISTERS = [
+    # control
+    Register("ID", 0x0000, "RO", WORD_MASK, reset=ID_VALUE),
+    Register("CMD", 0x0004, "WO", bits((2, 0), (5, 4), (8, 8))),
+    Register("STATUS", 0x0008, "W1C", STATUS_MASK, hardware=True),
+    Register("IRQ_EN", 0x000C, "RW", STATUS_MASK),
+    Register("STATE", 0x0010, "RO", bits((2, 0), (3, 3), (7, 4), (31, 16)), hardware=True),
+    Register("START_TIME_LO", 0x0014, "RW", WORD_MASK),
+    Register("START_TIME_HI", 0x0018, "RW", bits((7, 0))),
+    Register("TURN_DELAY", 0x001C, "RW", WORD_MASK),
+    Register("TB_LO", 0x0020, "RO", WORD_MASK, hardware=True),
+    Register("TB_HI", 0x0024, "RO", bits((7, 0)), hardware=True),
+    # configuration
+    _config("CODE_CFG", 0x0100, (6, 0), (19, 8), (28, 24)),
+    _config("SFD_PATTERN", 0x0104, (31, 0)),
+    _config("SFD_MATCH", 0x0108, (4, 0)),
+    _config("RX_ACC", 0x010C, (10, 0), (26, 16)),
+    _config("RX_PEAK", 0x0110, (9, 0)),
+    _config("ACQ_CFG0", 0x0114, (7, 0), (11, 8), (23, 16)),
+    _config("ACQ_CFG1", 0x0118, (7, 0), (11, 8), (25, 16), (31, 31)),
+    _config("FPD_CFG0", 0x011C, (7, 0), (15, 8), (19, 16), (29, 24)),
+    _config("FPD_CFG1", 0x0120, (9, 0)),
+    _config("AGC_CFG", 0x0124, (0, 0), (12, 8), (19, 16), (27, 24)),
+    _config("AGC_POWER", 0x0128, (31, 0)),
+    _config("NCO_FREQ", 0x012C, (31, 0)),
+    _config("RX_PRE_TIMEOUT", 0x0130, (23, 0)),
+    _config("RX_SFD_TIMEOUT", 0x0134, (23, 0)),
+    _config("RX_FRAME_TIMEOUT", 0x0138, (23, 0)),
+    _config("TX_ANT_DELAY", 0x013C, (15, 0)),
+    _config("STS_CFG", 0x0140, (6, 0), (15, 8), (31, 16)),
+    _config("PAY_CFG0", 0x0144, (11, 0), (16, 12), (23, 17)),
+    _config("PAY_CFG1", 0x0148, (31, 0)),
+    _config("LED_CFG0", 0x0150, (9, 0), (14, 10), (22, 16), (29, 24)),
+    _config("LED_CFG1", 0x0154, (7, 0), (12, 8), (20, 16), (31, 31)),
+    _config("LED_CFG2", 0x0158, (9, 0)),
+    # results
+    _result("RX_INFO", 0x0200, (17, 0)),
+    _result("RX_TS_LO", 0x0204, (31, 0)),
+    _result("RX_TS_HI", 0x0208, (7, 0)),
+    _result("FP_INDEX", 0x020C, (10, 0), (22, 16)),
+    _result("FP_TAP", 0x0210, (9, 0), (25, 16)),
+    *[_result(f"FP_VALUE{index}", 0x0214 + 4 * index, (31, 0)) for index in range(6)],
+    _result("PEAK_MAG", 0x022C, (24, 0)),
+    _result("NOISE", 0x0230, (24, 0)),
+    _result("THRESHOLD", 0x0234, (24, 0)),
+    _result("CLOCK_OFFSET", 0x0238, (31, 0)),
+    _result("NCO_PHASE", 0x023C, (31, 0)),
+    _result("NCO_FREQ_RX", 0x0240, (31, 0)),
+    _result("RX_DIAG", 0x0244, (4, 0), (31, 16)),
+    _result("RX_ACC_COUNT", 0x0248, (10, 0)),
+    _result("STS_INFO", 0x0250, (17, 0)),
+    _result("STS_FP", 0x0254, (10, 0)),
+    _result("STS_PEAK", 0x0258, (24, 0)),
+    _result("PAY_INFO", 0x0260, (17, 0), (30, 24)),
+    _result("TX_INFO", 0x0270, (16, 0)),
+    _result("TX_TS_LO", 0x0274, (31, 0)),
+    _result("TX_TS_HI", 0x0278, (7, 0)),
+    _result("LED_INFO", 0x0280, (16, 0)),
+    _result("LED_RESULT", 0x0284, (9, 0), (25, 16), (31, 26)),
+    _result("LED_START_LO", 0x0288, (31, 0)),
+    _result("LED_START_HI", 0x028C, (7, 0)),
+]
+BY_NAME = {register.name: register for register in REGISTERS}
+BY_ADDRESS = {register.address: register for register in REGISTERS}
+
+# a read of the low word captures the high word
+CAPTURES = {"TB_LO": "TB_HI", "RX_TS_LO": "RX_TS_HI", "TX_TS_LO": "TX_TS_HI", "LED_START_LO": "LED_START_HI"}
+
+
+@dataclass(frozen=True)
+class Window:
+    name: str
+    first: int
+    last: int
+    access: str
+    shadowed: bool = False
+    hardware: bool = False
+
+    @property
+    def words(self) -> int:
+        return (self.last - self.first) // 4 + 1
+
+    def contains(self, address: int) -> bool:
+        return self.first <= address <= self.last
+
+
+WINDOWS = [
+    Window("CODE", 0x0400, 0x041C, "RW", shadowed=True),
+    Window("KEY", 0x0500, 0x052C, "WO", shadowed=True),
+    Window("TX_BUF", 0x0800, 0x087C, "RW"),
+    Window("RX_BUF", 0x0900, 0x097C, "RO"),
+    Window("ADE", 0x1000, 0x1FFC, "RO", hardware=True),
+    Window("CIR0", 0x4000, 0x5FFC, "RO", hardware=True),
+    Window("CIR1", 0x6000, 0x7FFC, "RO", hardware=True),
+]
+WINDOW_BY_NAME = {window.name: window for window in WINDOWS}
+STORED_WINDOWS = ("CODE", "KEY", "TX_BUF")
+
+
+def locate(address: int) -> tuple[Register | Window | None, int]:
+    """The register or window at a byte address and the word index inside a window."""
+    address &= 0xFFFC
+    if address in BY_ADDRESS:
+        return BY_ADDRESS[address], 0
+    for window in WINDOWS:
+        if window.contains(address):
+            return window, (address - window.first) // 4
+    return None, 0
+
+
+def is_mapped(address: int) -> bool:
+    return locate(address)[0] is not None
+
+
+def strobe_mask(strobe: int) -> int:
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strobe >> lane) & 1)
+
+
+@dataclass(frozen=True)
+class Command:
+    op: int
+    when: int
+    turn: bool
+
+    @property
+    def is_start(self) -> bool:
+        return self.op in OPERATION_NAMES and self.when != 3
+
+    @property
+    def is_abort(self) -> bool:
+        return self.op == OP_ABORT and self.when != 3
+
+
+def command_word(op: int, when: int = WHEN_NOW, turn: bool = False) -> int:
+    return (op & 0x7) | (when & 0x3) << 4 | int(turn) << 8
+
+
+def decode_command(data: int, strobe: int = 0xF) -> Command:
+    data &= strobe_mask(strobe)
+    return Command(data & 0x7, (data >> 4) & 0x3, bool((data >> 8) & 1))
+
+
+# configuration fields, as (register, msb, lsb)
+FIELDS = {
+    "L": ("CODE_CFG", 6, 0),
+    "NPRE": ("CODE_CFG", 19, 8),
+    "M": ("CODE_CFG", 28, 24),
+    "ACC": ("RX_ACC", 10, 0),
+    "PEAK": ("RX_PEAK", 9, 0),
+    "TS": ("LED_CFG0", 9, 0),
+    "TSTEP": ("LED_CFG0", 14, 10),
+    "TW": ("LED_CFG0", 22, 16),
+    "PG": ("LED_CFG0", 29, 24),
+    "DE_DELAY": ("LED_CFG1", 7, 0),
+    "DUMP": ("LED_CFG1", 12, 8),
+    "RESET": ("LED_CFG1", 20, 16),
+}
+
+
+def field(values: dict[str, int], name: str) -> int:
+    register, msb, lsb = FIELDS[name]
+    return (values.get(register, 0) >> lsb) & ((1 << (msb - lsb + 1)) - 1)
+
+
+def put_field(values: dict[str, int], name: str, value: int) -> None:
+    register, msb, lsb = FIELDS[name]
+    mask = ((1 << (msb - lsb + 1)) - 1) << lsb
+    values[register] = (values.get(register, 0) & ~mask) | ((value << lsb) & mask)
+
+
+def chip_field(code_words, index: int) -> int:
+    return (code_words[index // 16] >> (2 * (index % 16))) & 0b11
+
+
+def code_is_zero(code_words, length: int) -> bool:
+    # 10 counts as a zero chip
+    return all(chip_field(code_words, index) in (0b00, 0b10) for index in range(length))
+
+
+def receive_errors(values: dict[str, int], code_words) -> list[str]:
+    errors = []
+    length = field(values, "L")
+    if length < 8:
+        errors.append("code length below 8")
+    if code_is_zero(code_words, length):
+        errors.append("all-zero code")
+    if not 4 <= field(values, "M") <= 16:
+        errors.append("start-of-frame length outside 4 to 16")
+    if not 1 <= field(values, "ACC") <= 1024:
+        errors.append("accumulation count outside 1 to 1,024")
+    if field(values, "PEAK") >= 8 * length:
+        errors.append("peak tap at or above 8·L")
+    return errors
+
+
+def transmit_errors(values: dict[str, int], code_words, turn: bool) -> list[str]:
+    errors = []
+    length = field(values, "L")
+    if length < 8:
+        errors.append("code length below 8")
+    if code_is_zero(code_words, length):
+        errors.append("all-zero code")
+    if not 4 <= field(values, "M") <= 16:
+        errors.append("start-of-frame length outside 4 to 16")
+    if field(values, "NPRE") < 16:
+        errors.append("preamble below 16 symbols")
+    if turn:
+        errors += [error for error in receive_errors(values, code_words) if error not in errors]
+    return errors
+
+
+def listen_errors(values: dict[str, int]) -> list[str]:
+    errors = []
+    period = field(values, "TS")
+    step = field(values, "TSTEP")
+    width = field(values, "TW")
+    if not 20 <= period <= 1000:
+        errors.append("Ts outside 20 to 1,000")
+    if not 1 <= step <= 20 or step >= period:
+        errors.append("tstep outside 1 to 20 or not below Ts")
+    if not 4 <= width <= 100:
+        errors.append("Tw outside 4 to 100")
+    if field(values, "PG") == 0:
+        errors.append("PG is 0")
+    if period - width - 2 * step < field(values, "DE_DELAY") + field(values, "RESET") + 3:
+        errors.append("downward gap too short for DE sample, reset and capture")
+    if period + step - width < field(values, "DUMP"):
+        errors.append("gap after int_plus too short for the dump pulse")
+    return errors
+
+
+def config_errors(op: int, values: dict[str, int], code_words, turn: bool = False) -> list[str]:
+    if op == OP_RECEIVE:
+        return receive_errors(values, code_words)
+    if op == OP_TRANSMIT:
+        return transmit_errors(values, code_words, turn)
+    return listen_errors(values)
+
+
+@dataclass
+class Outcome:
+    kind: str
+    command: Command
+    errors: tuple[str, ...] = ()
+
+
+class RegisterFile:
+    """Software view of one instance: staging and active copies, STATUS, IRQ_EN and the frame counter.
+
+    The model does not run operations. The test tells it which STATUS bits the design set and
+    whether an operation runs or waits, and the model judges commands from that.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self) -> None:
+        self.values = {register.name: register.reset for register in REGISTERS}
+        self.windows = {name: [0] * WINDOW_BY_NAME[name].words for name in STORED_WINDOWS}
+        self.active: dict | None = None
+        self.active_op = 0
+        self.frame = 0
+        self.busy = False
+
+    # access
+
+    def response_error(self, address: int, prot: int = 0) -> bool:
+        target, _ = locate(address)
+        if target is None:
+            return True
+        if isinstance(target, Window) and target.name == "KEY" and prot & PPROT_NONSECURE:
+            return True
+        return False
+
+    def read(self, address: int, prot: int = 0) -> tuple[int | None, bool]:
+        """(data, pslverr); data is None where only the design knows the value."""
+        if self.response_error(address, prot):
+            return 0, True
+        target, index = locate(address)
+        if isinstance(target, Window):
+            if target.access == "WO" or target.name == "RX_BUF":
+                return 0, False
+            if target.hardware:
+                return None, False
+            return self.windows[target.name][index], False
+        if target.access == "WO":
+            return 0, False
+        return self.values[target.name], False
+
+    def capture(self, low_name: str, value: int) -> None:
+        """Record the 40-bit value whose low word a read returned, so the high word is captured."""
+        self.values[CAPTURES[low_name]] = (value >> 32) & 0xFF
+
+    def write(self, address: int, data: int, strobe: int = 0xF, prot: int = 0,
+              hardware_set: int = 0) -> tuple[bool, Command | None]:
+        """(pslverr, command written to CMD or None).
+
+        hardware_set holds STATUS bits that the design sets in the same cycle, which win over the clear.
+        """
+        if self.response_error(address, prot):
+            return True, None
+        target, index = locate(address)
+        lanes = strobe_mask(strobe)
+        if isinstance(target, Window):
+            if target.name in STORED_WINDOWS:
+                words = self.windows[target.name]
+                words[index] = (words[index] & ~lanes) | (data & lanes)
+            return False, None
+        if target.access == "RW":
+            keep = self.values[target.name] & ~(lanes & target.mask)
+            self.values[target.name] = keep | (data & lanes & target.mask)
+        elif target.access == "W1C":
+            self.values[target.name] &= ~(data & lanes & target.mask)
+            self.values[target.name] |= hardware_set & target.mask
+        elif target.access == "WO":
+            return False, decode_command(data, strobe)
+        return False, None
+
+    # status and interrupt
+
+    def set_status(self, value: int) -> None:
+        self.values["STATUS"] = (self.values["STATUS"] | value) & STATUS_MASK
+
+    @property
+    def status(self) -> int:
+        return self.values["STATUS"]
+
+    @property
+    def irq(self) -> bool:
+        return bool(self.values["STATUS"] & self.values["IRQ_EN"])
+
+    # shadowing
+
+    def staging(self) -> dict[str, int]:
+        values = {register.name: self.values[register.name] for register in REGISTERS if register.shadowed}
+        values["START_TIME_LO"] = self.values["START_TIME_LO"]
+        values["START_TIME_HI"] = self.values["START_TIME_HI"]
+        values["TURN_DELAY"] = self.values["TURN_DELAY"]
+        return values
+
+    @property
+    def code_words(self) -> list[int]:
+        return list(self.windows["CODE"])
+
+    @property
+    def start_time(self) -> int:
+        return self.values["START_TIME_HI"] << 32 | self.values["START_TIME_LO"]
+
+    def judge(self, command: Command) -> Outcome:
+        """Decide a CMD write against the busy flag; an accepted start loads the active copy."""
+        if command.is_abort:
+            if not self.busy:
+                return Outcome("none", command)
+            self.busy = False
+            self.set_status(status("ABORTED", "OP_END"))
+            return Outcome("aborted", command)
+        if not command.is_start:
+            return Outcome("none", command)
+        if self.busy:
+            self.set_status(status("BUSY"))
+            return Outcome("busy", command)
+        turn = command.turn and command.op == OP_TRANSMIT
+        errors = config_errors(command.op, self.staging(), self.code_words, turn)
+        if errors:
+            self.set_status(status("CFG_ERR"))
+            return Outcome("config", command, tuple(errors))
+        self.active = {**self.staging(), "CODE": self.code_words}
+        self.active_op = command.op
+        self.frame = (self.frame + 1) & FRAME_MASK
+        self.busy = True
+        return Outcome("accepted", command)
