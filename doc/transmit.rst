@@ -90,9 +90,9 @@ so the first pulse (chip k0) is sent at T. k0 and S are computed from the config
 
 From cycle c_s + 3 on, in every cycle d the unit looks at
 
-   R(d) = S − LEAD − tb(d − 2),
+   R(d) = S − LEAD − tb(d − 2) and B(d) = S − tb(d − 2),
 
-read as a 40-bit two's complement value (−2^39 ≤ R < 2^39). In the first such cycle R equals S − now − LEAD. The cycle's outcome is:
+each read as a 40-bit two's complement value (−2^39 ≤ R, B < 2^39). In the first such cycle R equals S − now − LEAD and B equals S − now. B matters only within 3,072 units of half a wrap, where subtracting the lead would flip the sign of R. The cycle's outcome is:
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +100,11 @@ read as a 40-bit two's complement value (−2^39 ≤ R < 2^39). In the first suc
 
    * - R(d)
      - Outcome
-   * - R < 0
+   * - R < 0 or B < 0
      - Late. Nothing is sent and tx_ctl_status.late pulses in cycle d + 1. The unit is idle from d + 1.
-   * - 0 ≤ R < 192
+   * - 0 ≤ R < 192 and B ≥ 0
      - Fire. The frame is sent with chip 0 in cycle o = d + 14, slot ⌊R/64⌋ and fine delay R mod 64.
-   * - R ≥ 192
+   * - R ≥ 192 and B ≥ 0
      - Wait for the next cycle.
 
 While the timebase advances by 192 every cycle, R falls by 192 per cycle, so a target that was not late at the first look fires in exactly one cycle. The output cycle o is then the cycle with tb(o) ≤ S < tb(o) + 192, and S = tb(o) + 64·⌊R/64⌋ + (R mod 64).

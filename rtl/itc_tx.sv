@@ -59,6 +59,8 @@ module itc_tx
   tb_t                          target_s2;
   logic     [FRAME_CHIPS_W-1:0] frame_chips_s2;
   tb_t                          remaining_s3;
+  tb_t                          distance;
+  logic                         behind_s3;
   tb_t                          marker_s3;
 
   logic     [ CODE_LEN_MAX-1:0] code_plus;
@@ -151,9 +153,13 @@ module itc_tx
   end
 
   // time left before the lead, and the marker
+  // the signed read of S - now decides alone near half a wrap, where the lead offset would flip the sign
+  assign distance = chip0_time_s2 - ctl_unit_tb;
+
   always_ff @(posedge clk) begin
     if (state == STATE_PREP || state == STATE_WAIT) begin
       remaining_s3 <= target_s2 - ctl_unit_tb;
+      behind_s3    <= distance[TB_W-1];
     end
   end
 
@@ -163,7 +169,7 @@ module itc_tx
     end
   end
 
-  assign remaining_late = remaining_s3[TB_W-1];
+  assign remaining_late = remaining_s3[TB_W-1] || behind_s3;
   assign remaining_fire = !remaining_late && remaining_s3 < TB_STEP_TIME;
   assign fire = state == STATE_WAIT && remaining_fire && !command_abort;
 
