@@ -1,0 +1,651 @@
+from collections import Counter
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+from itc_env import REGISTERS, Testbench, run, status_mask, time_add, time_difference
+from model import channel, de_gen, listen
+from model.receive import ListenPhase, ReceiveChain, RxConfig, msequence, port_stream_from_reception
+from model.itc_model import ADE_WINDOW, ItcTop, status_bits
+from model.timebase import LANES, TB_STEP, TIME_MASK, UNITS_PER_NS
+
+CMD = REGISTERS["CMD"].address
+OP_LISTEN = 3
+OP_ABORT = 4
+START_LATENCY_CYCLES = 2
+ABORT_QUIET_CYCLES = 3
+WRAP_START = (1 << 40) - 4_000 * TB_STEP
+IRQ_EVENTS = status_mask("LISTEN_DONE", "ABORTED", "CFG_ERR", "TB_JUMP")
+STATUS_ALL = 0xFFFFFFFF
+# irq follows the commit of the listen group by one cycle
+RESULT_SLACK_CYCLES = 1
+
+
+def cfg(ts, tstep, tw, pg, de_delay=5, dump=2, reset=2, window=6, handoff=False):
+    return listen.LedConfig(ts, tstep, tw, pg, de_delay_ns=de_delay, dump_ns=dump, reset_ns=reset,
+                            sb_window=window, handoff=handoff)
+
+
+class Access:
+    """tb_time of the cycle in which a write to one address has PREADY high."""
+
+    def __init__(self, tb, antenna, address):
+        self.tb = tb
+        self.antenna = antenna
+        self.address = address
+        self.time = None
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        handle = self.antenna.handle
+        while True:
+            await FallingEdge(self.tb.clk)
+            await ReadOnly()
+            if (int(handle.apb_psel.value) and int(handle.apb_penable.value) and int(handle.apb_pwrite.value)
+                    and int(handle.apb_pready.value) and int(handle.apb_paddr.value) == self.address):
+                self.time = int(self.tb.dut.tb_time.value)
+                return
+
+
+class Listener:
+    """One instance with its own model."""
+
+    def __init__(self, tb, antenna):
+        self.tb = tb
+        self.antenna = antenna
+        self.model = ItcTop()
+
+    @property
+    def name(self):
+        return f"antenna {self.antenna.index}"
+
+    async def write(self, address, value):
+        await self.antenna.write_address(address, value)
+        self.model.write(address, value)
+
+    async def configure(self, config, start_time=None):
+        self.model.write_listen_config(config)
+        await self.antenna.write_address(REGISTERS["LED_CFG0"].address, config.cfg0())
+        await self.antenna.write_address(REGISTERS["LED_CFG1"].address, config.cfg1())
+        await self.antenna.write_address(REGISTERS["LED_CFG2"].address, config.cfg2())
+        if start_time is not None:
+            await self.write(REGISTERS["START_TIME_LO"].address, start_time & 0xFFFFFFFF)
+            await self.write(REGISTERS["START_TIME_HI"].address, (start_time >> 32) & 0xFF)
+        await self.write(REGISTERS["IRQ_EN"].address, IRQ_EVENTS)
+        await self.write(REGISTERS["STATUS"].address, STATUS_ALL)
+
+    async def command(self, op, when=0):
+        access = Access(self.tb, self.antenna, CMD)
+        await self.antenna.write("CMD", OP=op, WHEN=when)
+        await access.task
+        return access.time
+
+    async def prepare(self, bits):
+        for recorder in (self.antenna.strobe_recorder, self.antenna.event_recorder):
+            await recorder.clear()
+        await self.antenna.play_de(bits)
+
+    async def wait_irq(self, cycles):
+        waited = 0
+        while not int(self.antenna.handle.irq.value):
+            if waited > cycles:
+                raise AssertionError(f"{self.name}: no interrupt within {cycles} cycles")
+            await ClockCycles(self.tb.clk, 16)
+            waited += 16
+
+    async def read(self, name, error_expected=False):
+        return await self.antenna.read(name, error_expected=error_expected)
+
+    async def ade(self, count):
+        values = []
+        for index in range(count):
+            values.append(await self.antenna.read_address(ADE_WINDOW[0] + 4 * index))
+        return values
+
+
+def start_timing(when, command_time, start_time=None, sync_time=None):
+    """Sweep start from the spec: the listen unit sees the start 3 cycles after the CMD access."""
+    unit_tb = time_add(command_time, START_LATENCY_CYCLES * TB_STEP)
+    if when == 1:
+        return listen.nominal_timed_start(unit_tb, start_time)
+    if when == 2:
+        return listen.immediate_start(sync_time)
+    return listen.immediate_start(unit_tb)
+
+
+def sweep_cycles(config):
+    return config.sweep_ns // LANES + 200
+
+
+def event_edges(times, data, bit):
+    """(rise times, fall times) of one bit of the event recorder."""
+    rises, falls = [], []
+    previous = 0
+    for time, value in zip(times, data):
+        level = (int(value) >> bit) & 1
+        if level and not previous:
+            rises.append(int(time))
+        if previous and not level:
+            falls.append(int(time))
+        previous = level
+    return rises, falls
+
+
+def check_strobes(name, config, timing, record):
+    """Every recorded mask against the model, then each pair once and no strobe overlap."""
+    expected = listen.expected_masks(config, timing.start_time, timing.start_lane)
+    seen = {}
+    for index, time in enumerate(record["tb_time"]):
+        masks = {key: int(record[key][index]) for key in ("int_plus", "int_minus", "dump", "reset")}
+        seen[int(time)] = masks
+        overlap = 0
+        for key, mask in masks.items():
+            assert not overlap & mask, f"{name}: two strobes share a nanosecond in the cycle at {int(time):#x}"
+            overlap |= mask
+    missing = sorted(set(expected) - set(seen))
+    extra = sorted(set(seen) - set(expected))
+    assert not missing, (f"{name}: {len(missing)} strobe cycles missing, first at "
+                         f"{time_difference(missing[0], timing.start_time) / UNITS_PER_NS:.0f} ns from T0")
+    assert not extra, (f"{name}: {len(extra)} unexpected strobe cycles, first at "
+                       f"{time_difference(extra[0], timing.start_time) / UNITS_PER_NS:.0f} ns from T0")
+    for time, masks in expected.items():
+        assert seen[time] == masks, (f"{name}: masks {seen[time]} at "
+                                     f"{time_difference(time, timing.start_time) / UNITS_PER_NS:.0f} ns, "
+                                     f"expected {masks}")
+
+    # every integration pair (i, pass) once, at its own nanoseconds
+    times = record["tb_time"]
+    for key, offset in (("int_plus", 0), ("int_minus", config.ts_ns + config.tstep_ns)):
+        pulses = listen.edges_from_masks(times, record[key], timing.start_time)
+        counts = Counter()
+        for rise, fall in pulses:
+            assert fall - rise == config.tw_ns, f"{name}: {key} pulse of {fall - rise} ns at {rise} ns"
+            pair, remainder = divmod(rise - offset, 2 * config.ts_ns)
+            position, off_grid = divmod(remainder, config.tstep_ns)
+            assert not off_grid and position < config.positions, f"{name}: {key} at {rise} ns is off the sweep grid"
+            assert listen.position_of_pair(pair, config.positions) == position, (
+                f"{name}: {key} of pair {pair} measures position {position}")
+            counts[(position, pair // config.positions)] += 1
+        wanted = Counter({(i, j): 1 for i in range(config.positions) for j in range(config.pg)})
+        assert counts == wanted, f"{name}: {key} pairs are not each present once"
+
+
+async def check_listen_on(listener, config, timing):
+    times, data = await listener.antenna.event_recorder.read()
+    rises, falls = event_edges(times, data, 2)
+    first, last = listen.listen_on_cycles(config, timing.start_lane)
+    cycle_zero = time_add(timing.start_time, -UNITS_PER_NS * timing.start_lane)
+    assert rises == [time_add(cycle_zero, TB_STEP * first)], f"{listener.name}: rf_listen_on rose at {rises}"
+    assert falls == [time_add(cycle_zero, TB_STEP * (last + 1))], f"{listener.name}: rf_listen_on fell at {falls}"
+    return times, data
+
+
+async def check_result(listener, config, timing):
+    name = listener.name
+    model = listener.model
+    for register in ("STATUS", "LED_INFO", "LED_RESULT", "STATE"):
+        value = await listener.read(register)
+        expected, _ = model.read(REGISTERS[register].address)
+        if register == "STATE":
+            expected &= 0xFFFF0007
+            value &= 0xFFFF0007
+        assert value == expected, f"{name}: {register} {value:#010x}, model {expected:#010x}"
+    start = await listener.antenna.read_time("LED_START_LO")
+    assert start == timing.start_time, f"{name}: LED_START {start:#x}, expected T0 {timing.start_time:#x}"
+    count = min(config.positions + 8, 1024)
+    ade = await listener.ade(count)
+    expected = [model.read(ADE_WINDOW[0] + 4 * index)[0] for index in range(count)]
+    assert ade == expected, f"{name}: ADE {ade}, model {expected}"
+
+
+async def run_sweep(listener, config, bits, when=0, start_time=None, check_time=True):
+    """One sweep from command to result, checked against the model; returns (timing, outcome, irq time)."""
+    await listener.configure(config, start_time)
+    await listener.prepare(bits)
+    command_time = await listener.command(OP_LISTEN, when)
+    timing = start_timing(when, command_time, start_time)
+    wait = sweep_cycles(config)
+    if when == 1:
+        wait += max(0, time_difference(timing.start_time, command_time)) // TB_STEP
+    await listener.wait_irq(wait)
+
+    outcome = listener.model.listen(bits, timing)
+    assert outcome.accepted, f"{listener.name}: the model refused {config}"
+    record = await listener.antenna.strobes()
+    check_strobes(listener.name, config, timing, record)
+    times, data = await check_listen_on(listener, config, timing)
+    await check_result(listener, config, timing)
+
+    irq_rises, _ = event_edges(times, data, 3)
+    assert len(irq_rises) == 1, f"{listener.name}: irq rose {len(irq_rises)} times"
+    if check_time:
+        last = listen.schedule(config, timing.start_lane)[-1]
+        capture = listen.capture_cycle(last.sample, timing.start_lane)
+        cycle_zero = time_add(timing.start_time, -UNITS_PER_NS * timing.start_lane)
+        irq_cycle = time_difference(irq_rises[0], cycle_zero) // TB_STEP
+        bound = listen.ItcLed.result_cycle_bound(config, outcome.result.max_index) + RESULT_SLACK_CYCLES
+        assert 0 < irq_cycle - capture <= bound, (
+            f"{listener.name}: result {irq_cycle - capture} cycles after the last DE capture, at most {bound}")
+    return timing, outcome, irq_rises[0]
+
+
+async def refused(listener, config):
+    """A start that the control unit must refuse with CFG_ERR; nothing may be driven."""
+    await listener.configure(config)
+    await listener.prepare(np.zeros(4, dtype=int))
+    frame_before = (await listener.read("STATE")) >> 16
+    await listener.command(OP_LISTEN)
+    await ClockCycles(listener.tb.clk, 40)
+    assert not listener.model.start_listen(), f"the model accepts {config}"
+    status = await listener.read("STATUS")
+    assert status & status_bits("CFG_ERR"), f"{listener.name}: {config} not refused, STATUS {status:#x}"
+    assert not status & status_bits("LISTEN_DONE"), f"{listener.name}: {config} refused yet completed"
+    state = await listener.read("STATE")
+    assert state & 0xF == 0 and state >> 16 == frame_before, f"{listener.name}: STATE {state:#x} after a refusal"
+    assert listener.antenna.strobe_recorder.count == 0, f"{listener.name}: strobes driven for a refused start"
+    times, data = await listener.antenna.event_recorder.read()
+    assert not event_edges(times, data, 2)[0], f"{listener.name}: rf_listen_on rose for a refused start"
+
+
+async def setup(dut, start_time=0):
+    tb = Testbench(dut)
+    await tb.start(start_time=start_time)
+    return tb, [Listener(tb, antenna) for antenna in tb.antennas]
+
+
+async def all_of(*coroutines):
+    tasks = [cocotb.start_soon(coroutine) for coroutine in coroutines]
+    return [await task for task in tasks]
+
+
+@cocotb.test()
+async def target_one_decision_time(dut):
+    tb, listeners = await setup(dut)
+    config = cfg(100, 5, 30, 10, de_delay=5, dump=2, reset=2, window=6)
+    generator = de_gen.ImpulseDeGenerator(100, 5, 30, 10, 2.0, 47.5, seed=11)
+    timing, outcome, irq_time = await run_sweep(listeners[0], config, generator.sweep())
+    decision = time_add(irq_time, -TB_STEP)
+    elapsed_ns = time_difference(decision, timing.start_time) / UNITS_PER_NS
+    limit_ns = 40_000 + 64 * LANES
+    dut._log.info(f"target 1: result committed {elapsed_ns:.0f} ns after the sweep start "
+                  f"({elapsed_ns - 40_000:+.0f} ns against 40 us, limit +{64 * LANES} ns)")
+    assert elapsed_ns <= limit_ns, f"decision {elapsed_ns:.0f} ns after the sweep start, limit {limit_ns} ns"
+
+
+@cocotb.test()
+async def twenty_sweeps_bit_exact(dut):
+    tb, listeners = await setup(dut, start_time=WRAP_START)
+    rng = np.random.default_rng(20)
+    rounds = [
+        [cfg(100, 5, 30, 10), cfg(60, 4, 20, 3, window=0), cfg(50, 3, 12, 4, dump=0, reset=0, window=2),
+         cfg(80, 7, 16, 5, de_delay=9, window=3)],
+        [cfg(200, 5, 80, 2), cfg(33, 2, 8, 6, window=1), cfg(47, 6, 9, 3, de_delay=6, reset=5, window=4),
+         cfg(64, 8, 20, 7)],
+        [cfg(96, 3, 30, 2, window=10), cfg(25, 1, 5, 3, de_delay=5, reset=1, dump=1), cfg(90, 9, 40, 4),
+         cfg(120, 20, 50, 6, window=1)],
+        [cfg(70, 5, 25, 3, window=5), cfg(45, 4, 10, 5, window=0), cfg(52, 2, 14, 2, window=8),
+         cfg(150, 10, 60, 4, window=2)],
+        [cfg(100, 5, 30, 1), cfg(38, 3, 9, 8, window=1), cfg(88, 11, 22, 3, window=3),
+         cfg(59, 1, 20, 1, window=12)],
+    ]
+    for round_index, configs in enumerate(rounds):
+        jobs = []
+        for index, (listener, config) in enumerate(zip(listeners, configs)):
+            seed = 1000 * round_index + index
+            if (round_index + index) % 2:
+                arrival = float(rng.uniform(0, config.ts_ns))
+                x = float(rng.choice([0.5, 1.0, 2.0, 3.0]))
+                bits = de_gen.ImpulseDeGenerator(config.ts_ns, config.tstep_ns, config.tw_ns, config.pg, x,
+                                                 arrival, seed=seed).sweep()
+            else:
+                bits = de_gen.random_bits(config.pairs, seed=seed, one_probability=float(rng.uniform(0.2, 0.8)))
+            # vary the start lane with timed starts a little ahead
+            if index == 3 or round_index == 2:
+                start_time = time_add(tb.time, 600 * TB_STEP + int(rng.integers(0, 192)))
+                jobs.append(run_sweep(listener, config, bits, when=1, start_time=start_time))
+            else:
+                jobs.append(run_sweep(listener, config, bits))
+        await all_of(*jobs)
+
+
+@cocotb.test()
+async def range_ends(dut):
+    tb, listeners = await setup(dut)
+    accepted = [
+        cfg(20, 1, 4, 2, de_delay=5, dump=1, reset=1, window=2),
+        cfg(1000, 20, 100, 1, window=3),
+        cfg(40, 10, 4, 63, window=1),
+        cfg(120, 1, 100, 1, de_delay=5, reset=1, window=4),
+    ]
+    jobs = []
+    for index, (listener, config) in enumerate(zip(listeners, accepted)):
+        bits = de_gen.random_bits(config.pairs, seed=300 + index, one_probability=0.7)
+        jobs.append(run_sweep(listener, config, bits))
+    await all_of(*jobs)
+
+    refusals = [
+        cfg(19, 1, 4, 1),
+        cfg(1001, 20, 100, 1),
+        cfg(100, 0, 30, 1),
+        cfg(100, 21, 30, 1),
+        cfg(20, 20, 4, 1),
+        cfg(100, 5, 3, 1),
+        cfg(200, 5, 101, 1),
+        cfg(100, 5, 30, 0),
+    ]
+    for offset in range(0, len(refusals), 4):
+        await all_of(*[refused(listener, config)
+                       for listener, config in zip(listeners, refusals[offset:offset + 4])])
+
+
+@cocotb.test()
+async def gap_rule_boundaries(dut):
+    tb, listeners = await setup(dut)
+    # Ts - Tw - 2 tstep = 10 = DE delay 5 + reset 2 + 3
+    downward = cfg(44, 2, 30, 3, de_delay=5, dump=2, reset=2, window=2)
+    # Ts + tstep - Tw = 14 = dump
+    upward = cfg(40, 1, 27, 2, de_delay=5, dump=14, reset=1, window=2)
+    assert not listen.config_errors(downward) and not listen.config_errors(upward)
+    await all_of(
+        run_sweep(listeners[0], downward, de_gen.random_bits(downward.pairs, seed=401)),
+        run_sweep(listeners[1], upward, de_gen.random_bits(upward.pairs, seed=402)),
+        refused(listeners[2], cfg(44, 2, 30, 3, de_delay=5, dump=2, reset=3, window=2)),
+        refused(listeners[3], cfg(40, 1, 27, 2, de_delay=5, dump=15, reset=1, window=2)),
+    )
+    # the failing case of the design review, and the DE delay one past the first boundary
+    await all_of(
+        refused(listeners[0], cfg(44, 5, 30, 3, de_delay=8, dump=2, reset=2)),
+        refused(listeners[1], cfg(44, 2, 30, 3, de_delay=6, dump=2, reset=2)),
+    )
+
+
+@cocotb.test()
+async def abort_mid_sweep(dut):
+    tb, listeners = await setup(dut)
+    config = cfg(100, 5, 30, 4)
+    bits = de_gen.random_bits(config.pairs, seed=501)
+    first = listeners[0]
+
+    # a completed sweep, so the abort must leave its group in place
+    await run_sweep(first, config, bits)
+    info_before = await first.read("LED_INFO")
+    result_before = await first.read("LED_RESULT")
+
+    await first.configure(config)
+    await first.prepare(bits)
+    command_time = await first.command(OP_LISTEN)
+    assert first.model.start_listen()
+    timing = start_timing(0, command_time)
+    await ClockCycles(tb.clk, 1500)
+    state = await first.read("STATE")
+    assert state & 0xF == OP_LISTEN, f"STATE {state:#x} during a sweep"
+    data = await first.antenna.read_address(ADE_WINDOW[0], error_expected=True)
+    assert data == 0, "an ADE read during a sweep returned data"
+    abort_time = await first.command(OP_ABORT)
+    await ClockCycles(tb.clk, 50)
+
+    first.model.abort()
+    quiet = time_add(abort_time, ABORT_QUIET_CYCLES * TB_STEP)
+    record = await first.antenna.strobes()
+    expected = listen.expected_masks(config, timing.start_time, timing.start_lane)
+    for index, time in enumerate(record["tb_time"]):
+        time = int(time)
+        assert time_difference(time, quiet) < 0, (
+            f"strobe {time_difference(time, abort_time) // TB_STEP} cycles after the abort command")
+        masks = {key: int(record[key][index]) for key in ("int_plus", "int_minus", "dump", "reset")}
+        assert masks == expected.get(time), f"strobes before the abort differ from the model at {time:#x}"
+    prefix = [time for time in expected if time_difference(time, quiet) < 0]
+    assert len(prefix) == len(record["tb_time"]), "strobe cycles before the abort are missing"
+
+    times, data = await first.antenna.event_recorder.read()
+    _, falls = event_edges(times, data, 2)
+    assert falls and time_difference(falls[-1], quiet) <= 0, "rf_listen_on did not fall after the abort"
+
+    status = await first.read("STATUS")
+    assert status & status_bits("ABORTED", "OP_END") == status_bits("ABORTED", "OP_END"), f"STATUS {status:#x}"
+    assert not status & status_bits("LISTEN_DONE"), "LISTEN_DONE after an abort"
+    assert await first.read("LED_INFO") == info_before, "LED_INFO changed by an aborted sweep"
+    assert await first.read("LED_RESULT") == result_before, "LED_RESULT changed by an aborted sweep"
+    assert await first.antenna.read_address(ADE_WINDOW[0], error_expected=True) == 0
+
+    # abort while the start waits for its time
+    await first.configure(config, start_time=time_add(tb.time, 5000 * TB_STEP))
+    await first.prepare(bits)
+    await first.command(OP_LISTEN, when=1)
+    assert first.model.start_listen()
+    await ClockCycles(tb.clk, 30)
+    state = await first.read("STATE")
+    assert state & 0xF == OP_LISTEN, f"STATE {state:#x} while the unit waits for its start time"
+    await first.command(OP_ABORT)
+    await ClockCycles(tb.clk, 5100)
+    first.model.abort()
+    assert first.antenna.strobe_recorder.count == 0, "strobes after an abort while waiting"
+    status = await first.read("STATUS")
+    assert status & status_bits("ABORTED"), f"STATUS {status:#x} after aborting a waiting start"
+
+    # the next sweep runs normally, and an abort while idle changes nothing
+    await run_sweep(first, config, de_gen.random_bits(config.pairs, seed=502))
+    status = await first.read("STATUS")
+    await first.command(OP_ABORT)
+    await ClockCycles(tb.clk, 10)
+    assert await first.read("STATUS") == status, "an abort while idle set a status bit"
+
+
+@cocotb.test()
+async def reset_mid_sweep(dut):
+    tb, listeners = await setup(dut)
+    config = cfg(100, 5, 30, 4)
+    victim = listeners[1]
+    others = [listener for listener in listeners if listener is not victim]
+
+    async def interrupted():
+        await victim.configure(config)
+        await victim.prepare(de_gen.random_bits(config.pairs, seed=601))
+        await victim.command(OP_LISTEN)
+        await ClockCycles(tb.clk, 2000)
+        # the reset falls mid-cycle, so nothing of this cycle may reach the ports
+        await FallingEdge(tb.clk)
+        victim.antenna.handle.rst_n.value = 0
+        reset_time = tb.time
+        await ClockCycles(tb.clk, 3)
+        victim.antenna.handle.rst_n.value = 1
+        await RisingEdge(tb.clk)
+        victim.model.reset()
+
+        # first access right after the release
+        await victim.write(REGISTERS["LED_CFG0"].address, config.cfg0())
+        record = await victim.antenna.strobes()
+        late = [int(time) for time in record["tb_time"] if time_difference(int(time), reset_time) >= 0]
+        assert not late, f"strobes {len(late)} cycles on after the reset"
+        assert int(victim.antenna.handle.rf_listen_on.value) == 0
+        for register in ("STATUS", "LED_INFO", "LED_RESULT", "STATE"):
+            value = await victim.read(register)
+            assert value == 0, f"{register} {value:#x} after reset"
+        assert await victim.antenna.read_address(ADE_WINDOW[0], error_expected=True) == 0
+
+        await run_sweep(victim, config, de_gen.random_bits(config.pairs, seed=602))
+        assert (await victim.read("LED_INFO")) & 0xFFFF == 1, "the first sweep after reset is not frame 1"
+
+    jobs = [interrupted()]
+    for index, listener in enumerate(others):
+        jobs.append(run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=610 + index)))
+    await all_of(*jobs)
+
+
+@cocotb.test()
+async def timed_and_sync_starts(dut):
+    tb, listeners = await setup(dut, start_time=WRAP_START)
+    config = cfg(60, 4, 20, 2, window=2)
+
+    # START_TIME at every lane and sub-nanosecond phase, ahead and already past
+    offsets = [700 * TB_STEP + 1, 700 * TB_STEP + 64, 700 * TB_STEP + 130, -40 * TB_STEP]
+    jobs = []
+    for index, (listener, offset) in enumerate(zip(listeners, offsets)):
+        bits = de_gen.random_bits(config.pairs, seed=700 + index)
+        jobs.append(run_sweep(listener, config, bits, when=1, start_time=time_add(tb.time, offset)))
+    await all_of(*jobs)
+
+    # start on tb_sync with a reload of the timebase
+    bits = [de_gen.random_bits(config.pairs, seed=710 + index) for index in range(len(listeners))]
+    for listener, sweep_bits in zip(listeners, bits):
+        await listener.configure(config)
+        await listener.prepare(sweep_bits)
+    commands = await all_of(*[listener.command(OP_LISTEN, when=2) for listener in listeners])
+    await ClockCycles(tb.clk, 20)
+    for listener in listeners:
+        state = await listener.read("STATE")
+        assert state & 0xF == OP_LISTEN | 8, f"{listener.name}: STATE {state:#x} before tb_sync"
+    new_time = 0x12_3456_7800
+    tb.timebase.jump(new_time, at=time_add(tb.time, 40 * TB_STEP), sync=True)
+    await tb.timebase.wait_jump()
+    for listener, sweep_bits in zip(listeners, bits):
+        await listener.wait_irq(sweep_cycles(config))
+        timing = listen.immediate_start(new_time)
+        listener.model.listen(sweep_bits, timing)
+        check_strobes(listener.name, config, timing, await listener.antenna.strobes())
+        await check_result(listener, config, timing)
+        status = await listener.read("STATUS")
+        assert not status & status_bits("TS_INVALID", "TB_JUMP"), f"{listener.name}: STATUS {status:#x}"
+
+
+HANDOFF_CODE = msequence(5)
+HANDOFF_PATTERN = (1, -1, 1, 1, -1, -1, 1, -1)
+HANDOFF_WINDOW_NS = 8
+HANDOFF_OFFSET = 100
+RECEIVE_LEAD_CYCLES = 16
+PRE_TIMEOUT_CYCLES = 3000
+
+
+def handoff_bits(config, found):
+    """Comparator bits that put the maximum, alone, at one position."""
+    return np.array([int(listen.position_of_pair(pair, config.positions) == found) for pair in range(config.pairs)])
+
+
+@cocotb.test()
+async def handoff_to_acquisition(dut):
+    """Listen then receive: the found phase limits acquisition to a window around it."""
+    tb, listeners = await setup(dut)
+    period_ns = 8 * len(HANDOFF_CODE)
+    # antenna 0 hands the phase of the arrivals, antenna 1 the same without hand-off, antenna 2 a phase
+    # 112 ns away, antenna 3 hands a phase but leaves the acquisition window off
+    found = [3, 3, 10, 11]
+    handoff = [True, False, True, True]
+    window = [True, True, True, False]
+    configs = [cfg(period_ns, 16, 30, 2, window=0, handoff=flag) for flag in handoff]
+    bits = [handoff_bits(config, index) for config, index in zip(configs, found)]
+
+    for listener, config, sweep_bits in zip(listeners, configs, bits):
+        await listener.configure(config)
+        await listener.prepare(sweep_bits)
+    await all_of(*[listener.command(OP_LISTEN, when=2) for listener in listeners])
+    await ClockCycles(tb.clk, 20)
+    sync_time = time_add(tb.time, 40 * TB_STEP)
+    tb.timebase.sync_pulse(sync_time)
+    await tb.timebase.wait_jump()
+    timing = listen.immediate_start(sync_time)
+    phases = []
+    for listener, config, sweep_bits, index in zip(listeners, configs, bits, found):
+        await listener.wait_irq(sweep_cycles(config))
+        outcome = listener.model.listen(sweep_bits, timing)
+        assert outcome.result.found_index == index
+        check_strobes(listener.name, config, timing, await listener.antenna.strobes())
+        await check_result(listener, config, timing)
+        phases.append(outcome.result.phase_time)
+
+    # one preamble whose symbols arrive just after the phase handed by antenna 0
+    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=43)
+    period = UNITS_PER_NS * period_ns
+    player_time = time_add(tb.time, 200 * TB_STEP)
+    start_time = time_add(player_time, RECEIVE_LEAD_CYCLES * TB_STEP)
+    arrival = time_add(start_time, 4 * period)
+    arrival = time_add(arrival, (time_difference(phases[0], arrival) + HANDOFF_OFFSET) % period)
+    first_chip = time_add(arrival, -1000)
+    code = np.asarray(HANDOFF_CODE)
+    chips = np.concatenate([np.tile(code, 48), *[code * sign for sign in HANDOFF_PATTERN]])
+    chip_times = first_chip + 512 * np.arange(chips.size, dtype=np.int64)
+    cycles = time_difference(int(chip_times[-1]) & TIME_MASK, player_time) // TB_STEP + 1500
+    reception = link.generate(chips, chip_times, player_time, cycles)
+
+    receive_configs = [RxConfig(code=HANDOFF_CODE, preamble=48, pattern=HANDOFF_PATTERN,
+                                match_min=len(HANDOFF_PATTERN), acc_symbols=16, lock_symbols=4, peak_tap=40,
+                                noise_mult=0x30, peak_frac=0xF0, noise_log2=4, sb_window=16, agc_enable=False,
+                                gain_init=12, window_ns=HANDOFF_WINDOW_NS, window_enable=flag,
+                                pre_timeout=PRE_TIMEOUT_CYCLES) for flag in window]
+
+    async def receive(listener, receive_config):
+        antenna = listener.antenna
+        for address, value in receive_config.registers().items():
+            await antenna.write_address(address, value)
+        await antenna.write("IRQ_EN", 0)
+        await antenna.write("STATUS", 0xFFFFFFFF)
+        await antenna.write_start_time(start_time)
+        await antenna.command("RECEIVE", when="AT_TIME")
+
+    for listener in listeners:
+        index = listener.antenna.index
+        listener.antenna.arm_adc(reception.i[index], reception.q[index], player_time, reception.valid)
+    await all_of(*[receive(listener, receive_config) for listener, receive_config in zip(listeners, receive_configs)])
+    assert time_difference(start_time, tb.time) > 0, "the receive start passed before the commands"
+    await ClockCycles(tb.clk, time_difference(player_time, tb.time) // TB_STEP + cycles + 100)
+
+    failures = []
+    for listener, receive_config, phase, flag in zip(listeners, receive_configs, phases, handoff):
+        index = listener.antenna.index
+        handed = ListenPhase(valid=flag, phase_time=phase, period_ns=period_ns)
+        model = ReceiveChain().run(receive_config, port_stream_from_reception(reception, index),
+                                   RECEIVE_LEAD_CYCLES + 1, frame=2, settle_cycles=8, listen=handed)
+        status = await listener.read("STATUS")
+        expected = status_mask(*model.events)
+        acquired = "RX_TS" in model.events
+        dut._log.info(f"{listener.name}: handed phase {time_difference(arrival, phase) % period} units before "
+                      f"the arrivals, model {model.events}, STATUS {status:#x}")
+        if status != expected:
+            failures.append(f"{listener.name}: STATUS {status:#x}, model {expected:#x} {model.events}")
+        elif acquired:
+            timestamp = await listener.antenna.read_time("RX_TS_LO")
+            if timestamp != model.timestamp:
+                failures.append(f"{listener.name}: RX_TS {timestamp:#x}, model {model.timestamp:#x}")
+    # the spec alone already fixes which instances acquire
+    outcomes = [await listener.read("STATUS") for listener in listeners]
+    wanted = ["RX_TS", "RX_TS", "PRE_TIMEOUT", "RX_TS"]
+    for listener, status, name in zip(listeners, outcomes, wanted):
+        if not status & status_mask(name):
+            failures.append(f"{listener.name}: expected {name}, STATUS {status:#x}")
+    assert not failures, "; ".join(failures)
+
+
+def run_case(name):
+    run("test_listen", testcase=name)
+
+
+def test_target_one_decision_time():
+    run_case("target_one_decision_time")
+
+
+def test_twenty_sweeps_bit_exact():
+    run_case("twenty_sweeps_bit_exact")
+
+
+def test_range_ends():
+    run_case("range_ends")
+
+
+def test_gap_rule_boundaries():
+    run_case("gap_rule_boundaries")
+
+
+def test_abort_mid_sweep():
+    run_case("abort_mid_sweep")
+
+
+def test_reset_mid_sweep():
+    run_case("reset_mid_sweep")
+
+
+def test_timed_and_sync_starts():
+    run_case("timed_and_sync_starts")
+
+
+def test_handoff_to_acquisition():
+    run_case("handoff_to_acquisition")
