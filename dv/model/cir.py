@@ -1,0 +1,266 @@
+"""itc_cir: Trigg-Leach smoothing of every lag in bank 1, coherent accumulation into bank 0, lock,
+status and the two read ports."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .timebase import LANES
+
+CIR_BITS = 24
+CIR_MASK = (1 << CIR_BITS) - 1
+RETURN_DELAY = 6
+LOCK_DELAY = 2
+COUNT_DELAY = 2
+DONE_DELAY = 10
+SYM_MASK = (1 << 16) - 1
+
+WAIT, RUN, DONE = range(3)
+
+
+def wrap24(values):
+    values = np.asarray(values, dtype=np.int64) & CIR_MASK
+    return np.where(values >> (CIR_BITS - 1), values - (1 << CIR_BITS), values)
+
+
+def accumulation_shift(symbols: int) -> int:
+    symbols = int(symbols)
+    if symbols <= 1:
+        return 0
+    return max(0, (symbols - 1).bit_length() - 10)
+
+
+@dataclass
+class TlState:
+    """Trigg-Leach state of one receive, batched over a leading axis."""
+
+    ef: np.ndarray
+    ea: np.ndarray
+
+    @classmethod
+    def zeros(cls, batch: int, period: int) -> "TlState":
+        return cls(np.zeros((batch, period), dtype=np.int64), np.zeros((batch, period), dtype=np.int64))
+
+
+def tl_update(ef, ea, eps, shift: int):
+    return ef + ((eps - ef) >> shift), ea + ((np.abs(eps) - ea) >> shift)
+
+
+def tl_pass(eps: np.ndarray, engaged: np.ndarray, updated: np.ndarray, period: int, shift: int,
+            state: TlState | None = None):
+    """Returned e_f and e_a of every lag, in stream order.
+
+    eps, engaged and updated have shape (batch, lags), the first lag on tap 0 and every lag one tap
+    further. Returns (ef, ea, state).
+    """
+    batch, lags = eps.shape
+    if state is None:
+        state = TlState.zeros(batch, period)
+    blocks = -(-lags // period)
+    padded = blocks * period
+
+    def blocked(values, fill):
+        out = np.full((batch, padded), fill, dtype=values.dtype)
+        out[:, :lags] = values
+        return out.reshape(batch, blocks, period)
+
+    eps_b = blocked(eps, 0)
+    engaged_b = blocked(engaged, False)
+    updated_b = blocked(updated & engaged, False)
+    ef_out = np.zeros((batch, blocks, period), dtype=np.int64)
+    ea_out = np.zeros((batch, blocks, period), dtype=np.int64)
+    ef, ea = state.ef, state.ea
+    for block in range(blocks):
+        new_ef, new_ea = tl_update(ef, ea, eps_b[:, block], shift)
+        update = updated_b[:, block]
+        ef = np.where(update, new_ef, ef)
+        ea = np.where(update, new_ea, ea)
+        show = engaged_b[:, block]
+        ef_out[:, block] = np.where(show, ef, 0)
+        ea_out[:, block] = np.where(show, ea, 0)
+    state = TlState(ef, ea)
+    return ef_out.reshape(batch, padded)[:, :lags], ea_out.reshape(batch, padded)[:, :lags], state
+
+
+@dataclass
+class Returned:
+    """cir_acq_tl by acq output index r, clock cycle = offset + r."""
+
+    offset: int
+    valid: np.ndarray
+    tag: np.ndarray
+    tap: np.ndarray
+    ef: np.ndarray
+    ea: np.ndarray
+
+
+@dataclass
+class Accumulation:
+    """Outcome of the accumulation operator; cycles are clock cycles."""
+
+    bank_i: np.ndarray
+    bank_q: np.ndarray
+    count: int
+    done_cycle: int | None
+    lock_cycle: int | None
+    last_sym: int
+    first_sym: int | None
+    symbols: list[int] = field(default_factory=list)
+    restarts: list[int] = field(default_factory=list)
+    count_events: list[tuple[int, int]] = field(default_factory=list)
+
+    def count_at(self, cycle: int) -> int:
+        value = 0
+        for when, count in self.count_events:
+            if when <= cycle:
+                value = count
+        return value
+
+
+class ItcCir:
+    """Engine of both banks as functions of the acq_unit_stream of one receive."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self) -> None:
+        self.owned = False
+
+    @staticmethod
+    def apb_read(owned: bool, values_i, values_q, tap: int, imag: bool) -> tuple[int, bool]:
+        """Answer of the APB tap port: (data, err). A bank owned by the receive answers err and zero."""
+        if owned:
+            return 0, True
+        value = values_q[tap] if imag else values_i[tap]
+        return int(value) & 0xFFFFFFFF, False
+
+    def trigg_leach(self, cfg, acq, stop: int | None = None) -> Returned:
+        """Return stream of the Trigg-Leach pass over acq output indices below stop."""
+        period = 8 * int(cfg.code_len)
+        cycles = acq.cycles if stop is None else min(stop, acq.cycles)
+        tap = acq.tap[:cycles]
+        valid = acq.valid[:cycles]
+        engaged_cycle = valid & ~acq.framed[:cycles]
+        engaged = np.repeat(engaged_cycle[:, None], LANES, axis=1) & (tap < period)
+        updated = engaged & ~acq.hold[:cycles, None] & acq.use_lag[:cycles]
+        ef = np.zeros((cycles, LANES), dtype=np.int64)
+        ea = np.zeros((cycles, LANES), dtype=np.int64)
+        first = np.flatnonzero(valid)
+        if first.size:
+            origin = LANES * int(first[0])
+            lags = LANES * cycles - origin
+            flat_ef, flat_ea, _ = tl_pass(acq.eps[:cycles].reshape(1, -1)[:, origin:],
+                                          engaged.reshape(1, -1)[:, origin:],
+                                          updated.reshape(1, -1)[:, origin:], period, int(cfg.rho_shift))
+            ef.reshape(-1)[origin:origin + lags] = flat_ef[0]
+            ea.reshape(-1)[origin:origin + lags] = flat_ea[0]
+        return Returned(acq.offset + RETURN_DELAY, valid.copy(), acq.tag[:cycles].copy(), tap.copy(), ef, ea)
+
+    def accumulate(self, cfg, acq) -> Accumulation:
+        """The accumulation operator over the whole acq stream, lane by lane in stream order."""
+        period = 8 * int(cfg.code_len)
+        target = int(cfg.acc_symbols)
+        lock_target = int(cfg.lock_symbols)
+        shift = accumulation_shift(target)
+        valid = acq.valid
+        hold = acq.hold
+        framed = acq.framed
+        seeded = acq.seeded
+        starts_flat = np.flatnonzero(acq.sym_start.reshape(-1))
+        held_rows = np.flatnonzero(valid & hold)
+
+        state = WAIT
+        count = 0
+        lock_cycle = None
+        done_cycle = None
+        last_sym = 0
+        first_sym = None
+        running_from = None
+        symbols: list[int] = []
+        restarts: list[int] = []
+        count_events: list[tuple[int, int]] = []
+        sym_flat = acq.sym.reshape(-1)
+        position = 0
+        cursor = 0
+
+        def lock(at_row):
+            nonlocal lock_cycle
+            if lock_cycle is None:
+                lock_cycle = acq.offset + at_row + LOCK_DELAY
+
+        while state != DONE:
+            if state == WAIT:
+                found = None
+                while position < starts_flat.size:
+                    sample = int(starts_flat[position])
+                    row = sample // LANES
+                    position += 1
+                    if sample < cursor:
+                        continue
+                    if valid[row] and framed[row] and seeded[row] and not hold[row]:
+                        found = sample
+                        break
+                if found is None:
+                    break
+                state = RUN
+                count = 0
+                running_from = found
+                first_sym = int(sym_flat[found])
+                symbols = [first_sym]
+                count_events.append((acq.offset + found // LANES + COUNT_DELAY, 0))
+                if lock_target == 0:
+                    lock(found // LANES)
+                cursor = found + 1
+                continue
+
+            # run: the next held lane or the next symbol start, whichever comes first
+            next_start = None
+            while position < starts_flat.size:
+                sample = int(starts_flat[position])
+                if sample >= cursor:
+                    next_start = sample
+                    break
+                position += 1
+            held_index = np.searchsorted(held_rows, cursor // LANES)
+            next_held = None
+            if held_index < held_rows.size:
+                next_held = max(LANES * int(held_rows[held_index]), cursor)
+            if next_held is not None and (next_start is None or next_held <= next_start):
+                restarts.append(acq.offset + next_held // LANES)
+                count = 0
+                count_events.append((acq.offset + next_held // LANES + COUNT_DELAY, 0))
+                state = WAIT
+                cursor = next_held + 1
+                continue
+            if next_start is None:
+                break
+            position += 1
+            count += 1
+            last_sym = (int(sym_flat[next_start]) - 1) & SYM_MASK
+            row = next_start // LANES
+            count_events.append((acq.offset + row + COUNT_DELAY, count))
+            if count == lock_target:
+                lock(row)
+            if count == target:
+                state = DONE
+                lock(row)
+                done_cycle = acq.offset + row + DONE_DELAY
+                break
+            symbols.append(int(sym_flat[next_start]))
+            cursor = next_start + 1
+
+        bank_i = np.zeros(period, dtype=np.int64)
+        bank_q = np.zeros(period, dtype=np.int64)
+        if state == DONE:
+            span = np.arange(running_from, running_from + period * target)
+            update = acq.use_lag.reshape(-1)[span] & valid[span // LANES]
+            taps = acq.tap.reshape(-1)[span][update]
+            np.add.at(bank_i, taps, acq.y_i.reshape(-1)[span][update] >> shift)
+            np.add.at(bank_q, taps, acq.y_q.reshape(-1)[span][update] >> shift)
+            bank_i = wrap24(bank_i)
+            bank_q = wrap24(bank_q)
+        return Accumulation(bank_i=bank_i, bank_q=bank_q, count=count, done_cycle=done_cycle,
+                            lock_cycle=lock_cycle, last_sym=last_sym, first_sym=first_sym, symbols=symbols,
+                            restarts=restarts, count_events=count_events)
