@@ -11,8 +11,11 @@ time_limit=${MUTANT_TIME_LIMIT:-1800}
 build_failure_exit=3
 
 rows=$(grep -v -e '^#' -e '^id	' "$table" | grep -v '^[[:space:]]*$' || true)
+if [ $# -gt 0 ]; then
+  rows=$(awk -F '\t' 'NR == FNR { wanted[$1] = 1; next } $1 in wanted' <(printf '%s\n' "$@") <(printf '%s\n' "$rows"))
+fi
 if [ -z "$rows" ]; then
-  echo "run.sh: $table has no rows" >&2
+  echo "run.sh: no rows to run in $table" >&2
   exit 1
 fi
 
@@ -21,7 +24,8 @@ declare -A baseline
 for test_id in $(cut -f8 <<<"$rows" | sort -u); do
   mkdir -p build/mutants/baseline
   if ITC_BUILD_ROOT="$root/build/mutants/baseline" PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
-    timeout "$time_limit" python3 -m pytest -q -x -p no:cacheprovider "$test_id" >build/mutants/baseline.log 2>&1; then
+    timeout "$time_limit" python3 -m pytest -q -x -p no:cacheprovider "$test_id" \
+    >"build/mutants/baseline/$(tr -c '[:alnum:]\n' _ <<<"$test_id").log" 2>&1; then
     baseline[$test_id]=pass
   else
     echo "run.sh: $test_id fails on the unmutated RTL" >&2
@@ -33,9 +37,6 @@ killed=0
 survived=0
 invalid=0
 while IFS=$'\t' read -r id file line kind operator old new test_id; do
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-    continue
-  fi
   if [ "${baseline[$test_id]}" != pass ]; then
     echo "$id invalid (its test fails without the mutant)"
     invalid=$((invalid + 1))

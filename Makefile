@@ -1,0 +1,81 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+PYTHON ?= python3
+BUILD := build
+TOP_LIST := rtl/itc_top.f
+CHECKER_LIST := rtl/itc_chk.f
+# every list in rtl/ is a build whose top module is named after the list, except the checker list
+BUILD_LISTS := $(filter-out $(CHECKER_LIST),$(wildcard rtl/*.f))
+WAIVERS := $(wildcard dv/lint/waivers.vlt)
+FLATTEN := $(PYTHON) dv/itc_env/build.py flatten
+MODEL_TESTS := $(wildcard dv/tests/test_*_stats.py)
+
+export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
+export PYTHONDONTWRITEBYTECODE := 1
+
+.PHONY: all lint elab test coverage formal mutants synth pnr model clean
+
+all: lint test elab
+
+lint:
+	@test -f $(TOP_LIST) || { echo "lint: $(TOP_LIST) is missing"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@for list in $(BUILD_LISTS); do \
+	  top=$$(basename $$list .f); \
+	  $(FLATTEN) $$list >$(BUILD)/lint/$$top.f; \
+	  echo "lint: verilator $$list"; \
+	  verilator --lint-only --quiet -Wall --top-module $$top $(WAIVERS) -f $(BUILD)/lint/$$top.f; \
+	  echo "lint: slang $$list"; \
+	  slang --quiet -Werror --top $$top -f $(BUILD)/lint/$$top.f; \
+	done
+	@if [ -f $(CHECKER_LIST) ]; then \
+	  $(FLATTEN) $(TOP_LIST) $(CHECKER_LIST) >$(BUILD)/lint/itc_top_chk.f; \
+	  echo "lint: verilator $(TOP_LIST) with $(CHECKER_LIST)"; \
+	  verilator --lint-only --quiet -Wall --top-module itc_top $(WAIVERS) -f $(BUILD)/lint/itc_top_chk.f; \
+	  echo "lint: slang $(TOP_LIST) with $(CHECKER_LIST)"; \
+	  slang --quiet -Werror --top itc_top -f $(BUILD)/lint/itc_top_chk.f; \
+	fi
+
+# read_slang gives a never-assigned variable an x driver that check cannot see, so slang's analysis reports it first
+elab:
+	@test -f $(TOP_LIST) || { echo "elab: $(TOP_LIST) is missing"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@$(FLATTEN) $(TOP_LIST) >$(BUILD)/elab/itc_top.f
+	slang --quiet -Wnone -Wunassigned-variable -Wundriven-net -Werror --top itc_top -f $(BUILD)/elab/itc_top.f
+	@yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys || { grep -i -e warning -e error $(BUILD)/elab/yosys.log; exit 1; }
+	@echo "elab: itc_top has no latch, loop, undriven or multiply driven net"
+
+test:
+	@mkdir -p $(BUILD)/test
+	$(PYTHON) -m pytest -p no:cacheprovider -q -rfEX --junitxml=$(BUILD)/test/results.xml dv
+
+model:
+	@test -n "$(MODEL_TESTS)" || { echo "model: no dv/tests/test_*_stats.py"; exit 1; }
+	$(PYTHON) -m pytest -p no:cacheprovider -q -rfEX $(MODEL_TESTS)
+
+mutants:
+	dv/mutants/run.sh
+
+coverage:
+	@test -x dv/coverage/run.sh || { echo "coverage: dv/coverage/run.sh is missing"; exit 1; }
+	dv/coverage/run.sh
+
+formal:
+	@ls syn/formal/*.sby >/dev/null 2>&1 || { echo "formal: no syn/formal/*.sby"; exit 1; }
+	@for job in syn/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job; done
+
+synth:
+	@test -f syn/synth.ys || { echo "synth: syn/synth.ys is missing"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	@$(FLATTEN) $(TOP_LIST) >$(BUILD)/synth/itc_top.f
+	yosys -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -f syn/config.mk || { echo "pnr: syn/config.mk is missing"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+clean:
+	rm -rf $(BUILD)
