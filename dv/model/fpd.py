@@ -8,7 +8,7 @@ from dataclasses import dataclass
 import numpy as np
 
 MAG_MAX = (1 << 25) - 1
-RESULT_CYCLES = 52
+RESULT_CYCLES = 35
 
 
 def magnitude(values_i, values_q) -> np.ndarray:
