@@ -65,17 +65,21 @@ formal:
 	@ls syn/formal/*.sby >/dev/null 2>&1 || { echo "formal: no syn/formal/*.sby"; exit 1; }
 	@for job in syn/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job; done
 
+# the whole block through synthesis and floorplan, which reports the timing of the netlist
 synth:
-	@test -f syn/synth.ys || { echo "synth: syn/synth.ys is missing"; exit 1; }
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/synth
-	@$(FLATTEN) $(TOP_LIST) >$(BUILD)/synth/itc_top.f
-	yosys -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+	$(MAKE) -C $(BUILD)/synth -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=itc_top WORK_HOME=$(CURDIR)/$(BUILD)/synth floorplan
 
+# UNIT names one unit (itc_tx, itc_led, ...); the default is the whole block
+UNIT ?= itc_top
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f syn/config.mk || { echo "pnr: syn/config.mk is missing"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(MAKE) -C $(BUILD)/pnr/$(UNIT) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

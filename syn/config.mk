@@ -1,0 +1,34 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= itc_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+# the whole block from its file list, or one unit with the package and the wrappers
+UNIT_FILES = $(RTL_DIR)/itc_pkg.sv $(wildcard $(RTL_DIR)/$(DESIGN_NAME)_pkg.sv $(RTL_DIR)/$(DESIGN_NAME)_*_pkg.sv) \
+  $(RTL_DIR)/itc_sync.sv $(RTL_DIR)/itc_ram_sp.sv $(RTL_DIR)/itc_ram_1r1w.sv \
+  $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/$(DESIGN_NAME)_*.sv)) $(RTL_DIR)/$(DESIGN_NAME).sv
+ifeq ($(DESIGN_NAME),itc_top)
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/itc_top.f))
+else
+export VERILOG_FILES = $(UNIT_FILES)
+endif
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export SKIP_LAST_GASP = 1
+export VERILOG_DEFINES = -D ITC_ASAP7_MACROS
