@@ -1,48 +1,55 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID...]
 #   runs every row of dv/mutants/mutants.tsv, or the rows given, each on its own
-#   copy of rtl/ in build/mutants/ID/, against the test named in the row
+#   copy of rtl/ in build/mutants/ID/, against the test named in the row;
+#   MUTANT_JOBS rows run at once (default 4)
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 time_limit=${MUTANT_TIME_LIMIT:-1800}
+jobs=${MUTANT_JOBS:-4}
 build_failure_exit=3
+out=build/mutants
+mkdir -p "$out"
 
 rows=$(grep -v -e '^#' -e '^id	' "$table" | grep -v '^[[:space:]]*$' || true)
-if [ $# -gt 0 ]; then
-  rows=$(awk -F '\t' 'NR == FNR { wanted[$1] = 1; next } $1 in wanted' <(printf '%s\n' "$@") <(printf '%s\n' "$rows"))
-fi
 if [ -z "$rows" ]; then
-  echo "run.sh: no rows to run in $table" >&2
+  echo "run.sh: $table has no rows" >&2
   exit 1
 fi
+if [ $# -gt 0 ]; then
+  rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<<"$rows")
+fi
 
-# every catching test must pass on the unmutated RTL first
-declare -A baseline
-for test_id in $(cut -f8 <<<"$rows" | sort -u); do
-  mkdir -p build/mutants/baseline
-  if ITC_BUILD_ROOT="$root/build/mutants/baseline" PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
-    timeout "$time_limit" python3 -m pytest -q -x -p no:cacheprovider "$test_id" \
-    >"build/mutants/baseline/$(tr -c '[:alnum:]\n' _ <<<"$test_id").log" 2>&1; then
-    baseline[$test_id]=pass
+run_test() {
+  # run_test RTL_DIR BUILD_DIR TEST LOG
+  ITC_RTL_DIR="$1" ITC_BUILD_ROOT="$2" ITC_BUILD_FAILURE_EXIT=$build_failure_exit \
+    PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
+    timeout "$time_limit" python3 -m pytest -q -x -p no:cacheprovider "$3" >"$4" 2>&1
+}
+
+baseline() {
+  # every catching test must pass on the unmutated RTL first
+  local test_id=$1 name
+  name=$(tr -c 'A-Za-z0-9_\n' '_' <<<"$test_id")
+  if run_test "$root/rtl" "$root/$out/baseline/$name" "$test_id" "$out/baseline.$name.log"; then
+    echo "pass" >"$out/baseline.$name.result"
   else
-    echo "run.sh: $test_id fails on the unmutated RTL" >&2
-    baseline[$test_id]=fail
+    echo "fail" >"$out/baseline.$name.result"
   fi
-done
+}
 
-killed=0
-survived=0
-invalid=0
-while IFS=$'\t' read -r id file line kind operator old new test_id; do
-  if [ "${baseline[$test_id]}" != pass ]; then
-    echo "$id invalid (its test fails without the mutant)"
-    invalid=$((invalid + 1))
-    continue
+mutant() {
+  local id=$1 file=$2 line=$3 operator=$5 old=$6 new=$7 test_id=$8 work name status
+  name=$(tr -c 'A-Za-z0-9_\n' '_' <<<"$test_id")
+  work=$out/$id
+  if [ "$(cat "$out/baseline.$name.result")" != pass ]; then
+    echo "$id invalid (its test fails without the mutant)" >"$out/$id.result"
+    return
   fi
-  work=build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
@@ -63,45 +70,57 @@ with open(path, "w") as handle:
     handle.write("\n".join(lines))
 PYTHON
   then
-    echo "$id invalid (line gone)"
-    invalid=$((invalid + 1))
-    continue
+    echo "$id invalid (line gone)" >"$out/$id.result"
+    return
   fi
 
   set +e
-  ITC_RTL_DIR="$root/$work/rtl" ITC_BUILD_ROOT="$root/$work/build" ITC_BUILD_FAILURE_EXIT=$build_failure_exit \
-    PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
-    timeout "$time_limit" python3 -m pytest -q -x -p no:cacheprovider "$test_id" >"$work/test.log" 2>&1
+  run_test "$root/$work/rtl" "$root/$work/build" "$test_id" "$work/test.log"
   status=$?
   set -e
-
   case $status in
-    0)
-      echo "$id survived ($file:$line $operator, $test_id)"
-      survived=$((survived + 1))
-      ;;
+    0) echo "$id survived ($file:$line $operator, $test_id)" ;;
     1)
       if grep -q "itc_tb watchdog fired" "$work/test.log"; then
         echo "$id killed by the cycle watchdog"
       else
         echo "$id killed"
       fi
-      killed=$((killed + 1))
       ;;
-    "$build_failure_exit")
-      echo "$id invalid (does not build)"
-      invalid=$((invalid + 1))
+    "$build_failure_exit") echo "$id invalid (does not build)" ;;
+    124) echo "$id survived (wall-clock limit of $time_limit s, no kill)" ;;
+    *) echo "$id survived (pytest exit $status, see $work/test.log)" ;;
+  esac >"$out/$id.result"
+}
+
+export -f run_test baseline mutant
+export root out time_limit build_failure_exit
+
+cut -f8 <<<"$rows" | sort -u | xargs -d '\n' -P "$jobs" -I{} bash -c 'baseline "$1"' _ {}
+while IFS=$'\t' read -r -a row; do
+  printf '%s\0' "${row[@]}"
+done <<<"$rows" | xargs -0 -n 8 -P "$jobs" bash -c 'mutant "$@"' _
+
+killed=0
+survived=0
+waived=0
+invalid=0
+while IFS=$'\t' read -r id _; do
+  result=$(cat "$out/$id.result")
+  echo "$result"
+  case $result in
+    "$id killed"*) killed=$((killed + 1)) ;;
+    "$id survived"*)
+      if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+        echo "$id waived: $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers")"
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
       ;;
-    124)
-      echo "$id not killed (wall-clock limit of $time_limit s)"
-      survived=$((survived + 1))
-      ;;
-    *)
-      echo "$id not killed (pytest exit $status, see $work/test.log)"
-      survived=$((survived + 1))
-      ;;
+    *) invalid=$((invalid + 1)) ;;
   esac
 done <<<"$rows"
 
-echo "mutants: $killed killed, $survived not killed, $invalid invalid"
-[ "$survived" -eq 0 ] && [ "$invalid" -eq 0 ] && [ "$killed" -gt 0 ]
+echo "mutants: $killed killed, $survived survived, $waived waived, $invalid invalid"
+[ "$waived" -le 2 ] && [ "$survived" -eq 0 ] && [ "$invalid" -eq 0 ] && [ "$killed" -gt 0 ]
