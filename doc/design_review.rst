@@ -19,12 +19,12 @@ First review
      - L = 127, peak placed at tap 2, first path 3 ns earlier. The searchback returns tap 1015 and the timestamp comes one symbol (65,024 units) late. With L = 31 the sequence code switch at tap 0 correlates tap 246 with the previous block's code.
      - high
      - fpd reports the signed offset d = ((fp − p + N/2) mod N) − N/2, the timestamp uses p + d, and the sequence code switch sits at lag p − N/2.
-     - test_rx_searchback_wrap (make test); the sequence half is not built yet
+     - test_rx[searchback_wrap] (make test); the sequence half is not built yet
    * - R2
      - M = 4 with pattern (+1, 0, −1, −1). Sign changes read as π in the carrier product, the 0 symbol gives a random angle and the match fails. An accumulation that ends inside the pattern takes in pattern symbols silently.
      - high
      - Every loop update and the sfd reference are weighted by the ternary decision of their symbol and skipped at 0. At the match, an accumulated symbol at or after marker − M symbols ends the frame with CIR_SHORT.
-     - test_rx_pattern_zero_minus, test_rx_cir_short (make test)
+     - test_rx[pattern_zero_minus], test_rx[cir_short] (make test); the loop weighting waits for the tracking loops
    * - R3
      - 64-symbol preamble at 12 dB per symbol leaves about 1.7 mrad/µs of frequency error, so over 64 sequence blocks and a 127-byte payload the phase walks about 2 rad and polarities invert.
      - high
@@ -34,12 +34,12 @@ First review
      - L = 127, K = 64, 127-byte payload. The timestamp reaches the registers about 22,000 cycles after it is computed. STS failure returned the block to idle and left the old flag. A refused start aborted the running frame.
      - high
      - Results commit in groups (timestamp and first path, sequence, payload), each with its status bit and frame number. Sequence and CRC outcomes and BUSY do not end the frame.
-     - test_regs_start_while_busy (make test); the sequence and payload groups are not built yet
+     - test_control[start_while_busy], test_rx[commit_timing] (make test); the sequence and payload groups are not built yet
    * - R5
      - A code starting (0, +1) sends the first pulse 512 units late. A target 1 µs in the past, read as unsigned, waits about 17 s.
      - high
      - Chip 0 is scheduled at T − 512·k0, an all-zero code is refused, and (S − now) is read as signed so a past target flags TX_LATE.
-     - test_tx_leading_zero_chips, test_tx_late_cases, test_tx_zero_code_refused (make test)
+     - test_leading_zero_chips, test_lead_boundaries, test_targets_half_a_wrap_away, test_refused_configurations in test_tx.py (make test)
    * - R6
      - 40 ppm at L = 127. A per-symbol µ step biases each correlation by about +20 ps, and a slip at tap 0 splits the prompt between two lags.
      - high
@@ -49,7 +49,7 @@ First review
      - Ts 44, Tw 30, tstep 5, dump 2, reset 2, DE delay 8 was accepted, but on downward passes the DE sample and reset land inside the next int_plus.
      - medium
      - A listen start is refused unless Ts − Tw − 2·tstep holds the DE delay, the reset pulse and one capture cycle, and Ts + tstep − Tw holds the dump pulse.
-     - test_listen_gap_rules (make test)
+     - test_gap_rule_boundaries in test_listen.py, test_control[config_checks_refuse] (make test)
    * - R8
      - L = 8 with the peak late in the symbol. The first sequence lags enter the adder trees before the match and are correlated with the preamble code.
      - medium
@@ -81,7 +81,7 @@ A second reading of the plan against the requirements found four more cases. Not
      - Noiseless path half a sample off the grid, DLL gains 1/8 and 1/256, 30 accumulated symbols and the marker 8 symbols later. The CIR holds the path position averaged over the accumulation (about +36 ps), the true offset at the marker is about −61 ps, so the timestamp is about 6 units late.
      - high
      - The timestamp refers the first path to the mean of symbol start plus µ over the accumulated symbols, extrapolated to the marker at the tracked clock rate, instead of the marker's own start and µ.
-     - not built yet (delay-lock loop); with the framing alone µ is 0 and the two references coincide, which test_rx_single_path checks
+     - not built yet (delay-lock loop); with the framing alone µ is 0 and the two references coincide, which test_rx[single_path] checks
    * - S2
      - 30 dB over 54 accumulated symbols. The frequency seed is off by about 0.23 rad per symbol in each instance and the loop settles during accumulation, so the CIR phase is about 12 degrees from the phase reported at the marker.
      - high
