@@ -1,6 +1,8 @@
 set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# hold compares launch and capture on the same edge, so jitter leaves only skew in its margin
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $data_inputs
