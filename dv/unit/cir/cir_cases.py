@@ -1,4 +1,4 @@
-"""cocotb tests of itc_cir against cir_ref, run by test_cir.py."""
+"""cocotb cases of itc_cir and itc_fpd against the receive model, run by test_cir.py."""
 
 from __future__ import annotations
 
@@ -9,16 +9,43 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
-import cir_ref
-import fpd_ref
-from cir_ref import Config, Stream
-from fpd_ref import FpdConfig
+from model.acq import AcqStream
+from model.cir import DONE_DELAY, Accumulation, ItcCir, Returned
+from model.fpd import FpdResult, ItcFpd
+from model.receive import RxConfig
+from model.timebase import LANES, TB_STEP, TIME_MASK
 
 CLOCK_NS = 3
 SYM_NONE = 0xFFFF
+SYM_MASK = 0xFFFF
 Y_MAX = 127 * 64
+TAPS_PER_WORD = 8
+CIR_BITS = 24
+FPD_LIMIT = 400
+FPD_DEFAULTS = dict(peak_tap=0, noise_mult=0x30, peak_frac=0x40, sb_window=32, noise_log2=6)
+
+
+@dataclass
+class Stream:
+    """One row per cycle of acq_cir_stream; lane arrays have shape (cycles, 3)."""
+
+    valid: np.ndarray
+    hold: np.ndarray
+    framed: np.ndarray
+    seeded: np.ndarray
+    sym: np.ndarray
+    use_lag: np.ndarray
+    sym_start: np.ndarray
+    tap: np.ndarray
+    y_i: np.ndarray
+    y_q: np.ndarray
+    eps: np.ndarray
+
+    @property
+    def cycles(self) -> int:
+        return len(self.valid)
 
 
 @dataclass
@@ -33,18 +60,33 @@ class Plan:
     seeded_symbol: int = 2
     holds: tuple = ()
     tail_cycles: int = 40
-    lead_invalid: int = 0
     y_scale: int = Y_MAX
     y_constant: bool = False
     channel: tuple = ()          # (tap, i, q) added to every framed lag of that tap
+
+
+@dataclass
+class Expected:
+    returned: Returned
+    accumulation: Accumulation
+    bank_i: list
+    bank_q: list
+    fpd: FpdResult | None
 
 
 def seed() -> int:
     return int(os.environ.get("CIR_SEED", "1"))
 
 
-def generate(rng, cfg: Config, plan: Plan) -> Stream:
-    n_taps = cfg.taps
+def config(length: int, acc_symbols: int, lock_symbols: int, rho_shift: int, **fpd) -> RxConfig:
+    fields = dict(FPD_DEFAULTS)
+    fields.update(fpd)
+    return RxConfig(code=(1,) * length, acc_symbols=acc_symbols, lock_symbols=lock_symbols,
+                    rho_shift=rho_shift, **fields)
+
+
+def generate(rng, cfg: RxConfig, plan: Plan) -> Stream:
+    n_taps = cfg.period
     lanes = []   # per lane: [valid, hold, framed, use_lag, sym_start, tap, sym]
 
     # free-running taps before framing
@@ -52,8 +94,6 @@ def generate(rng, cfg: Config, plan: Plan) -> Stream:
     for _ in range(3 * plan.tl_cycles):
         lanes.append([1, 0, 0, 1, 0, tap, SYM_NONE])
         tap = (tap + 1) % n_taps
-    for index in range(3 * plan.lead_invalid):
-        lanes[index][0] = 0
     offset = int(rng.integers(0, 3))
     for _ in range(offset):
         lanes.append([1, 0, 1, 1, 0, tap, SYM_NONE])
@@ -91,11 +131,7 @@ def generate(rng, cfg: Config, plan: Plan) -> Stream:
     use_lag = table[:, :, 3].copy()
     sym_start = table[:, :, 4].copy()
     taps = table[:, :, 5].copy()
-
-    # symbol number of lane 0 after lane 0 has been counted
-    sym = np.zeros(cycles, dtype=np.int64)
-    for c in range(cycles):
-        sym[c] = table[c, 0, 6]
+    sym = table[:, 0, 6].copy()
 
     # seeded from the first cycle after the start of symbol seeded_symbol
     seeded = np.zeros(cycles, dtype=np.int64)
@@ -118,6 +154,140 @@ def generate(rng, cfg: Config, plan: Plan) -> Stream:
     eps[extremes] = rng.choice([-(1 << 23), (1 << 23) - 1, 0, -1, 1], size=int(extremes.sum()))
     return Stream(valid, hold, framed, seeded, sym, use_lag, sym_start, taps, y_i, y_q, eps)
 
+
+# model adapters
+
+def model_stream(stream: Stream, tag_start: int) -> AcqStream:
+    """The played stream as the model's acq_unit_stream, stream cycle c at clock cycle c."""
+    cycles = stream.cycles
+    starts = stream.sym_start.astype(bool)
+    later = np.zeros((cycles, LANES), dtype=np.int64)
+    later[:, 1:] = np.cumsum(starts[:, 1:], axis=1)
+    return AcqStream(
+        offset=0,
+        valid=stream.valid.astype(bool),
+        hold=stream.hold.astype(bool),
+        framed=stream.framed.astype(bool),
+        seeded=stream.seeded.astype(bool),
+        tag=(tag_start + TB_STEP * np.arange(cycles, dtype=np.int64)) & TIME_MASK,
+        y_i=stream.y_i.astype(np.int64),
+        y_q=stream.y_q.astype(np.int64),
+        energy=np.zeros((cycles, LANES), dtype=np.int64),
+        eps=stream.eps.astype(np.int64),
+        tap=stream.tap.astype(np.int64),
+        sym=(stream.sym[:, None] + later) & SYM_MASK,
+        sym_start=starts,
+        use_lag=stream.use_lag.astype(bool),
+    )
+
+
+def accumulated_run(cfg: RxConfig, acq: AcqStream, accumulation: Accumulation) -> list[np.ndarray]:
+    """Flat lane indices of each symbol of the completed accumulation."""
+    starts = np.flatnonzero(acq.sym_start.reshape(-1))
+    done_row = accumulation.done_cycle - acq.offset - DONE_DELAY
+    last = int(np.searchsorted(starts, LANES * done_row))
+    assert last < starts.size and starts[last] // LANES == done_row, "no symbol start ends the run"
+    bounds = starts[last - int(cfg.acc_symbols):last + 1]
+    return [np.arange(bounds[k], bounds[k + 1]) for k in range(len(bounds) - 1)]
+
+
+def tap_ordered(cfg: RxConfig, acq: AcqStream, run: list[np.ndarray]) -> AcqStream:
+    """The accumulated symbols laid out as N lanes in tap order, one extra start ending the run.
+
+    The model sums N lanes per symbol, so a symbol of N + 1 lags loses its lane with use_lag clear
+    and a symbol of N - 1 lags gets its missing tap as a lane with use_lag clear.
+    """
+    period = cfg.period
+    lanes = len(run) * period + 1
+    rows = -(-lanes // LANES)
+    y_i = np.zeros(LANES * rows, dtype=np.int64)
+    y_q = np.zeros(LANES * rows, dtype=np.int64)
+    use_lag = np.zeros(LANES * rows, dtype=bool)
+    sym_start = np.zeros(LANES * rows, dtype=bool)
+    sym = np.full(LANES * rows, len(run), dtype=np.int64)
+    for number, span in enumerate(run):
+        base = number * period
+        sym_start[base] = True
+        sym[base:base + period] = number
+        update = span[acq.use_lag.reshape(-1)[span] & acq.valid[span // LANES]]
+        taps = acq.tap.reshape(-1)[update]
+        assert np.unique(taps).size == taps.size, f"symbol {number} updates a tap twice"
+        y_i[base + taps] = acq.y_i.reshape(-1)[update]
+        y_q[base + taps] = acq.y_q.reshape(-1)[update]
+        use_lag[base + taps] = True
+    sym_start[len(run) * period] = True
+    flags = np.ones(rows, dtype=bool)
+    zeros = np.zeros((rows, LANES), dtype=np.int64)
+    return AcqStream(
+        offset=0,
+        valid=flags,
+        hold=~flags,
+        framed=flags,
+        seeded=flags,
+        tag=np.zeros(rows, dtype=np.int64),
+        y_i=y_i.reshape(rows, LANES),
+        y_q=y_q.reshape(rows, LANES),
+        energy=zeros,
+        eps=zeros,
+        tap=(np.arange(LANES * rows) % period).reshape(rows, LANES),
+        sym=sym.reshape(rows, LANES),
+        sym_start=sym_start.reshape(rows, LANES),
+        use_lag=use_lag.reshape(rows, LANES),
+    )
+
+
+def trigg_leach_bank(cfg: RxConfig, acq: AcqStream, returned: Returned) -> tuple[list, list]:
+    """Bank 1 after the receive from the returned state, None where the RAM was never written.
+
+    The visit in flight at the first framed cycle is not written, so its word keeps the state of
+    its previous visit.
+    """
+    period = cfg.period
+    engaged = ((acq.valid & ~acq.framed)[:, None] & (acq.tap < period)).reshape(-1)
+    lanes = np.flatnonzero(engaged)
+    taps = acq.tap.reshape(-1)
+    bank_i: list = [None] * period
+    bank_q: list = [None] * period
+    if not lanes.size:
+        return bank_i, bank_q
+    cut = lanes.size - 1
+    word = taps[lanes[cut]] // TAPS_PER_WORD
+    while cut > 0 and lanes[cut - 1] == lanes[cut] - 1 and taps[lanes[cut - 1]] // TAPS_PER_WORD == word:
+        cut -= 1
+    written = lanes[:cut]
+    for number in set((taps[written] // TAPS_PER_WORD).tolist()):
+        for tap in range(TAPS_PER_WORD * number, min(TAPS_PER_WORD * (number + 1), period)):
+            bank_i[tap] = bank_q[tap] = 0
+    # e_a is unsigned, but the window reads the 24-bit field sign-extended like every other
+    ef = returned.ef.reshape(-1)
+    ea = returned.ea.reshape(-1)
+    for lane in written.tolist():
+        bank_i[taps[lane]] = int(ef[lane])
+        bank_q[taps[lane]] = signed(int(ea[lane]), CIR_BITS)
+    return bank_i, bank_q
+
+
+def expect(cfg: RxConfig, stream: Stream, tag_start: int) -> Expected:
+    acq = model_stream(stream, tag_start)
+    cir = ItcCir()
+    returned = cir.trigg_leach(cfg, acq)
+    accumulation = cir.accumulate(cfg, acq)
+    bank1 = trigg_leach_bank(cfg, acq, returned)
+    if accumulation.done_cycle is None:
+        return Expected(returned, accumulation, [[None] * cfg.period, bank1[0]],
+                        [[None] * cfg.period, bank1[1]], None)
+    run = accumulated_run(cfg, acq, accumulation)
+    bank0_i, bank0_q = accumulation.bank_i, accumulation.bank_q
+    if any(span.size != cfg.period for span in run):
+        ordered = cir.accumulate(cfg, tap_ordered(cfg, acq, run))
+        assert ordered.count == accumulation.count
+        bank0_i, bank0_q = ordered.bank_i, ordered.bank_q
+    fpd = ItcFpd().run(cfg, bank0_i, bank0_q, accumulation.done_cycle)
+    return Expected(returned, accumulation, [[int(v) for v in bank0_i], bank1[0]],
+                    [[int(v) for v in bank0_q], bank1[1]], fpd)
+
+
+# player files
 
 def write_hex(stream: Stream, path: str) -> None:
     def field(value: int, bits: int) -> int:
@@ -152,7 +322,7 @@ def write_hex(stream: Stream, path: str) -> None:
 
 
 def read_record(path: str):
-    tl, lock, done, first = {}, None, None, None
+    tl, lock, done, first, counts = {}, None, None, None, []
     with open(path) as source:
         for line in source:
             parts = line.split()
@@ -169,7 +339,9 @@ def read_record(path: str):
                 done = (int(parts[1]), int(parts[2]), int(parts[3]))
             elif parts[0] == "F":
                 first = [int(v) for v in parts[1:]]
-    return tl, lock, done, first
+            elif parts[0] == "C":
+                counts.append((int(parts[1]), int(parts[2])))
+    return tl, lock, done, first, counts
 
 
 class Bench:
@@ -188,18 +360,15 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def configure(self, cfg: Config, stream: Stream, tag_start: int,
-                        fpd: FpdConfig | None = None) -> None:
+    async def configure(self, cfg: RxConfig, stream: Stream, tag_start: int) -> None:
         dut = self.dut
-        fpd = fpd or FpdConfig(peak_tap=0, noise_mult=0x30, peak_frac=0x40, sb_window=32,
-                               noise_log2=6)
-        dut.peak_tap.value = fpd.peak_tap
-        dut.noise_mult.value = fpd.noise_mult
-        dut.peak_frac.value = fpd.peak_frac
-        dut.sb_window.value = fpd.sb_window
-        dut.noise_log2.value = fpd.noise_log2
+        dut.peak_tap.value = cfg.peak_tap
+        dut.noise_mult.value = cfg.noise_mult
+        dut.peak_frac.value = cfg.peak_frac
+        dut.sb_window.value = cfg.sb_window
+        dut.noise_log2.value = cfg.noise_log2
         write_hex(stream, "cir_in.hex")
-        dut.code_len.value = cfg.length
+        dut.code_len.value = cfg.code_len
         dut.acc_symbols.value = cfg.acc_symbols
         dut.lock_symbols.value = cfg.lock_symbols
         dut.rho_shift.value = cfg.rho_shift
@@ -209,7 +378,8 @@ class Bench:
         dut.load_request.value = self.load
         await ClockCycles(dut.clk, 2)
 
-    async def play(self, stream: Stream) -> None:
+    async def play(self, stream: Stream, idle: bool = False) -> None:
+        self.dut.go_idle.value = int(idle)
         self.go ^= 1
         self.dut.go_request.value = self.go
         await ClockCycles(self.dut.clk, stream.cycles + 4)
@@ -220,7 +390,7 @@ class Bench:
         await ClockCycles(self.dut.clk, 3)
 
     async def read_words(self, bank: int, words: int) -> list:
-        """Issue one word read per cycle on the first-path port and collect the answers."""
+        """One word read per cycle on the first-path port, answers collected two cycles later."""
         dut = self.dut
         answers = []
         for word in range(words + 2):
@@ -253,118 +423,128 @@ def owned(dut) -> int:
     return (int(dut.cir_unit_status.value) >> (16 + 11)) & 1
 
 
+def signed(value: int, bits: int) -> int:
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
 def unpack_word(value: int) -> list:
     taps = []
-    for k in range(8):
+    for k in range(TAPS_PER_WORD):
         chunk = (value >> (48 * k)) & ((1 << 48) - 1)
-        taps.append((cir_ref.wrap(chunk >> 24, 24), cir_ref.wrap(chunk & 0xFFFFFF, 24)))
+        taps.append((signed(chunk >> CIR_BITS, CIR_BITS), signed(chunk, CIR_BITS)))
     return taps
 
 
-def check_tl(expected: cir_ref.Result, seen: dict, stream: Stream, tag_start: int) -> int:
+def count_changes(accumulation: Accumulation) -> list[tuple[int, int]]:
+    """acc_count as the model steps it, one entry per change from the zero after start."""
+    changes = []
+    value = 0
+    for cycle in sorted({when for when, _ in accumulation.count_events}):
+        now = accumulation.count_at(cycle)
+        if now != value:
+            changes.append((cycle, now))
+            value = now
+    return changes
+
+
+def check_tl(expected: Expected, seen: dict, stream: Stream) -> int:
+    returned = expected.returned
     checked = 0
-    for cycle, lanes in expected.tl.items():
-        out = cycle + cir_ref.TL_LATENCY
-        assert out in seen, f"no Trigg-Leach return for input cycle {cycle}"
+    for row in np.flatnonzero(returned.valid).tolist():
+        out = returned.offset + row
+        assert out in seen, f"no Trigg-Leach return for input cycle {row}"
         tag, sym, got = seen[out]
-        assert tag == (tag_start + 192 * cycle) % (1 << 40), f"cycle {cycle}: tag {tag}"
-        assert sym == int(stream.sym[cycle]), f"cycle {cycle}: sym {sym}"
-        for k in range(3):
-            tap, ef, ea = lanes[k]
-            assert got[k] == (tap, ef, ea), (
-                f"cycle {cycle} lane {k}: expected tap {tap} ef {ef} ea {ea}, seen {got[k]}")
+        assert tag == int(returned.tag[row]), f"cycle {row}: tag {tag}, expected {int(returned.tag[row])}"
+        assert sym == int(stream.sym[row]), f"cycle {row}: sym {sym}"
+        for k in range(LANES):
+            want = (int(returned.tap[row, k]), int(returned.ef[row, k]), int(returned.ea[row, k]))
+            assert got[k] == want, f"cycle {row} lane {k}: expected tap, ef, ea {want}, seen {got[k]}"
         checked += 1
-    extra = set(seen) - {c + cir_ref.TL_LATENCY for c in expected.tl}
+    extra = set(seen) - {returned.offset + row for row in np.flatnonzero(returned.valid).tolist()}
     assert not extra, f"Trigg-Leach returns without a valid input cycle: {sorted(extra)[:5]}"
     return checked
 
 
-FPD_FIXED = 35
-
-
-def fpd_latency(length: int, result: fpd_ref.FpdResult) -> int:
-    return length + result.words_noise + result.words_search + FPD_FIXED
-
-
-async def run_receive(bench: Bench, rng, cfg: Config, plan: Plan, check_apb: bool = True,
-                      fpd: FpdConfig | None = None):
+async def run_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, check_apb: bool = True) -> Expected:
     dut = bench.dut
+    cir = ItcCir()
     stream = generate(rng, cfg, plan)
-    expected = cir_ref.run(cfg, stream)
     tag_start = int(rng.integers(0, 1 << 40))
-    await bench.configure(cfg, stream, tag_start, fpd)
+    expected = expect(cfg, stream, tag_start)
+    accumulation = expected.accumulation
+    await bench.configure(cfg, stream, tag_start)
     await bench.play(stream)
     await ClockCycles(dut.clk, 420)
 
     # owned while the receive runs
     if check_apb:
-        valid, err, data = await bench.read_tap(0, int(rng.integers(0, cfg.taps)), 0)
-        assert (valid, err, data) == (1, 1, 0), "APB read while owned must answer err with zero data"
+        want = cir.apb_read(True, expected.bank_i[0], expected.bank_q[0], 0, False)
+        valid, err, data = await bench.read_tap(0, int(rng.integers(0, cfg.period)), 0)
+        assert (valid, err, data) == (1, int(want[1]), want[0]), (
+            f"APB read while owned: valid {valid} err {err} data {data:#x}, expected err and zero")
         assert owned(dut) == 1, "not owned during the receive"
 
     # bank 0 through the first-path port, while still owned
-    if expected.done_cycle is not None:
-        words = await bench.read_words(0, cfg.length)
+    if accumulation.done_cycle is not None:
+        words = await bench.read_words(0, cfg.code_len)
         for w, value in enumerate(words):
-            image = expected.banks[0][w]
-            assert image is not None, f"model left word {w} undefined"
             got = unpack_word(value)
-            for k in range(8):
-                assert got[k] == image[k], (
-                    f"bank 0 tap {8 * w + k}: expected {image[k]}, seen {got[k]}")
+            for k in range(TAPS_PER_WORD):
+                tap = TAPS_PER_WORD * w + k
+                want = (expected.bank_i[0][tap], expected.bank_q[0][tap])
+                assert got[k] == want, f"bank 0 tap {tap}: expected {want}, seen {got[k]}"
     await bench.abort()
 
-    tl, lock, done, first = read_record("cir_out.txt")
-    checked = check_tl(expected, tl, stream, tag_start)
-    assert lock == expected.lock_cycle, f"lock at {lock}, expected {expected.lock_cycle}"
-    if expected.done_cycle is None:
+    tl, lock, done, first, counts = read_record("cir_out.txt")
+    checked = check_tl(expected, tl, stream)
+    assert lock == accumulation.lock_cycle, f"lock at {lock}, expected {accumulation.lock_cycle}"
+    want_counts = count_changes(accumulation)
+    assert counts == want_counts, f"acc_count steps {counts[:8]}, expected {want_counts[:8]}"
+    if accumulation.done_cycle is None:
         assert done is None, f"unexpected acc_done {done}"
     else:
-        assert done == (expected.done_cycle, cfg.acc_symbols or 1, expected.last_sym), (
-            f"acc_done {done}, expected cycle {expected.done_cycle} count "
-            f"{cfg.acc_symbols} last_sym {expected.last_sym}")
+        want = (accumulation.done_cycle, accumulation.count_at(accumulation.done_cycle), accumulation.last_sym)
+        assert done == want, f"acc_done (cycle, count, last_sym) {done}, expected {want}"
 
     # first path on the accumulated bank
-    if expected.done_cycle is not None:
-        fcfg = fpd or FpdConfig(peak_tap=0, noise_mult=0x30, peak_frac=0x40, sb_window=32,
-                                noise_log2=6)
-        taps = cir_ref.bank_taps(expected.banks[0], cfg.taps)
-        want = fpd_ref.run(cfg.length, taps, fcfg)
+    fpd = expected.fpd
+    if fpd is not None:
         assert first is not None, "no first-path result"
-        got = dict(zip(["cycle", "peak_tap", "peak_mag", "noise", "threshold", "fp_tap",
-                        "fp_offset"], first[:7]))
-        for name in ("peak_tap", "peak_mag", "noise", "threshold", "fp_tap", "fp_offset"):
-            assert got[name] == getattr(want, name), (
-                f"first path {name}: expected {getattr(want, name)}, seen {got[name]}")
+        got = dict(zip(["cycle", "peak_tap", "peak_mag", "noise", "threshold", "fp_tap", "fp_offset"],
+                       first[:7]))
+        for name in ("cycle", "peak_tap", "peak_mag", "noise", "threshold", "fp_tap", "fp_offset"):
+            assert got[name] == getattr(fpd, name), (
+                f"first path {name}: expected {getattr(fpd, name)}, seen {got[name]}")
         values = [(first[7 + 2 * k], first[8 + 2 * k]) for k in range(3)]
-        assert values == [tuple(v) for v in want.fp_val], f"first-path values {values}"
-        assert first[13] == 0, "fraction before interpolation"
+        assert values == list(zip(fpd.fp_i, fpd.fp_q)), (
+            f"first-path values {values}, expected {list(zip(fpd.fp_i, fpd.fp_q))}")
+        assert first[13] == fpd.fp_frac, f"fraction {first[13]}, expected {fpd.fp_frac}"
         latency = got["cycle"] - done[0]
-        assert latency == fpd_latency(cfg.length, want), (
-            f"first path {latency} cycles after acc_done, specified "
-            f"{fpd_latency(cfg.length, want)}")
-        assert latency <= 400
+        assert latency <= FPD_LIMIT, f"first path {latency} cycles after acc_done"
         dut._log.info("first path: peak %d fp %d d %d, %d cycles after acc_done",
-                      want.peak_tap, want.fp_tap, want.fp_offset, latency)
+                      fpd.peak_tap, fpd.fp_tap, fpd.fp_offset, latency)
     else:
         assert first is None, "first-path result without accumulation"
 
     # after the receive the windows read the banks
     if check_apb:
-        for _ in range(12):
+        reads = 0
+        for _ in range(40):
             bank = int(rng.integers(0, 2))
-            tap = int(rng.integers(0, cfg.taps))
+            tap = int(rng.integers(0, cfg.period))
             imag = int(rng.integers(0, 2))
+            if expected.bank_i[bank][tap] is None:
+                continue
             valid, err, data = await bench.read_tap(bank, tap, imag)
-            assert (valid, err) == (1, 0), "APB read after the receive must succeed"
-            image = cir_ref.bank_taps(expected.banks[bank], cfg.taps)[tap]
-            if image is not None:
-                want = image[imag] & 0xFFFFFF
-                want = want - (1 << 24) if want >> 23 else want
-                assert data == want & 0xFFFFFFFF, (
-                    f"bank {bank} tap {tap} imag {imag}: expected {want}, seen {data:#x}")
+            want, want_err = cir.apb_read(False, expected.bank_i[bank], expected.bank_q[bank], tap, bool(imag))
+            assert (valid, err) == (1, int(want_err)), "APB read after the receive must succeed"
+            assert data == want, f"bank {bank} tap {tap} imag {imag}: expected {want:#x}, seen {data:#x}"
+            reads += 1
+            if reads == 12:
+                break
     dut._log.info("L=%d acc=%d lock=%d: %d returned cycles, %d restarts, done %s",
-                  cfg.length, cfg.acc_symbols, cfg.lock_symbols, checked, expected.restarts, done)
+                  cfg.code_len, cfg.acc_symbols, cfg.lock_symbols, checked, len(accumulation.restarts), done)
     return expected
 
 
@@ -373,6 +553,7 @@ async def start_bench(dut) -> Bench:
     dut.load_request.value = 0
     dut.go_request.value = 0
     dut.stop_request.value = 0
+    dut.go_idle.value = 0
     bench = Bench(dut)
     await bench.reset()
     await ClockCycles(dut.clk, 2)
@@ -384,20 +565,20 @@ async def short_code(dut):
     """L = 8: Trigg-Leach from a mid-word tap, accumulation with slips, two receives."""
     rng = np.random.default_rng(seed())
     bench = await start_bench(dut)
-    cfg = Config(length=8, acc_symbols=12, lock_symbols=4, rho_shift=3)
+    cfg = config(8, acc_symbols=12, lock_symbols=4, rho_shift=3)
     plan = Plan(tl_cycles=200, first_tap=13, symbols=20, slip_rate=0.3, slip_tap=5)
     await run_receive(bench, rng, cfg, plan)
-    cfg = Config(length=8, acc_symbols=7, lock_symbols=0, rho_shift=0)
+    cfg = config(8, acc_symbols=7, lock_symbols=0, rho_shift=0)
     plan = Plan(tl_cycles=90, first_tap=63, symbols=14, slip_rate=0.5, slip_tap=63, seeded_symbol=3)
     await run_receive(bench, rng, cfg, plan)
 
 
 @cocotb.test()
 async def long_code(dut):
-    """L = 127 with slips at a late tap and the unused rho extreme."""
+    """L = 127 with slips at a late tap and the largest r."""
     rng = np.random.default_rng(seed() + 1)
     bench = await start_bench(dut)
-    cfg = Config(length=127, acc_symbols=6, lock_symbols=3, rho_shift=15)
+    cfg = config(127, acc_symbols=6, lock_symbols=3, rho_shift=15)
     plan = Plan(tl_cycles=800, first_tap=1000, symbols=10, slip_rate=0.4, slip_tap=1014)
     await run_receive(bench, rng, cfg, plan)
 
@@ -407,18 +588,18 @@ async def hold_restarts(dut):
     """Held cycles in the Trigg-Leach pass, before and after lock, and one in the wait."""
     rng = np.random.default_rng(seed() + 2)
     bench = await start_bench(dut)
-    cfg = Config(length=8, acc_symbols=10, lock_symbols=5, rho_shift=2)
-    n = cfg.taps // 3
+    cfg = config(8, acc_symbols=10, lock_symbols=5, rho_shift=2)
+    n = cfg.period // 3
     holds = ((40, 3), (150 + 5 * n, 4), (150 + 9 * n + 7, 1), (150 + 20 * n, 2))
     plan = Plan(tl_cycles=150, first_tap=0, symbols=36, slip_rate=0.2, slip_tap=2, holds=holds)
     expected = await run_receive(bench, rng, cfg, plan)
-    assert expected.restarts >= 2, "the plan must restart the accumulation"
-    cfg = Config(length=31, acc_symbols=5, lock_symbols=2, rho_shift=4)
-    n = cfg.taps // 3
+    assert len(expected.accumulation.restarts) >= 2, "the plan must restart the accumulation"
+    cfg = config(31, acc_symbols=5, lock_symbols=2, rho_shift=4)
+    n = cfg.period // 3
     holds = ((60 + 3 * n + 10, 2), (60 + 6 * n + 40, 1))
     plan = Plan(tl_cycles=60, first_tap=100, symbols=16, holds=holds)
     expected = await run_receive(bench, rng, cfg, plan)
-    assert expected.restarts >= 1
+    assert len(expected.accumulation.restarts) >= 1
 
 
 @cocotb.test()
@@ -426,9 +607,8 @@ async def full_count(dut):
     """1,024 symbols of the largest correlator output stay inside 24 bits."""
     rng = np.random.default_rng(seed() + 3)
     bench = await start_bench(dut)
-    cfg = Config(length=8, acc_symbols=1024, lock_symbols=16, rho_shift=5)
-    plan = Plan(tl_cycles=30, symbols=1030, y_constant=True, y_scale=Y_MAX, slip_rate=0.01,
-                slip_tap=7)
+    cfg = config(8, acc_symbols=1024, lock_symbols=16, rho_shift=5)
+    plan = Plan(tl_cycles=30, symbols=1030, y_constant=True, y_scale=Y_MAX, slip_rate=0.01, slip_tap=7)
     await run_receive(bench, rng, cfg, plan)
 
 
@@ -437,7 +617,7 @@ async def abort_and_reset(dut):
     """Abort mid-accumulation, reset mid-stream, and an APB read in the first cycle after reset."""
     rng = np.random.default_rng(seed() + 4)
     bench = await start_bench(dut)
-    cfg = Config(length=8, acc_symbols=50, lock_symbols=50, rho_shift=3)
+    cfg = config(8, acc_symbols=50, lock_symbols=50, rho_shift=3)
     plan = Plan(tl_cycles=60, symbols=60)
     stream = generate(rng, cfg, plan)
     await bench.configure(cfg, stream, 0)
@@ -473,9 +653,137 @@ async def abort_and_reset(dut):
     await ClockCycles(dut.clk, 3)
 
     # a full receive after the reset still matches
-    cfg = Config(length=8, acc_symbols=9, lock_symbols=3, rho_shift=1)
+    cfg = config(8, acc_symbols=9, lock_symbols=3, rho_shift=1)
     plan = Plan(tl_cycles=80, first_tap=3, symbols=14, slip_rate=0.3, slip_tap=0)
     await run_receive(bench, rng, cfg, plan)
+
+
+@cocotb.test()
+async def idle_stream(dut):
+    """A stream that reaches the engine after abort and before the next start changes nothing."""
+    rng = np.random.default_rng(seed() + 6)
+    bench = await start_bench(dut)
+    cir = ItcCir()
+    cfg = config(8, acc_symbols=6, lock_symbols=2, rho_shift=2)
+    stream = generate(rng, cfg, Plan(tl_cycles=60, symbols=12))
+
+    async def play_idle(after: str) -> None:
+        await bench.configure(cfg, stream, 0)
+        await bench.play(stream, idle=True)
+        await ClockCycles(dut.clk, 420)
+        assert owned(dut) == 0, f"owned without a start {after}"
+        await bench.abort()
+        tl, lock, done, first, counts = read_record("cir_out.txt")
+        busy = [cycle for cycle, (_, _, lanes) in tl.items() if any(ef or ea for _, ef, ea in lanes)]
+        assert not busy, f"Trigg-Leach state returned without a receive {after}, from cycle {min(busy)}"
+        assert (lock, done, first, counts) == (None, None, None, []), (
+            f"lock {lock}, acc_done {done}, first path {first}, acc_count steps {counts} {after}")
+
+    # an idle engine neither updates, locks nor accumulates
+    await play_idle("after reset")
+    plan = Plan(tl_cycles=60, first_tap=5, symbols=12)
+    expected = await run_receive(bench, rng, cfg, plan)
+    await play_idle("after abort")
+
+    # both banks still hold the receive, on both ports
+    for bank in (0, 1):
+        words = await bench.read_words(bank, cfg.code_len)
+        for w, value in enumerate(words):
+            got = unpack_word(value)
+            for k in range(TAPS_PER_WORD):
+                tap = TAPS_PER_WORD * w + k
+                want = (expected.bank_i[bank][tap], expected.bank_q[bank][tap])
+                if want[0] is not None:
+                    assert got[k] == want, f"bank {bank} tap {tap} on the word port: expected {want}, seen {got[k]}"
+    for bank in (0, 1):
+        for tap in range(cfg.period):
+            if expected.bank_i[bank][tap] is None:
+                continue
+            for imag in (0, 1):
+                valid, err, data = await bench.read_tap(bank, tap, imag)
+                want, want_err = cir.apb_read(False, expected.bank_i[bank], expected.bank_q[bank], tap,
+                                              bool(imag))
+                assert (valid, err, data) == (1, int(want_err), want), (
+                    f"bank {bank} tap {tap} imag {imag}: expected {want:#x}, seen {data:#x} err {err}")
+
+
+@cocotb.test()
+async def ownership_edges(dut):
+    """APB reads in the start cycle, the abort cycle and the cycle after, and start with abort."""
+    rng = np.random.default_rng(seed() + 7)
+    bench = await start_bench(dut)
+    cir = ItcCir()
+    cfg = config(8, acc_symbols=6, lock_symbols=2, rho_shift=2)
+    stream = generate(rng, cfg, Plan(tl_cycles=60, symbols=12))
+    zeros = [0] * cfg.period
+
+    async def expect_read(owned_in_cycle: bool, what: str) -> None:
+        valid, err, data = await bench.read_tap(int(rng.integers(0, 2)), int(rng.integers(0, cfg.period)), 0)
+        want, want_err = cir.apb_read(owned_in_cycle, zeros, zeros, 0, False)
+        assert (valid, err) == (1, int(want_err)), f"{what}: valid {valid} err {err}, expected err {int(want_err)}"
+        if want_err:
+            assert data == want, f"{what}: data {data:#x} with err"
+
+    async def owned_after(cycles: int) -> int:
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        return owned(dut)
+
+    # a read in the start cycle is refused, ownership follows in the next cycle
+    await bench.configure(cfg, stream, 0)
+    await FallingEdge(dut.clk)
+    bench.go ^= 1
+    dut.go_request.value = bench.go
+    assert await owned_after(1) == 0, "owned in the start cycle"
+    assert await owned_after(1) == 1, "not owned in the cycle after start"
+    await ClockCycles(dut.clk, 40)
+    await bench.abort()
+    await bench.configure(cfg, stream, 0)
+    await FallingEdge(dut.clk)
+    bench.go ^= 1
+    dut.go_request.value = bench.go
+    await expect_read(True, "read in the start cycle")
+    await expect_read(True, "read while owned")
+
+    # the abort cycle is still owned, the next one is not
+    await FallingEdge(dut.clk)
+    bench.stop ^= 1
+    dut.stop_request.value = bench.stop
+    assert await owned_after(1) == 1, "not owned in the abort cycle"
+    assert await owned_after(1) == 0, "owned after the abort cycle"
+    await bench.configure(cfg, stream, 0)
+    await FallingEdge(dut.clk)
+    bench.go ^= 1
+    dut.go_request.value = bench.go
+    await ClockCycles(dut.clk, 30)
+    await FallingEdge(dut.clk)
+    bench.stop ^= 1
+    dut.stop_request.value = bench.stop
+    await expect_read(True, "read in the abort cycle")
+    await expect_read(False, "read after the abort cycle")
+
+    # start and abort in one cycle: abort wins, but the read in that cycle is refused
+    await bench.configure(cfg, stream, 0)
+    await FallingEdge(dut.clk)
+    bench.go ^= 1
+    dut.go_request.value = bench.go
+    bench.stop ^= 1
+    dut.stop_request.value = bench.stop
+    await expect_read(True, "read in the cycle of start and abort")
+    assert owned(dut) == 0, "owned after start with abort"
+    await expect_read(False, "read after start with abort")
+
+    # so the stream that follows meets an idle engine
+    await bench.configure(cfg, stream, 0)
+    await bench.play(stream, idle=True)
+    status = int(dut.cir_unit_status.value)
+    assert status >> 27 == 0, f"acc_done, lock or owned in status {status:#x} after start with abort"
+    await bench.abort()
+    tl, lock, done, first, counts = read_record("cir_out.txt")
+    busy = [cycle for cycle, (_, _, lanes) in tl.items() if any(ef or ea for _, ef, ea in lanes)]
+    assert not busy, f"Trigg-Leach state returned after start with abort from cycle {min(busy)}"
+    assert (lock, done, first, counts) == (None, None, None, []), (
+        f"lock {lock}, acc_done {done}, first path {first}, acc_count steps {counts} after start with abort")
 
 
 @cocotb.test()
@@ -484,27 +792,27 @@ async def first_path(dut):
     rng = np.random.default_rng(seed() + 5)
     bench = await start_bench(dut)
 
-    cfg = Config(length=8, acc_symbols=16, lock_symbols=4, rho_shift=3)
-    n_taps = cfg.taps
+    cfg = config(8, acc_symbols=16, lock_symbols=4, rho_shift=3,
+                 peak_tap=2, noise_mult=0x40, peak_frac=0x30, sb_window=10, noise_log2=4)
+    n_taps = cfg.period
     plan = Plan(tl_cycles=40, symbols=22, y_scale=150,
                 channel=((2, 3000, 1000), (n_taps - 3, 1200, -800), (9, -2500, 0)))
-    fpd = FpdConfig(peak_tap=2, noise_mult=0x40, peak_frac=0x30, sb_window=10, noise_log2=4)
-    await run_receive(bench, rng, cfg, plan, fpd=fpd)
+    await run_receive(bench, rng, cfg, plan)
 
-    cfg = Config(length=127, acc_symbols=4, lock_symbols=2, rho_shift=3)
+    cfg = config(127, acc_symbols=4, lock_symbols=2, rho_shift=3,
+                 peak_tap=600, noise_mult=0x50, peak_frac=0x20, sb_window=64, noise_log2=15)
     plan = Plan(tl_cycles=40, symbols=8, y_scale=200,
                 channel=((600, 3000, 0), (560, 900, 900), (700, 2000, 0)))
-    fpd = FpdConfig(peak_tap=600, noise_mult=0x50, peak_frac=0x20, sb_window=64, noise_log2=15)
-    await run_receive(bench, rng, cfg, plan, fpd=fpd)
+    await run_receive(bench, rng, cfg, plan)
 
-    cfg = Config(length=127, acc_symbols=3, lock_symbols=1, rho_shift=3)
-    n_taps = cfg.taps
+    cfg = config(127, acc_symbols=3, lock_symbols=1, rho_shift=3,
+                 peak_tap=3, noise_mult=0x80, peak_frac=0x10, sb_window=1023, noise_log2=0)
+    n_taps = cfg.period
     plan = Plan(tl_cycles=40, symbols=8, y_scale=100,
                 channel=((3, 0, 4000), (n_taps - 6, 700, 700), (n_taps - 40, 2000, 0)))
-    fpd = FpdConfig(peak_tap=3, noise_mult=0x80, peak_frac=0x10, sb_window=1023, noise_log2=0)
-    await run_receive(bench, rng, cfg, plan, fpd=fpd)
+    await run_receive(bench, rng, cfg, plan)
 
-    cfg = Config(length=31, acc_symbols=5, lock_symbols=5, rho_shift=3)
+    cfg = config(31, acc_symbols=5, lock_symbols=5, rho_shift=3,
+                 peak_tap=100, noise_mult=0xFF, peak_frac=0xFF, sb_window=247, noise_log2=7)
     plan = Plan(tl_cycles=40, symbols=9, y_scale=3000)
-    fpd = FpdConfig(peak_tap=100, noise_mult=0xFF, peak_frac=0xFF, sb_window=247, noise_log2=7)
-    await run_receive(bench, rng, cfg, plan, fpd=fpd)
+    await run_receive(bench, rng, cfg, plan)

@@ -8,6 +8,7 @@ module itc_cir_unit_tb
 
     input logic                load_request,
     input logic                go_request,
+    input logic                go_idle,
     input logic                stop_request,
     input logic [DEPTH_LOG2:0] length,
     input tb_t                 tag_start,
@@ -27,10 +28,10 @@ module itc_cir_unit_tb
     input  cir_apb_req_t ctl_cir_rd,
     output cir_apb_rsp_t cir_ctl_rd,
 
-    output logic        playing,
-    output logic [31:0] cycle,
-    output cir_status_t cir_unit_status,
-    output logic        cir_rxin_lock
+    output logic               playing,
+    output logic        [31:0] cycle,
+    output cir_status_t        cir_unit_status,
+    output logic               cir_rxin_lock
 );
 
   typedef struct packed {
@@ -47,22 +48,23 @@ module itc_cir_unit_tb
     logic [LANES-1:0][31:0] eps;
   } play_word_t;
 
-  play_word_t                    memory           [2**DEPTH_LOG2];
-  logic                          load_acknowledge;
-  logic                          go_acknowledge;
-  logic                          stop_acknowledge;
-  logic           [DEPTH_LOG2:0] address;
-  tb_t                           tag;
-  int                            out_file;
-  logic                          lock_seen;
+  play_word_t                     memory           [2**DEPTH_LOG2];
+  logic                           load_acknowledge;
+  logic                           go_acknowledge;
+  logic                           stop_acknowledge;
+  logic           [ DEPTH_LOG2:0] address;
+  tb_t                            tag;
+  int                             out_file;
+  logic                           lock_seen;
+  logic           [ACC_SYM_W-1:0] count_seen;
 
-  rx_cfg_t                       ctl_rx_cfg;
-  cmd_t                          ctl_rx_cmd;
-  acq_stream_t                   acq_cir_stream;
-  cir_tl_stream_t                cir_acq_tl;
-  cir_rd_req_t                   fpd_cir_rd;
-  cir_rd_req_t                   fpd_unit_rd;
-  fpd_result_t                   fpd_unit_result;
+  rx_cfg_t                        ctl_rx_cfg;
+  cmd_t                           ctl_rx_cmd;
+  acq_stream_t                    acq_cir_stream;
+  cir_tl_stream_t                 cir_acq_tl;
+  cir_rd_req_t                    fpd_cir_rd;
+  cir_rd_req_t                    fpd_unit_rd;
+  fpd_result_t                    fpd_unit_result;
 
   initial begin
     load_acknowledge = 1'b0;
@@ -74,6 +76,7 @@ module itc_cir_unit_tb
     tag              = '0;
     out_file         = 0;
     lock_seen        = 1'b0;
+    count_seen       = '0;
     ctl_rx_cmd       = '0;
   end
 
@@ -93,7 +96,8 @@ module itc_cir_unit_tb
   // the bench reads the bank itself once first-path detection is done
   assign fpd_cir_rd = tb_cir_rd.req ? tb_cir_rd : fpd_unit_rd;
 
-  // stream player: word 0 is presented in the cycle after start, cycle counts words
+  // stream player: word 0 is presented in the cycle after start, cycle counts words.
+  // go_idle plays the stream with no start, as an idle engine would meet it.
   always @(posedge clk) begin
     ctl_rx_cmd.start <= 1'b0;
     ctl_rx_cmd.abort <= 1'b0;
@@ -105,12 +109,13 @@ module itc_cir_unit_tb
     end
     if (go_request != go_acknowledge) begin
       go_acknowledge   <= go_request;
-      ctl_rx_cmd.start <= 1'b1;
+      ctl_rx_cmd.start <= !go_idle;
       playing          <= 1'b1;
       address          <= '0;
       cycle            <= '0;
       tag              <= tag_start;
       lock_seen        <= 1'b0;
+      count_seen       <= '0;
     end else if (playing && ctl_rx_cmd.start == 1'b0) begin
       address <= address + 1'b1;
       cycle   <= cycle + 1'b1;
@@ -163,6 +168,10 @@ module itc_cir_unit_tb
       if (cir_rxin_lock && !lock_seen) begin
         lock_seen <= 1'b1;
         $fwrite(out_file, "L %0d\n", cycle);
+      end
+      if (cir_unit_status.acc_count != count_seen) begin
+        count_seen <= cir_unit_status.acc_count;
+        $fwrite(out_file, "C %0d %0d\n", cycle, cir_unit_status.acc_count);
       end
       if (fpd_unit_result.valid) begin
         $fwrite(out_file, "F %0d %0d %0d %0d %0d %0d %0d", cycle, fpd_unit_result.peak_tap,

@@ -1,11 +1,12 @@
-"""Build the itc_cir unit testbench on Verilator and run the cases of cir_cases.py."""
+"""Build the itc_cir unit testbench on Verilator and run each case of cir_cases.py on its own."""
 
 from __future__ import annotations
 
+import ast
 import os
-from pathlib import Path
-
 import subprocess
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
 
 import cocotb_tools.runner as runner
 import pytest
@@ -18,12 +19,37 @@ RTL = ["itc_pkg.sv", "itc_ram_sp.sv", "itc_cir_bank.sv", "itc_cir_lane.sv", "itc
 CHECKERS = ["itc_cir_chk.sv", "itc_fpd_chk.sv"]
 JOBS = 2
 
+# the model parts from the specification in these cases, and the RTL follows the specification
+KNOWN = {}
+
 
 def rtl_dir() -> Path:
     return Path(os.environ.get("ITC_RTL_DIR", ROOT / "rtl")).resolve()
 
 
-def test_cir_unit():
+def failures(results: Path) -> str:
+    try:
+        root = ElementTree.parse(results).getroot()
+    except (OSError, ElementTree.ParseError):
+        return "no results"
+    return "; ".join(item.get("message", "").split("\n")[0] for item in root.iter("failure"))
+
+
+def cases() -> list:
+    tree = ast.parse((HERE / "cir_cases.py").read_text())
+    return [node.name for node in tree.body if isinstance(node, ast.AsyncFunctionDef)
+            and any(ast.unparse(item) == "cocotb.test()" for item in node.decorator_list)]
+
+
+def selected() -> list:
+    wanted = os.environ.get("CIR_CASES")
+    names = [name for name in cases() if not wanted or name in wanted.split(",")]
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN[name]))
+            if name in KNOWN else name for name in names]
+
+
+@pytest.fixture(scope="module")
+def simulator():
     rtl = rtl_dir()
     sources = [rtl / name for name in RTL] + [rtl / "chk" / name for name in CHECKERS]
     missing = [str(path) for path in sources if not path.exists()]
@@ -44,17 +70,27 @@ def test_cir_unit():
         if os.environ.get("ITC_BUILD_FAILURE_EXIT"):
             pytest.exit(f"build failed: {error}", returncode=int(os.environ["ITC_BUILD_FAILURE_EXIT"]))
         raise
+    return sim
+
+
+@pytest.mark.parametrize("case", selected())
+def test_cir_unit(simulator, case):
+    # unreset flops and RAM words start random, from a seed per run
     seed = int(os.environ.get("CIR_SEED", "1"))
-    results = sim.test(
-        test_module="cir_cases",
-        hdl_toplevel="itc_cir_unit_tb",
-        build_dir=BUILD / "sim_build",
-        test_dir=BUILD,
-        testcase=os.environ.get("CIR_CASES", "").split(",") if os.environ.get("CIR_CASES") else None,
-        plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
-        extra_env={"CIR_SEED": str(seed), "PYTHONPATH": str(HERE)},
-        results_xml=str(BUILD / "results.xml"),
-    )
+    try:
+        results = simulator.test(
+            test_module="cir_cases",
+            hdl_toplevel="itc_cir_unit_tb",
+            build_dir=BUILD / "sim_build",
+            test_dir=BUILD / case,
+            testcase=[case],
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+            extra_env={"CIR_SEED": str(seed), "PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv")])},
+            results_xml=str(BUILD / case / "results.xml"),
+        )
+    except SystemExit as error:
+        # the runner exits when a case fails
+        pytest.fail(f"{case}: {failures(BUILD / case / 'results.xml')} (exit {error.code}, see {BUILD / case})")
     tests, failed = runner.get_results(results)
-    assert tests > 0, "no case ran"
-    assert failed == 0, f"{failed} of {tests} cases failed, see {BUILD}"
+    assert tests == 1, f"{case} did not run"
+    assert failed == 0, f"{case}: {failures(results)} (see {BUILD / case})"
