@@ -1,5 +1,5 @@
 """itc_acq: ternary correlator, lag energy and running mean, statistic, warm-up, Trigg-Leach test,
-candidate and dwell verification, listen window."""
+peak scan, dwell verification, listen window."""
 
 from __future__ import annotations
 
@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .timebase import LANES, TIME_MASK, signed_time
+from .timebase import LANES, TIME_MASK
 
 CHIP_SAMPLES = 8
 MEAN_SHIFT = 5
@@ -177,7 +177,8 @@ class Detection:
     cycle: int
     peak_time: int
     candidate_time: int
-    candidates: int
+    first_hits: int
+    first_hit_time: int
 
 
 class ItcAcq:
@@ -259,7 +260,7 @@ class ItcAcq:
                              8 * int(cfg.code_len), stop)
 
     def decide(self, cfg, returned, arms: ArmEvents, acq_offset: int, listen=None) -> Detection | None:
-        """Candidate and dwell on the returned Trigg-Leach stream.
+        """First hit, peak scan and dwell on the returned Trigg-Leach stream.
 
         returned has per returned index q: valid, tag, ef (q, 3), ea (q, 3) and offset (its clock cycle
         at q = 0). Arm and disarm take effect for returned cycles from the clock cycle of their output
@@ -288,26 +289,54 @@ class ItcAcq:
             armed = has_arm[:, None] & (delta < (1 << 39))
         searchable = hits & armed & inside
 
+        # returned lanes of the valid cycles in stream order, as the scan counts them
+        valid_rows = np.flatnonzero(returned.valid)
+        lane_row = np.repeat(valid_rows, LANES)
+        lane_ef = returned.ef[valid_rows].reshape(-1)
+        lane_inside = inside[valid_rows].reshape(-1)
+        lane_time = times[valid_rows].reshape(-1)
+
         q = 0
-        candidates = 0
+        first_hits = 0
         total = returned.valid.size
+        span = period // LANES + LANES
         while q < total:
             rows = np.flatnonzero(searchable[q:].any(axis=1))
             if not rows.size:
                 return None
             q = q + int(rows[0])
             lane = int(np.flatnonzero(searchable[q])[0])
-            candidate = int(times[q, lane])
-            candidates += 1
+            first_hit = int(times[q, lane])
+            first_hits += 1
+
+            # peak scan over the next N returned lanes
+            position = LANES * int(np.searchsorted(valid_rows, q)) + lane
+            last = position + period
+            if last >= lane_row.size:
+                return None
+            scan_end = int(lane_row[last])
+            changed = np.flatnonzero(epoch[q + 1:scan_end + 1] != epoch[q])
+            if changed.size:
+                q = q + 1 + int(changed[0])
+                continue
+            scanned = lane_inside[position + 1:last + 1]
+            if not scanned.any():
+                q = scan_end + 1
+                continue
+            best = int(np.argmax(np.where(scanned, lane_ef[position + 1:last + 1], np.iinfo(np.int64).min)))
+            candidate = int(lane_time[position + 1 + best])
             if dwell == 0:
-                self.detection = Detection(int(cycle_of[q]) + DETECT_DELAY, candidate, candidate, candidates)
+                self.detection = Detection(int(cycle_of[scan_end]) + DETECT_DELAY, candidate, candidate,
+                                           first_hits, first_hit)
                 return self.detection
+
+            # dwell, from the returned cycle that ends the scan
             centre = (candidate + 64 * period) & TIME_MASK
             passed = 0
             resume = None
-            cursor = q + 1
+            cursor = scan_end
             while True:
-                outcome = self._dwell(hits, times, returned.valid, epoch, epoch[q], centre, cursor, total)
+                outcome = self._dwell(hits, times, returned.valid, epoch, epoch[q], centre, cursor, total, span)
                 if outcome is None:
                     return None
                 kind, close = outcome
@@ -320,7 +349,7 @@ class ItcAcq:
                 passed += 1
                 if passed == dwell:
                     self.detection = Detection(int(cycle_of[close]) + DETECT_DELAY, centre, candidate,
-                                               candidates)
+                                               first_hits, first_hit)
                     return self.detection
                 centre = (centre + 64 * period) & TIME_MASK
                 cursor = close + 1
@@ -328,21 +357,33 @@ class ItcAcq:
         return None
 
     @staticmethod
-    def _dwell(hits, times, valid, epoch, arm_epoch, centre, cursor, total):
-        """Scan returned cycles from cursor for the dwell symbol centred on `centre`."""
-        passed = False
-        for index in range(cursor, total):
-            if epoch[index] != arm_epoch:
-                return "dropped", index
-            if not valid[index]:
-                continue
-            offsets = [signed_time(int(times[index, lane]) - centre) for lane in range(LANES)]
-            for lane, offset in enumerate(offsets):
-                if offset in (-64, 0, 64) and hits[index, lane]:
-                    passed = True
-                if offset >= 64:
-                    return ("pass" if passed else "fail"), index
-        return None
+    def _dwell(hits, times, valid, epoch, arm_epoch, centre, cursor, total, span):
+        """Dwell symbol centred on `centre`, read from returned cycle cursor on.
+
+        Returns (outcome, cycle): "pass" or "fail" with the closing cycle, "dropped" with the cycle of the
+        disarm, or None when the stream ends first.
+        """
+        width = span
+        while True:
+            stop = min(total, cursor + width)
+            changed = np.flatnonzero(epoch[cursor:stop] != arm_epoch)
+            drop = cursor + int(changed[0]) if changed.size else None
+            offsets = ((times[cursor:stop] - centre + (1 << 39)) & TIME_MASK) - (1 << 39)
+            live = valid[cursor:stop, None]
+            closing = np.flatnonzero(((offsets >= 64) & live).reshape(-1))
+            if closing.size:
+                position = int(closing[0])
+                close = cursor + position // LANES
+                if drop is not None and drop <= close:
+                    return "dropped", drop
+                triple = np.isin(offsets, (-64, 0, 64)) & hits[cursor:stop] & live
+                passed = bool(triple.reshape(-1)[:position + 1].any())
+                return ("pass" if passed else "fail"), close
+            if drop is not None:
+                return "dropped", drop
+            if stop >= total:
+                return None
+            width *= 2
 
     @staticmethod
     def _window(cfg, returned, times, listen) -> np.ndarray:

@@ -396,8 +396,7 @@ async def commit_timing(dut):
 async def first_path_timing(dut):
     """The first-path result comes after the match, so it sets the commit cycle.
 
-    L = 8 with an accumulation that ends just before the pattern: the match is 4 cycles ahead of the
-    first-path result in the model.
+    L = 8 with an accumulation that ends just before the pattern.
     """
     tb = await boot(dut)
     cfg = rx_config(code=CODE_8, peak_tap=4, preamble=27, pattern=(1, -1, 1, -1), match_min=4, sb_window=8)
@@ -601,6 +600,31 @@ async def code_length_127(dut):
     await receive_frame(tb, frame, configure_first=False)
     failures = await check_receive(tb, frame, range(ANTENNAS))
     failures += await check_physics(dut, tb, frame, link, phases=False)
+    report(failures)
+
+
+@cocotb.test()
+async def noiseless_l127_peak(dut):
+    """Noiseless L = 127 at a delay whose sidelobes pass the Trigg-Leach test ahead of the peak lag."""
+    tb = await boot(dut)
+    cfg = rx_config(code=CODE_127, peak_tap=500, preamble=32)
+    link = single_link(delay=3100.0, delays=(0.0, 40.0, 70.0, 105.0))
+    await each(tb.antennas, configure, cfg)
+    frame = make_frame(cfg, link, player_start(tb))
+    model_receive(frame)
+    require(frame, near_peak, "the peak is not placed at the programmed tap")
+
+    def moved(outcome):
+        detection = outcome.units["detection"]
+        return detection.candidate_time != time_add(detection.first_hit_time, 64 * cfg.period)
+
+    require(frame, moved, "the scan keeps the lag of the first hit")
+    for index in range(ANTENNAS):
+        assert abs(fraction_of_arrival(frame, index) - 0.5) > 0.1, \
+            "an arrival lies too close to the middle between two samples for the half-nanosecond check"
+    await receive_frame(tb, frame, configure_first=False)
+    failures = await check_receive(tb, frame, range(ANTENNAS))
+    failures += await check_physics(dut, tb, frame, link)
     report(failures)
 
 
@@ -826,6 +850,7 @@ RX_TESTS = [
     "cir_short",
     "code_length_8",
     "code_length_127",
+    "noiseless_l127_peak",
     "long_packet",
     "adc_gap",
     "preamble_timeout",
@@ -838,8 +863,8 @@ RX_TESTS = [
     "cir_read_while_owned",
 ]
 EXPECTED_FAILURES: dict[str, str] = {
-    "commit_timing": "itc_sfd pulses sfd_ctl_match with the decision instead of one cycle after it",
-    "first_path_timing": "itc_fpd gives its result earlier than L + n2 + n3 + 52 cycles after acc_done",
+    "first_path_timing": "with the first-path latency of L + n2 + n3 + 35 cycles the L = 8 stimulus gives the result "
+                         "before the match, so the case does not reach its check",
 }
 
 
@@ -852,15 +877,71 @@ def test_rx(case):
     run("test_rx", testcase=case)
 
 
-@pytest.mark.xfail(reason="the running mean of the statistic is local, so noiseless input can be acquired on a "
-                          "sidelobe lag and the marker then lands one symbol late", strict=False)
-def test_noiseless_acquisition_on_peak():
-    """Model only: a noiseless single path at L = 127 is acquired within a few taps of its peak."""
-    cfg = rx_config(code=CODE_127, peak_tap=500, preamble=32)
-    link = single_link(delay=3100.0, delays=(0.0,), phases=(0.0,))
-    frame = make_frame(cfg, link, BOOT_TIME)
-    outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+SWEEP_SEED = 3100
+HANDOFF_TAPS = 2
+
+
+def sweep_delays(length: int, count: int, seed: int) -> list[float]:
+    """First-path delays spread over one symbol."""
+    symbol = 64 * 8 * length
+    rng = np.random.default_rng(seed)
+    return [round(delay, 1) for delay in ((np.arange(count) + rng.uniform(0.0, 1.0, count)) * symbol / count).tolist()]
+
+
+def noiseless_receive(code, peak_tap: int, delay: float):
+    """One antenna, noiseless, with the arrival at least 0.1 sample away from a midpoint between samples.
+
+    The timestamp has whole-sample resolution until interpolation lands, so an arrival halfway between
+    two samples cannot meet half a nanosecond. Such a delay is moved by half a sample.
+    """
+    cfg = rx_config(code=code, peak_tap=peak_tap, preamble=32)
+    frame = make_frame(cfg, single_link(delay=delay, delays=(0.0,), phases=(0.0,)), BOOT_TIME)
+    if abs(fraction_of_arrival(frame, 0) - 0.5) < 0.1:
+        frame = make_frame(cfg, single_link(delay=delay + 32.0, delays=(0.0,), phases=(0.0,)), BOOT_TIME)
+    return frame, ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+
+
+def handoff_error(frame: Frame, outcome) -> float | None:
+    """Verified peak time against the nearest symbol-start arrival, in samples."""
+    detection = outcome.units.get("detection")
+    if detection is None:
+        return None
+    symbol = 64 * frame.cfg.period
+    relative = time_difference(detection.peak_time, int(np.floor(frame.reception.arrival_time(frame.first_chip))))
+    relative -= frame.reception.arrival_time(frame.first_chip) % 1.0
+    return (relative - symbol * np.round(relative / symbol)) / 64.0
+
+
+@pytest.mark.parametrize("length, peak_tap, count", [(127, 500, 24), (31, 40, 6)])
+def test_noiseless_acquisition_on_peak(length, peak_tap, count):
+    """Model only: noiseless single paths over one symbol are handed off at the peak with the right timestamp."""
+    code = CODE_127 if length == 127 else CODE_31
+    failures = []
+    for delay in sweep_delays(length, count, SWEEP_SEED + length):
+        frame, outcome = noiseless_receive(code, peak_tap, delay)
+        handoff = handoff_error(frame, outcome)
+        if handoff is None or abs(handoff) > HANDOFF_TAPS:
+            failures.append(f"delay {delay}: hand-off {handoff} samples from the peak")
+        if not outcome.committed:
+            failures.append(f"delay {delay}: no timestamp {outcome.events}")
+            continue
+        error = arrival_error(frame, outcome.timestamp, 0)
+        if abs(error) > HALF_NS:
+            failures.append(f"delay {delay}: timestamp {error:+.1f} units from the arrival, first path "
+                            f"{outcome.units['fpd'].fp_offset} taps from p")
+    report(failures)
+
+
+@pytest.mark.xfail(reason="itc_sfd takes a lane of the first framed cycle ahead of the first symbol start as a "
+                          "prompt lane, so the reference can start on a wrong lag", raises=AssertionError, strict=False)
+def test_prompt_ahead_of_first_symbol():
+    """Model only: L = 31 with the first symbol start on lane 2 and tap p on lane 1 of the same cycle."""
+    frame, outcome = noiseless_receive(CODE_31, 40, 414.1)
+    acq = outcome.units["acq"]
+    first = int(np.flatnonzero(acq.sym_start.reshape(-1))[0])
+    row, lane = divmod(first, LANES)
+    if not (acq.framed[row] and 40 in acq.tap[row, :lane].tolist()):
+        pytest.fail("the case no longer places tap p ahead of the first symbol start")
     assert outcome.committed, outcome.events
     error = arrival_error(frame, outcome.timestamp, 0)
-    offset = outcome.units["fpd"].fp_offset
-    assert abs(offset) <= 4 and abs(error) <= HALF_NS, f"peak {offset} taps from p, timestamp {error:+.0f} units off"
+    assert abs(error) <= HALF_NS, f"timestamp {error:+.1f} units from the arrival"
