@@ -55,21 +55,7 @@ mutant() {
   cp -r rtl "$work/rtl"
 
   # apply the row; a line that is gone or changed makes the row invalid, not a kill
-  if ! python3 - "$work/${file}" "$line" "$old" "$new" <<'PYTHON'
-import sys
-
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-with open(path) as handle:
-    lines = handle.read().split("\n")
-current = lines[number - 1] if number <= len(lines) else ""
-if current.strip() != old:
-    sys.exit(f"line {number} of {path} no longer reads: {old}")
-indent = current[: len(current) - len(current.lstrip())]
-lines[number - 1] = indent + new
-with open(path, "w") as handle:
-    handle.write("\n".join(lines))
-PYTHON
-  then
+  if ! python3 dv/mutants/apply.py "$work/${file}" "$line" "$old" "$new"; then
     echo "$id invalid (line gone)" >"$out/$id.result"
     return
   fi
