@@ -253,14 +253,21 @@ The window is active when window_enable is set, led_acq_phase.valid is set and p
 
 The unit keeps δ as a running phase that advances by 192 per returned cycle, so no divider is needed. The phase is derived serially from the first returned cycle of an operation and again from any returned cycle whose tag is not 192 above the tag of the previous returned cycle. The derivation takes 18 cycles, and during it no lane is inside the window. The fill before arming lasts at least 32 cycles, so every armed lane of a contiguous return stream sees the exact test.
 
-Candidate and dwell
-~~~~~~~~~~~~~~~~~~~
+Search, peak scan and dwell
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order, and at most one state change happens per returned cycle.
+The Trigg-Leach test is scale-free, so a sidelobe lag whose ε stays positive passes it as readily as the peak. In a clean or strong signal the first lag to pass is often a sidelobe that comes before the peak in stream order. The detector therefore looks at the whole next symbol after the first hit and verifies the lag with the largest e_f.
 
-#. Search. The lowest lane that is valid, armed, inside the window and hits becomes the candidate, with candidate time τ_c. With V = 0 the detection is declared at once with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N.
+The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order. Returned lanes are counted in stream order over the returned cycles with valid.
+
+#. Search. The lowest lane that is valid, armed, inside the window and hits is the first hit.
+#. Scan. The scan covers exactly N returned lanes, starting with the lane after the first hit. Every returned lane counts, whether it is inside the window or not. Among the scanned lanes that are inside the window, the lane with the largest e_f becomes the candidate, with candidate time τ_c. A tie goes to the earliest lane. Hit and armed are not tested here. When no scanned lane was inside the window, the search resumes with the next returned cycle. With V = 0 the detection is declared when the scan ends, with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N.
 #. Dwell. For a dwell symbol centred on time T, the lanes with τ − T equal to −64, 0 or +64 form its triple. The symbol closes at the first returned lane with τ − T ≥ 64 (signed), and it passes when any lane of its triple, up to and including the closing lane, hits. Armed and window are not tested here. When the symbol passes and is the V-th, the detection is declared with peak time T. When it passes and is not the last, the next symbol is centred on T + 64N. When it fails, the candidate is dropped and the search resumes with the next returned cycle.
-#. A disarm (a held output cycle) drops any candidate, and the search waits for the next arm.
+#. A disarm (a held output cycle) during the scan or the dwell drops the first hit or the candidate, and the search waits for the next arm. Held cycles therefore follow the same rule in the scan as in the dwell.
+
+The first dwell symbol takes every lane of the returned cycle that ends the scan and of the cycles after it. Its triple can begin at the last scanned lane (when the candidate is the first scanned lane), so that lane counts for the scan and for the triple. The same returned cycle can therefore end the scan, close the first dwell symbol and, with V = 1, declare the detection.
+
+In hardware the scan is a running maximum. Stage s1 registers the three pairwise orders of the returned e_f values together with the λ products, and the evaluation stage compares the scanned lanes of one cycle against the running maximum and against each other. No RAM is read.
 
 A detection pulses acq_trk_detect.valid for one cycle, two cycles after the returned cycle that caused it, with peak_time as above. The detector then stays done until the operation ends, so there is exactly one pulse or none per operation.
 
@@ -277,11 +284,11 @@ Configuration
      - Use
    * - acq.kappa
      - u2.6
-     - 0x80 (2.0)
+     - 0xC0 (3.0)
      - Mean multiplier κ in ε
    * - acq.rho_shift
      - 4 bits
-     - 3
+     - 2
      - Forgetting shift r of the CIR engine, ρ = 2^−r
    * - acq.lambda
      - u4.4
@@ -289,7 +296,7 @@ Configuration
      - Test threshold λ
    * - acq.warmup
      - symbols
-     - 3
+     - 4
      - Warm-up W, counted in measured lags of N
    * - acq.dwell
      - symbols
@@ -304,7 +311,7 @@ Configuration
      - 4
      - Window half-width
 
-The defaults are provisional. They rest on an idealized estimate (exponential lag energy, an exact mean, independent neighbouring lags), which gave a candidate rate of about 10^−4 per noise lag and symbol, a dwell pass rate far below that and acquisition of every trial preamble within 8 symbols. They will be replaced by values tuned on the model against the acquisition target of the specification (acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags). Note that the fill (32 cycles), W symbols and V symbols all count against the 8 symbols, and the fill alone is 1.5 symbols at L = 8. S is a design constant, not a register.
+The defaults of κ, r, λ, W and V were chosen on the project model against the acquisition target of the specification (acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags). At that SNR the model acquired 500 of 500 preambles within 8 symbols and raised no false alarm in 1.02 · 10^7 noise-only lags. The earlier values (κ = 2.0, r = 3, W = 3) gave 2 to 3 false alarms per 10^7 lags. Note that the fill (32 cycles), W symbols, the scan symbol and V symbols all count against the 8 symbols, and the fill alone is 1.5 symbols at L = 8. S is a design constant, not a register.
 
 Start, abort and reset
 ----------------------
@@ -314,12 +321,12 @@ The coefficients, n_minus and the other values derived from the configuration fo
 Assertions
 ----------
 
-rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, and that the running listen phase stays below the period.
+rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that a dwell always has a candidate, and that the running listen phase stays below the period.
 
 Unit testbench
 --------------
 
-dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. acq_ref.py computes the expected values independently from this document: the correlation with NumPy, the span flags, tag, tap and symbol numbers, ε, the warm-up, a Trigg-Leach stand-in for the CIR engine (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) and the detector. Every recorded field and the cycle of every output and detection must match. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
+dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. acq_ref.py computes the expected values independently from this document: the correlation with NumPy, the span flags, tag, tap and symbol numbers, ε, the warm-up, a Trigg-Leach stand-in for the CIR engine (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) and the detector, which it steps lane by lane. Every recorded field and the cycle of every output and detection must match. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
 
 .. list-table::
    :header-rows: 1
@@ -343,5 +350,13 @@ dv/unit/acq/ drives itc_acq alone from a stream player and records every valid o
      - A peak that moves by one lag per symbol, so that dwell symbols pass on a side lag alone
    * - hold_restarts_warmup
      - A hold during the warm-up
+   * - sidelobe_first
+     - Noiseless L = 127 m-sequence with V = 2 and V = 0, where a sidelobe hits first and the peak must be handed off, then a listen window around that sidelobe, which keeps the scan away from the peak
+   * - scan_ties
+     - Paths that saturate e_f to one value, tied within the search cycle and within a scan cycle, so that the earliest scanned lane must be taken
+   * - scan_end_dwell
+     - A path that grows every symbol, so that the scan must end after exactly N lanes, with the first dwell symbol served by the cycle that ends the scan (closing in it or after it) and with V = 0 on a maximum in that cycle
+   * - scan_dropped
+     - A hold during the scan with V = 2 and V = 0, and a listen window with no lag in the scanned symbol
 
-Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq). It passed for seeds 1 to 6, and each of nine single-line faults placed by hand across the five modules failed at least one test.
+Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq under ITC_BUILD_ROOT). The expected position of the first hit and of the handed-off lag in the four scan cases follows from the stimulus and the rules above, and each case also checks it against acq_ref.py. The testbench passed for seeds 1 to 5. Each of eleven single-line faults placed by hand in the search, scan and dwell logic of itc_acq_tl failed at least one case.

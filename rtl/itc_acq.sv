@@ -260,6 +260,7 @@ module itc_acq
       .abort         (ctl_rx_cmd.abort),
       .acq_cfg       (ctl_rx_cfg.acq),
       .sym_units     (sym_units),
+      .sym_taps      (sym_taps),
       .arm_valid     (arm_valid),
       .arm_time      (arm_time),
       .cir_acq_tl    (cir_acq_tl),

@@ -13,6 +13,7 @@ module itc_acq_tl
     input  cir_tl_stream_t                   cir_acq_tl,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [SYM_UNITS_W-1:0] sym_units,
+    input  tap_t                             sym_taps,
     input  logic                             arm_valid,
     input  tb_t                              arm_time,
     input  led_phase_t                       led_acq_phase,
@@ -32,11 +33,12 @@ module itc_acq_tl
   localparam tb_t LANE_UNITS = tb_t'(UNITS_PER_NS);
   localparam tb_t CYCLE_UNITS = tb_t'(TB_STEP);
 
-  typedef enum logic [1:0] {
-    ST_IDLE   = 2'd0,
-    ST_SEARCH = 2'd1,
-    ST_DWELL  = 2'd2,
-    ST_DONE   = 2'd3
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_SEARCH = 3'd1,
+    ST_SCAN   = 3'd2,
+    ST_DWELL  = 3'd3,
+    ST_DONE   = 3'd4
   } state_e;
 
   typedef logic signed [TB_W-1:0] stime_t;
@@ -53,6 +55,8 @@ module itc_acq_tl
   tb_t                                    tag_ahead_s1;
   ef_t     [        LANES-1:0]            ef_s1;
   logic    [        LANES-1:0][THR_W-1:0] thr_s1;
+  logic    [        LANES-1:0][LANES-1:0] beats;
+  logic    [        LANES-1:0][LANES-1:0] beats_s1;
 
   logic    [        LANES-1:0]            hit;
   logic    [        LANES-1:0]            armed;
@@ -67,6 +71,24 @@ module itc_acq_tl
   tb_t                                    cand_centre;
   logic    [      DWELL_W-1:0]            dwell_count;
   logic                                   triple_hit;
+  logic                                   triple_any;
+  logic                                   dwell_close;
+  logic                                   dwell_pass;
+  logic                                   dwell_last;
+
+  logic    [       LANE_W-1:0]            first_lane;
+  logic    [        LANES-1:0]            scan_mask;
+  logic    [        LANES-1:0]            scan_win;
+  logic                                   scan_take;
+  logic                                   scan_last;
+  tap_t                                   scan_left;
+  tap_t                                   scan_left_init;
+  logic                                   best_valid;
+  ef_t                                    best_ef;
+  tb_t                                    best_time;
+  ef_t                                    win_ef;
+  tb_t                                    win_time;
+  tb_t                                    win_centre;
 
   logic                                   win_active;
   period_t                                period;
@@ -114,9 +136,21 @@ module itc_acq_tl
     if (cir_acq_tl.valid) begin
       tag_s1 <= cir_acq_tl.tag;
       tag_ahead_s1 <= cir_acq_tl.tag + tb_t'(sym_units);
+      beats_s1 <= beats;
       for (int k = 0; k < LANES; k++) begin
         ef_s1[k]  <= cir_acq_tl.lane[k].ef;
         thr_s1[k] <= acq_cfg.lambda * cir_acq_tl.lane[k].ea;
+      end
+    end
+  end
+
+  // lane k beats lane j on e_f, the earlier lane winning a tie
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      beats[k][k] = 1'b1;
+      for (int j = k + 1; j < LANES; j++) begin
+        beats[k][j] = cir_acq_tl.lane[k].ef >= cir_acq_tl.lane[j].ef;
+        beats[j][k] = !beats[k][j];
       end
     end
   end
@@ -219,10 +253,55 @@ module itc_acq_tl
     end
   end
 
-  // candidate, dwell and detection
+  // peak scan over the symbol after the first hit
+  always_comb begin
+    first_lane = '0;
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (qualifies[k]) first_lane = LANE_W'(k);
+    end
+    scan_left_init = sym_taps - tap_t'(LANES - 1) + tap_t'(first_lane);
+    scan_last = scan_left <= tap_t'(LANES);
+
+    for (int k = 0; k < LANES; k++) begin
+      if (state == ST_SCAN) begin
+        scan_mask[k] = valid_s1 && in_window[k] && tap_t'(k) < scan_left;
+      end else begin
+        scan_mask[k] = valid_s1 && in_window[k] && LANE_W'(k) > first_lane;
+      end
+    end
+
+    for (int k = 0; k < LANES; k++) begin
+      scan_win[k] = scan_mask[k] && (&(beats_s1[k] | ~scan_mask));
+      if (state == ST_SCAN && best_valid) scan_win[k] = scan_win[k] && ef_s1[k] > best_ef;
+    end
+    scan_take = |scan_win;
+
+    win_ef = best_ef;
+    win_time = best_time;
+    win_centre = cand_centre;
+    for (int k = 0; k < LANES; k++) begin
+      if (scan_win[k]) begin
+        win_ef = ef_s1[k];
+        win_time = lane_time[k];
+        win_centre = tag_ahead_s1 + tb_t'(k) * LANE_UNITS;
+      end
+    end
+  end
+
+  // dwell symbol of the current centre
+  assign triple_any  = |(in_triple & hit);
+  assign dwell_close = valid_s1 && |closing;
+  assign dwell_pass  = triple_hit || triple_any;
+  assign dwell_last  = dwell_count + 1'b1 == acq_cfg.dwell;
+
+  // search, scan, dwell and detection
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state          <= ST_IDLE;
+      scan_left      <= '0;
+      best_valid     <= 1'b0;
+      best_ef        <= '0;
+      best_time      <= '0;
       cand_centre    <= '0;
       dwell_count    <= '0;
       triple_hit     <= 1'b0;
@@ -237,19 +316,53 @@ module itc_acq_tl
         case (state)
           ST_SEARCH: begin
             if (|qualifies) begin
-              for (int k = LANES - 1; k >= 0; k--) begin
-                if (qualifies[k]) begin
-                  cand_centre <= tag_ahead_s1 + tb_t'(k) * LANE_UNITS;
-                  acq_trk_detect.peak_time <= lane_time[k];
-                end
-              end
+              scan_left   <= scan_left_init;
+              best_valid  <= scan_take;
+              best_ef     <= win_ef;
+              best_time   <= win_time;
+              cand_centre <= win_centre;
               dwell_count <= '0;
               triple_hit  <= 1'b0;
-              if (acq_cfg.dwell == '0) begin
-                acq_trk_detect.valid <= 1'b1;
-                state <= ST_DONE;
-              end else begin
-                state <= ST_DWELL;
+              state       <= ST_SCAN;
+            end
+          end
+
+          ST_SCAN: begin
+            if (!arm_valid) begin
+              state <= ST_SEARCH;
+            end else if (valid_s1) begin
+              scan_left <= scan_left - tap_t'(LANES);
+              if (scan_take) begin
+                best_valid  <= 1'b1;
+                best_ef     <= win_ef;
+                best_time   <= win_time;
+                cand_centre <= win_centre;
+              end
+
+              // the first dwell symbol already takes the lanes of the closing scan cycle
+              if (scan_last) begin
+                if (!best_valid && !scan_take) begin
+                  state <= ST_SEARCH;
+                end else if (acq_cfg.dwell == '0) begin
+                  acq_trk_detect.valid     <= 1'b1;
+                  acq_trk_detect.peak_time <= win_time;
+                  state                    <= ST_DONE;
+                end else if (scan_take) begin
+                  state <= ST_DWELL;
+                end else if (dwell_close && dwell_pass && dwell_last) begin
+                  acq_trk_detect.valid     <= 1'b1;
+                  acq_trk_detect.peak_time <= cand_centre;
+                  state                    <= ST_DONE;
+                end else if (dwell_close && dwell_pass) begin
+                  cand_centre <= cand_centre + tb_t'(sym_units);
+                  dwell_count <= dwell_count + 1'b1;
+                  state       <= ST_DWELL;
+                end else if (dwell_close) begin
+                  state <= ST_SEARCH;
+                end else begin
+                  triple_hit <= triple_any;
+                  state      <= ST_DWELL;
+                end
               end
             end
           end
@@ -257,9 +370,9 @@ module itc_acq_tl
           ST_DWELL: begin
             if (!arm_valid) begin
               state <= ST_SEARCH;
-            end else if (valid_s1 && |closing) begin
-              if (triple_hit || |(in_triple & hit)) begin
-                if (dwell_count + 1'b1 == acq_cfg.dwell) begin
+            end else if (dwell_close) begin
+              if (dwell_pass) begin
+                if (dwell_last) begin
                   acq_trk_detect.valid     <= 1'b1;
                   acq_trk_detect.peak_time <= cand_centre;
                   state                    <= ST_DONE;
@@ -272,7 +385,7 @@ module itc_acq_tl
                 state <= ST_SEARCH;
               end
             end else if (valid_s1) begin
-              triple_hit <= triple_hit | (|(in_triple & hit));
+              triple_hit <= triple_hit | triple_any;
             end
           end
 

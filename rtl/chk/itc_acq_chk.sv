@@ -17,6 +17,10 @@ module itc_acq_chk
     input logic        [CODE_LEN_MAX-1:0] coef_minus,
     input logic                           arm_valid,
     input logic                           fill_done,
+    input logic                           scanning,
+    input logic                           dwelling,
+    input logic                           best_valid,
+    input tap_t                           scan_left,
     input logic                           phase_ready,
     input logic        [    LED_TS_W-1:0] phase_ns,
     input logic        [    LED_TS_W-1:0] period
@@ -77,12 +81,20 @@ module itc_acq_chk
   a_arm_after_fill :
   assert property (arm_valid |-> fill_done);
 
+  // peak scan
+  a_scan_length :
+  assert property (scanning |-> scan_left != '0 && scan_left <= sym_taps);
+  a_dwell_candidate :
+  assert property (dwelling |-> best_valid);
+
   // listen window phase
   a_phase_range :
   assert property (phase_ready |-> phase_ns < period);
 
   c_detect :
   cover property (acq_trk_detect.valid);
+  c_scan_no_candidate :
+  cover property (scanning ##1 !scanning && !best_valid);
   c_hold_in_stream :
   cover property (acq_unit_stream.valid && acq_unit_stream.hold);
 
@@ -101,6 +113,10 @@ bind itc_acq itc_acq_chk u_acq_chk (
     .coef_minus     (coef_minus),
     .arm_valid      (arm_valid),
     .fill_done      (u_stat.fill_done),
+    .scanning       (u_tl.state == u_tl.ST_SCAN),
+    .dwelling       (u_tl.state == u_tl.ST_DWELL),
+    .best_valid     (u_tl.best_valid),
+    .scan_left      (u_tl.scan_left),
     .phase_ready    (u_tl.phase_ready),
     .phase_ns       (u_tl.phase_ns),
     .period         (u_tl.period)

@@ -96,6 +96,45 @@ def preamble_stream(rng, cfg: Config, cycles: int, first_lag: int, amplitude: fl
                   xi.reshape(cycles, 3), xq.reshape(cycles, 3))
 
 
+def m_sequence(length: int = 127) -> tuple[int, int]:
+    """Chips of the maximal-length sequence of x^7 + x^6 + 1 as (pos, neg)."""
+    state = 0x7F
+    pos = neg = 0
+    for k in range(length):
+        bit = state & 1
+        feedback = ((state >> 0) ^ (state >> 1)) & 1
+        state = (state >> 1) | (feedback << 6)
+        if bit:
+            pos |= 1 << k
+        else:
+            neg |= 1 << k
+    return pos, neg
+
+
+def multipath_stream(cfg: Config, cycles: int, paths: list, angle: float) -> Stream:
+    """Noiseless preamble arriving over several paths of (first lag, amplitude). An amplitude
+    can also be a list with one value per symbol, the last value repeating."""
+    code = acq_ref.chips(cfg)
+    taps = acq_ref.CHIP_NS * cfg.length
+    samples = 3 * cycles
+    clean = np.zeros(samples)
+    for first_lag, amplitude in paths:
+        steps = list(np.atleast_1d(amplitude))
+        start = first_lag
+        symbol = 0
+        while start + taps <= samples:
+            level = steps[min(symbol, len(steps) - 1)]
+            clean[start + acq_ref.CHIP_NS * np.arange(cfg.length)] += level * code
+            start += taps
+            symbol += 1
+    xi = np.clip(np.rint(clean * np.cos(angle)), -64, 63).astype(np.int64)
+    xq = np.clip(np.rint(clean * np.sin(angle)), -64, 63).astype(np.int64)
+    zeros = np.zeros(cycles, dtype=np.int64)
+    return Stream(np.ones(cycles, dtype=np.int64), zeros.copy(), zeros.copy(), zeros.copy(),
+                  np.ones((cycles, 3), dtype=np.int64), np.zeros((cycles, 3), dtype=np.int64),
+                  xi.reshape(cycles, 3), xq.reshape(cycles, 3))
+
+
 async def reset(dut) -> None:
     for name in ("load_request", "go_request", "dump_request"):
         getattr(dut, name).value = 0
@@ -449,3 +488,188 @@ async def hold_restarts_warmup(dut):
     compare(dut, expected, lanes, detections, slots)
     assert any(not armed for _, armed, _ in expected.arm_events), "the hold must disarm"
     assert len(expected.detections) == 1
+
+
+@cocotb.test()
+async def sidelobe_first(dut):
+    """Noiseless m-sequence at L = 127: a sidelobe hits first, the hand-off is still the peak."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("sidelobe"))
+    pos, neg = m_sequence()
+    taps = acq_ref.CHIP_NS * 127
+    for dwell in (2, 0):
+        first_lag = int(rng.integers(400, 800))
+        cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=2, lam=0x0C,
+                     warmup=4, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
+        cycles = 3300
+        stream = multipath_stream(cfg, cycles, [(first_lag, 10.0)], rng.uniform(0, 2 * np.pi))
+        slots = cycles + acq_ref.latency(127)[1] + acq_ref.EXTRA_STAGES + 4
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        expected = acq_ref.expected(cfg, stream, slots)
+        compare(dut, expected, lanes, detections, slots)
+        dut._log.info("dwell %d, peak at lag %d: %s", dwell, first_lag,
+                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
+        first_hit = expected.stats["first_hits"][0]
+        assert peak_distance(cfg, first_hit, first_lag) > 1, "the first hit must be a sidelobe"
+        assert expected.stats["scan_moves"] > 0
+        assert len(expected.detections) == 1, "the preamble must be acquired"
+        assert peak_distance(cfg, expected.detections[0][1], first_lag) == 0
+
+    # a listen window around the first sidelobe hit keeps the scan away from the peak
+    window_ns = 16
+    cfg.window_enable = 1
+    cfg.window_ns = window_ns
+    cfg.phase_valid = 1
+    cfg.phase_time = (first_hit - 5 * taps * acq_ref.UNITS) & TIME_MASK
+    cfg.period_ns = taps
+    cfg.dwell = 1
+    expected = acq_ref.expected(cfg, stream, slots)
+    assert expected.stats["first_hits"][0] == first_hit
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    compare(dut, expected, lanes, detections, slots)
+    dut._log.info("window on the first hit: %s",
+                  {k: v for k, v in expected.stats.items() if k != "first_hits"})
+    assert expected.stats["scans"] > 0
+    period = taps * acq_ref.UNITS
+    for _, time in expected.detections:
+        delta = ((time - cfg.phase_time) & TIME_MASK) % period
+        assert delta <= window_ns * acq_ref.UNITS or delta >= period - window_ns * acq_ref.UNITS
+        assert peak_distance(cfg, time, first_lag) > 1
+
+
+@cocotb.test()
+async def scan_ties(dut):
+    """Paths that saturate e_f to one value: the earliest scanned lane wins every tie."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("ties"))
+    pos, neg = m_sequence()
+    taps = acq_ref.CHIP_NS * 127
+    # (paths as offset and amplitude, offset of the first hit, offset handed off)
+    setups = (
+        # first hit on offset 0, so offsets 1 and 2 tie in the search cycle
+        (((0, 40.0), (1, 40.0), (2, 40.0), (5, 40.0)), 0, 1),
+        # first hit on the weak early path, so offsets 0 and 1 tie in a scan cycle
+        (((-300, 6.0), (0, 40.0), (1, 40.0), (5, 40.0)), -300, 0),
+    )
+    for paths, first_offset, peak_offset in setups:
+        # lane 0 of a cycle carries offset 0
+        first_lag = 3 * int(rng.integers(150, 233))
+        cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=0, lam=0x0C,
+                     warmup=3, dwell=1, tag_start=int(rng.integers(0, 1 << 40)))
+        cycles = 2900
+        stream = multipath_stream(cfg, cycles, [(first_lag + offset, amplitude)
+                                                for offset, amplitude in paths],
+                                  rng.uniform(0, 2 * np.pi))
+        slots = cycles + acq_ref.latency(127)[1] + acq_ref.EXTRA_STAGES + 4
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        expected = acq_ref.expected(cfg, stream, slots)
+        compare(dut, expected, lanes, detections, slots)
+        dut._log.info("paths at lag %d + %s: %s", first_lag, paths,
+                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
+
+        def offset_of(time):
+            lag = ((time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+            offset = (lag - first_lag) % taps
+            return offset - taps if offset > taps // 2 else offset
+
+        assert offset_of(expected.stats["first_hits"][0]) == first_offset
+        assert expected.stats["scan_ties_in_cycle"] > 0
+        assert len(expected.detections) == 1
+        assert offset_of(expected.detections[0][1]) == peak_offset
+
+
+@cocotb.test()
+async def scan_end_dwell(dut):
+    """The returned cycle that ends the scan already serves the first dwell symbol."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("scan_end"))
+    pos, neg = m_sequence()
+    taps = acq_ref.CHIP_NS * 127
+    cycles = 2000
+    slots = cycles + acq_ref.latency(127)[1] + acq_ref.EXTRA_STAGES + 4
+    # a path that grows every symbol, alone or one lag after a weak path that hits first
+    growing = [6.0, 8.0, 10.0, 12.0, 14.0, 16.0, 18.0, 20.0]
+    for end_lane, dwell in ((0, 1), (1, 1), (2, 0)):
+        cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=0, lam=0x0C,
+                     warmup=2, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
+        quiet = multipath_stream(cfg, cycles, [], 0.0)
+        arm_time = acq_ref.expected(cfg, quiet, slots).arm_events[0][2]
+        arm_lag = ((arm_time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+        first_hit = arm_lag + 1 + (end_lane - (arm_lag + 1 + taps)) % 3
+        first_lag = first_hit % taps + taps
+        if dwell:
+            paths = [(first_lag, 5.0), (first_lag + 1, growing)]
+            peak_lag = first_hit + 1 + taps
+        else:
+            # the last scanned lag is the largest, so the scan ends on a new maximum
+            paths = [(first_lag, growing)]
+            peak_lag = first_hit + taps
+        stream = multipath_stream(cfg, cycles, paths, rng.uniform(0, 2 * np.pi))
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        expected = acq_ref.expected(cfg, stream, slots)
+        compare(dut, expected, lanes, detections, slots)
+        dut._log.info("last scanned lag in lane %d, dwell %d: %s", end_lane, dwell,
+                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
+        hit_lag = ((expected.stats["first_hits"][0] - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+        assert hit_lag == first_hit
+        assert (first_hit + taps) % 3 == end_lane
+        assert len(expected.detections) == 1
+        lag = ((expected.detections[0][1] - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+        assert lag == peak_lag, "the growing path must be taken from the scanned symbol"
+
+
+@cocotb.test()
+async def scan_dropped(dut):
+    """A hold during the scan and a scan with no lag in the listen window both drop it."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("scan_dropped"))
+    pos, neg = m_sequence()
+    taps = acq_ref.CHIP_NS * 127
+    _, latency = acq_ref.latency(127)
+    cycles = 5200
+    slots = cycles + latency + acq_ref.EXTRA_STAGES + 4
+    first_lag = int(rng.integers(400, 800))
+    cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=2, lam=0x0C,
+                 warmup=4, dwell=2, tag_start=int(rng.integers(0, 1 << 40)))
+    stream = multipath_stream(cfg, cycles, [(first_lag, 10.0)], rng.uniform(0, 2 * np.pi))
+    plain = acq_ref.expected(cfg, stream, slots)
+    first_hit = plain.stats["first_hits"][0]
+    hit_lag = ((first_hit - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+    arm_time = plain.arm_events[0][2]
+    arm_lag = ((arm_time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+
+    # held input reaches the output stream about a third of a symbol after the first hit
+    held = hit_lag // 3 + latency + taps // 9
+    for dwell in (2, 0):
+        cfg.dwell = dwell
+        plain = acq_ref.expected(cfg, stream, slots)
+        stream.hold[held:held + 5] = 1
+        expected = acq_ref.expected(cfg, stream, slots)
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        stream.hold[:] = 0
+        compare(dut, expected, lanes, detections, slots)
+        dut._log.info("hold in the scan, dwell %d: %s", dwell,
+                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
+        assert expected.stats["first_hits"][0] == first_hit
+        assert expected.stats["scan_disarms"] == 1
+        assert len(expected.detections) == 1
+        assert peak_distance(cfg, expected.detections[0][1], first_lag) == 0
+        assert expected.detections[0][0] > plain.detections[0][0] + 4 * taps // 3
+
+    # a window that closes on the first hit and opens again only after the scanned symbol
+    cfg.dwell = 2
+    period_ns = taps + 7
+    window_ns = 2
+    assert hit_lag - arm_lag < period_ns
+    cfg.window_enable = 1
+    cfg.window_ns = window_ns
+    cfg.phase_valid = 1
+    cfg.period_ns = period_ns
+    cfg.phase_time = (first_hit - acq_ref.UNITS * (window_ns + 5 * period_ns)) & TIME_MASK
+    expected = acq_ref.expected(cfg, stream, slots)
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    compare(dut, expected, lanes, detections, slots)
+    dut._log.info("empty window in the scan: %s",
+                  {k: v for k, v in expected.stats.items() if k != "first_hits"})
+    assert expected.stats["first_hits"][0] == first_hit
+    assert expected.stats["empty_scans"] > 0

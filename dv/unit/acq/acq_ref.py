@@ -25,8 +25,8 @@ class Config:
     length: int
     pos: int
     neg: int
-    kappa: int = 0x80
-    rho_shift: int = 3
+    kappa: int = 0xC0
+    rho_shift: int = 2
     lam: int = 0x0C
     warmup: int = 4
     dwell: int = 2
@@ -281,14 +281,80 @@ def _decide(cfg: Config, out: Expected, slots: int) -> list:
     centre = 0
     count = 0
     triple_hit = False
+    centre_hit = False
+    scan_left = 0
+    scan_from = 0
+    best = None
     detections = []
     stats = out.stats
-    stats.update(candidates=0, passes=0, side_passes=0, drops=0, disarms=0)
-    centre_hit = False
+    stats.update(candidates=0, scans=0, scan_moves=0, scan_ties=0, scan_ties_in_cycle=0, empty_scans=0, passes=0, side_passes=0,
+                 drops=0, disarms=0, scan_disarms=0, first_hits=[])
 
     def signed(value):
         value &= TIME_MASK
         return value - (1 << 40) if value >> 39 else value
+
+    def dwell_cycle(cycle, times, hits):
+        """One returned cycle of the dwell symbol centred on centre."""
+        nonlocal state, centre, count, triple_hit, centre_hit
+        offsets = [signed(times[k] - centre) for k in range(LANES)]
+        in_triple = [off in (-UNITS, 0, UNITS) for off in offsets]
+        closing = any(off >= UNITS for off in offsets)
+        hit_now = any(t and h for t, h in zip(in_triple, hits))
+        centre_now = any(off == 0 and h for off, h in zip(offsets, hits))
+        if closing:
+            if triple_hit or hit_now:
+                stats["passes"] += 1
+                if not (centre_hit or centre_now):
+                    stats["side_passes"] += 1
+                if count + 1 == cfg.dwell:
+                    detections.append((cycle + 1, centre))
+                    state = "done"
+                else:
+                    centre = (centre + sym_units) & TIME_MASK
+                    count += 1
+                    triple_hit = False
+                    centre_hit = False
+            else:
+                stats["drops"] += 1
+                state = "search"
+        else:
+            triple_hit = triple_hit or hit_now
+            centre_hit = centre_hit or centre_now
+
+    def scan_lanes(cycle, lanes, times, hits, inside, first):
+        """Scanned lanes from lane first on; at the end of the scan the candidate is taken."""
+        nonlocal state, centre, count, triple_hit, centre_hit, scan_left, best
+        for k in range(first, LANES):
+            ef = lanes[k][0]
+            if inside[k] and best is not None and ef == best[0]:
+                stats["scan_ties"] += 1
+                if best[1] - times[k] + UNITS * k in range(0, UNITS * LANES, UNITS):
+                    stats["scan_ties_in_cycle"] += 1
+            if inside[k] and (best is None or ef > best[0]):
+                best = (ef, times[k])
+            scan_left -= 1
+            if scan_left == 0:
+                break
+        if scan_left:
+            return
+        if best is None:
+            stats["empty_scans"] += 1
+            state = "search"
+            return
+        if best[1] != ((scan_from + sym_units) & TIME_MASK):
+            stats["scan_moves"] += 1
+        if cfg.dwell == 0:
+            detections.append((cycle + 1, best[1]))
+            state = "done"
+            return
+        # the first dwell symbol takes the whole cycle that ends the scan
+        centre = (best[1] + sym_units) & TIME_MASK
+        count = 0
+        triple_hit = False
+        centre_hit = False
+        state = "dwell"
+        dwell_cycle(cycle, times, hits)
 
     for cycle in range(slots + cfg.tl_latency + 8):
         if cycle in arm_at:
@@ -296,8 +362,6 @@ def _decide(cfg: Config, out: Expected, slots: int) -> list:
         if cfg.abort_at and cycle > cfg.abort_at:
             break
         if cycle not in returns or state == "done":
-            if cycle in returns:
-                pass
             continue
         tag, lanes = returns[cycle]
         contiguous = have_last and tag == ((last_tag + TB_STEP) & TIME_MASK)
@@ -321,43 +385,21 @@ def _decide(cfg: Config, out: Expected, slots: int) -> list:
                 lane_armed = armed and signed(times[k] - arm_time) >= 0
                 if lane_armed and inside[k] and hits[k]:
                     stats["candidates"] += 1
-                    if cfg.dwell == 0:
-                        detections.append((cycle + 1, times[k]))
-                        state = "done"
-                    else:
-                        centre = (times[k] + sym_units) & TIME_MASK
-                        count = 0
-                        triple_hit = False
-                        centre_hit = False
-                        state = "dwell"
+                    stats["scans"] += 1
+                    stats["first_hits"].append(times[k])
+                    state = "scan"
+                    scan_left = taps
+                    scan_from = times[k]
+                    best = None
+                    scan_lanes(cycle, lanes, times, hits, inside, k + 1)
                     break
+        elif not armed:
+            stats["disarms"] += 1
+            if state == "scan":
+                stats["scan_disarms"] += 1
+            state = "search"
+        elif state == "scan":
+            scan_lanes(cycle, lanes, times, hits, inside, 0)
         elif state == "dwell":
-            if not armed:
-                stats["disarms"] += 1
-                state = "search"
-                continue
-            offsets = [signed(times[k] - centre) for k in range(LANES)]
-            in_triple = [off in (-UNITS, 0, UNITS) for off in offsets]
-            closing = any(off >= UNITS for off in offsets)
-            hit_now = any(t and h for t, h in zip(in_triple, hits))
-            centre_now = any(off == 0 and h for off, h in zip(offsets, hits))
-            if closing:
-                if triple_hit or hit_now:
-                    stats["passes"] += 1
-                    if not (centre_hit or centre_now):
-                        stats["side_passes"] += 1
-                    if count + 1 == cfg.dwell:
-                        detections.append((cycle + 1, centre))
-                        state = "done"
-                    else:
-                        centre = (centre + sym_units) & TIME_MASK
-                        count += 1
-                        triple_hit = False
-                        centre_hit = False
-                else:
-                    stats["drops"] += 1
-                    state = "search"
-            else:
-                triple_hit = triple_hit or hit_now
-                centre_hit = centre_hit or centre_now
+            dwell_cycle(cycle, times, hits)
     return detections
