@@ -167,3 +167,43 @@ The fixes S1 to S4 changed the plan, so the changed plan went to a reader who ha
      - low
      - Refuse a range that wraps the 128-bit counter.
      - not built yet
+
+Review of the acquisition change
+--------------------------------
+
+Acquisition was changed so that the first lag to pass the Trigg-Leach test only opens a scan of the next symbol, and the lag with the largest e_f becomes the candidate. The changed plan went to a reader who had no part in it. Its cases worked by hand and with a short Monte Carlo of its own are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Receiver opened exactly at the first preamble symbol at the target SNR. The scan symbol uses up the one symbol of margin, so 2.3% of preambles at L = 127 and about 36% at L = 8 acquire later than 8 symbols. With the receiver listening at least one symbol before the preamble the worst case was 7.2 symbols.
+     - high
+     - None yet. The target is measured with the receiver listening before the preamble and counts 8 symbols from the first preamble symbol. Keeping the maximum of the previous block of N lags beside the running maximum would remove the scan symbol.
+     - test_rx_acq_target.py (model, receiver listening before the preamble); the late opening is in the known-issues list
+   * - A2
+     - Receiver started ten symbols before a noiseless packet. With y = 0 every lag has e_f = e_a = 0, and 0 ≥ λ·0 passes, so acquisition locks on silence.
+     - high
+     - Already handled: a lag passes only with e_f > 0 as well as 16·e_f ≥ λ·e_a, in the first pass and in the dwell, so a silent lag never passes.
+     - dv/unit/acq (noise and hold cases); no top-level case with all-zero input yet, listed
+   * - A3
+     - First pass at p − 1 at high SNR. The first dwell lags around the candidate are returned in the same or next cycle as the last scan lag, before the candidate is registered.
+     - medium
+     - The dwell starts in the returned cycle that ends the scan, and a dwell lag returned earlier is not counted. The dwell passes on any of the three lags, so a candidate at the start of the scan still has two.
+     - test_noiseless_acquisition_on_peak and test_rx[noiseless_l127_peak] in test_rx.py, scan_end_dwell in dv/unit/acq
+   * - A4
+     - Listen window of 64 lags at L = 127. Counting only window lags makes the scan last 16 symbols, while scanning all lags can pick a stronger reflection outside the window.
+     - medium
+     - The scan lasts one symbol of returned lags, and only lags inside the listen window can become the candidate. A scan without such a lag resumes the search.
+     - sidelobe_first and scan_dropped in dv/unit/acq
+   * - A5
+     - A 12 dB gain step inside the scan at the target SNR picks a noise lag in 7 of 300 runs.
+     - low
+     - A held cycle during the scan drops it, and the search waits for the next arm, as in the dwell.
+     - scan_dropped in dv/unit/acq
