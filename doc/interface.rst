@@ -410,6 +410,8 @@ Windows
      - CIR1
      - Sequence CIR, same layout at 0x6000
 
+The sequence check uses the KEY window as follows once it is built. Every frame with K > 0 takes its starting counter from the window, the transmit counter for a transmit and the receive counter for a receive. One high-water mark per key is shared by both. A start whose counter lies below the mark, or whose K counters would wrap the 128-bit counter, is refused with CFG_ERR, and an accepted start moves the mark to the end of its range at once. A write to the key and a reset clear the mark, so firmware owns the uniqueness of counters across key loads.
+
 .. include:: interface_control.rst
 
 .. include:: interface_frontend.rst
