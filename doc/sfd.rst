@@ -58,7 +58,7 @@ Ports
 Prompt values
 -------------
 
-The prompt lane of a symbol is the lowest lane of acq_sfd_stream with tap = p and use_lag set, in a cycle that is valid and framed. Its symbol number follows the lane rule of the stream (sym, plus one when a lane after lane 0 and at or before the prompt lane has sym_start). y = (y_I, y_Q) is its 14-bit correlator output. Every prompt lane produces exactly one decision, so a symbol that loses its prompt lag (a symbol of N − 1 samples with p = N − 1) gets no decision and shifts the match window by one.
+The prompt lane of a symbol is the lowest lane of acq_sfd_stream with tap = p and use_lag set, in a cycle that is valid and framed, once a lane with sym_start has been seen in this receive at or before it. A tap-p lane in the first framed cycle ahead of the first sym_start lane belongs to no framed symbol and is ignored. Its symbol number follows the lane rule of the stream (sym, plus one when a lane after lane 0 and at or before the prompt lane has sym_start). y = (y_I, y_Q) is its 14-bit correlator output. Every prompt lane produces exactly one decision, so a symbol that loses its prompt lag (a symbol of N − 1 samples with p = N − 1) gets no decision and shifts the match window by one.
 
 Reference
 ---------

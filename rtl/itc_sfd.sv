@@ -42,6 +42,9 @@ module itc_sfd
   logic                            prompt_any;
   logic          [     LANE_W-1:0] prompt_lane;
   logic                            prompt_next;
+  logic                            sym_start_any;
+  logic                            sym_seen;
+  logic                            prompt_take;
   logic                            clear_in;
   logic                            prompt_s1;
   logic                            held_s1;
@@ -148,13 +151,33 @@ module itc_sfd
 
   assign clear_in = acq_sfd_stream.hold;
 
+  // a tap-p lane ahead of the first symbol start belongs to no framed symbol
+  always_comb begin
+    sym_start_any = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      sym_start_any = sym_start_any || acq_sfd_stream.lane[l].sym_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_seen <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      sym_seen <= 1'b0;
+    end else if (running && acq_sfd_stream.valid && acq_sfd_stream.framed && sym_start_any) begin
+      sym_seen <= 1'b1;
+    end
+  end
+
+  assign prompt_take = prompt_any && (sym_seen || prompt_next || acq_sfd_stream.lane[0].sym_start);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prompt_s1 <= 1'b0;
       clear_s1  <= 1'b0;
     end else begin
       prompt_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed
-          && prompt_any;
+          && prompt_take;
       clear_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed && clear_in;
     end
   end
