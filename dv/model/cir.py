@@ -16,6 +16,7 @@ LOCK_DELAY = 2
 COUNT_DELAY = 2
 DONE_DELAY = 10
 SYM_MASK = (1 << 16) - 1
+TAPS_PER_WORD = 8
 
 WAIT, RUN, DONE = range(3)
 
@@ -85,6 +86,15 @@ def tl_pass(eps: np.ndarray, engaged: np.ndarray, updated: np.ndarray, period: i
 
 
 @dataclass
+class TlBank:
+    """Bank 1 after the Trigg-Leach pass: e_f signed and e_a unsigned per tap, where written is set."""
+
+    ef: np.ndarray
+    ea: np.ndarray
+    written: np.ndarray
+
+
+@dataclass
 class Returned:
     """cir_acq_tl by acq output index r, clock cycle = offset + r."""
 
@@ -94,6 +104,41 @@ class Returned:
     tap: np.ndarray
     ef: np.ndarray
     ea: np.ndarray
+    bank: TlBank | None = None
+
+
+def tl_bank(acq, cycles: int, period: int, ef: np.ndarray, ea: np.ndarray) -> TlBank:
+    """Bank 1 from the returned state of the engaged lanes of the first `cycles` stream cycles.
+
+    A visit is written only when the lane after it is in a valid cycle that is not framed, so the
+    visit in flight at the first framed cycle, at a gap or at the end of the stream keeps its word
+    as the previous visit left it.
+    """
+    valid = acq.valid[:cycles]
+    unframed = np.repeat((valid & ~acq.framed[:cycles])[:, None], LANES, axis=1).reshape(-1)
+    taps = acq.tap[:cycles].reshape(-1)
+    engaged = unframed & (taps < period)
+    word = np.where(engaged, taps // TAPS_PER_WORD, -1)
+
+    # visits as runs of engaged lanes in one word
+    follows = np.zeros(engaged.size, dtype=bool)
+    follows[:-1] = unframed[1:]
+    same = np.zeros(engaged.size, dtype=bool)
+    same[:-1] = engaged[1:] & (word[1:] == word[:-1])
+    last_lane = engaged & ~same
+    written_visit = last_lane & follows
+    visit = np.cumsum(np.concatenate([[True], ~same[:-1]]))
+    written_lanes = np.flatnonzero(engaged & np.isin(visit, visit[written_visit]))
+
+    bank_ef = np.zeros(period, dtype=np.int64)
+    bank_ea = np.zeros(period, dtype=np.int64)
+    written = np.zeros(period, dtype=bool)
+    for number in np.unique(word[written_lanes]).tolist():
+        written[TAPS_PER_WORD * number:TAPS_PER_WORD * (number + 1)] = True
+    last = written_lanes[::-1][np.unique(taps[written_lanes][::-1], return_index=True)[1]]
+    bank_ef[taps[last]] = ef.reshape(-1)[last]
+    bank_ea[taps[last]] = ea.reshape(-1)[last]
+    return TlBank(bank_ef, bank_ea, written)
 
 
 @dataclass
@@ -126,18 +171,30 @@ class ItcCir:
         self.reset()
 
     def reset(self) -> None:
-        self.owned = False
+        """The engine model keeps no state between receives."""
 
     @staticmethod
-    def apb_read(owned: bool, values_i, values_q, tap: int, imag: bool) -> tuple[int, bool]:
-        """Answer of the APB tap port: (data, err). A bank owned by the receive answers err and zero."""
-        if owned:
+    def owned(cycle: int, start: int, abort: int | None = None) -> bool:
+        """Ownership of both banks in a cycle, from the cycle after start up to the abort cycle."""
+        return start < cycle and (abort is None or cycle <= abort)
+
+    @staticmethod
+    def apb_refused(cycle: int, start: int, abort: int | None = None) -> bool:
+        """An APB tap read in this cycle answers err: the banks are owned or start is pulsed."""
+        return cycle == start or ItcCir.owned(cycle, start, abort)
+
+    @staticmethod
+    def apb_read(refused: bool, values_i, values_q, tap: int, imag: bool) -> tuple[int, bool]:
+        """Answer of the APB tap port: (data, err), the 24-bit field sign-extended to 32 bits."""
+        if refused:
             return 0, True
-        value = values_q[tap] if imag else values_i[tap]
-        return int(value) & 0xFFFFFFFF, False
+        value = int(values_q[tap] if imag else values_i[tap]) & CIR_MASK
+        if value >> (CIR_BITS - 1):
+            value -= 1 << CIR_BITS
+        return value & 0xFFFFFFFF, False
 
     def trigg_leach(self, cfg, acq, stop: int | None = None) -> Returned:
-        """Return stream of the Trigg-Leach pass over acq output indices below stop."""
+        """Return stream of the Trigg-Leach pass over acq output indices below stop, and bank 1 after it."""
         period = 8 * int(cfg.code_len)
         cycles = acq.cycles if stop is None else min(stop, acq.cycles)
         tap = acq.tap[:cycles]
@@ -156,7 +213,8 @@ class ItcCir:
                                           updated.reshape(1, -1)[:, origin:], period, int(cfg.rho_shift))
             ef.reshape(-1)[origin:origin + lags] = flat_ef[0]
             ea.reshape(-1)[origin:origin + lags] = flat_ea[0]
-        return Returned(acq.offset + RETURN_DELAY, valid.copy(), acq.tag[:cycles].copy(), tap.copy(), ef, ea)
+        bank = tl_bank(acq, cycles, period, ef, ea)
+        return Returned(acq.offset + RETURN_DELAY, valid.copy(), acq.tag[:cycles].copy(), tap.copy(), ef, ea, bank)
 
     def accumulate(self, cfg, acq) -> Accumulation:
         """The accumulation operator over the whole acq stream, lane by lane in stream order."""
@@ -178,6 +236,7 @@ class ItcCir:
         last_sym = 0
         first_sym = None
         running_from = None
+        running_to = None
         symbols: list[int] = []
         restarts: list[int] = []
         count_events: list[tuple[int, int]] = []
@@ -247,6 +306,7 @@ class ItcCir:
                 state = DONE
                 lock(row)
                 done_cycle = acq.offset + row + DONE_DELAY
+                running_to = next_start
                 break
             symbols.append(int(sym_flat[next_start]))
             cursor = next_start + 1
@@ -254,11 +314,12 @@ class ItcCir:
         bank_i = np.zeros(period, dtype=np.int64)
         bank_q = np.zeros(period, dtype=np.int64)
         if state == DONE:
-            span = np.arange(running_from, running_from + period * target)
-            update = acq.use_lag.reshape(-1)[span] & valid[span // LANES]
-            taps = acq.tap.reshape(-1)[span][update]
-            np.add.at(bank_i, taps, acq.y_i.reshape(-1)[span][update] >> shift)
-            np.add.at(bank_q, taps, acq.y_q.reshape(-1)[span][update] >> shift)
+            # every lane from the start that entered RUN up to the start that entered DONE
+            span = np.arange(running_from, running_to)
+            taps = acq.tap.reshape(-1)[span]
+            update = acq.use_lag.reshape(-1)[span] & valid[span // LANES] & (taps < period)
+            np.add.at(bank_i, taps[update], acq.y_i.reshape(-1)[span][update] >> shift)
+            np.add.at(bank_q, taps[update], acq.y_q.reshape(-1)[span][update] >> shift)
             bank_i = wrap24(bank_i)
             bank_q = wrap24(bank_q)
         return Accumulation(bank_i=bank_i, bank_q=bank_q, count=count, done_cycle=done_cycle,

@@ -932,8 +932,6 @@ def test_noiseless_acquisition_on_peak(length, peak_tap, count):
     report(failures)
 
 
-@pytest.mark.xfail(reason="itc_sfd takes a lane of the first framed cycle ahead of the first symbol start as a "
-                          "prompt lane, so the reference can start on a wrong lag", raises=AssertionError, strict=False)
 def test_prompt_ahead_of_first_symbol():
     """Model only: L = 31 with the first symbol start on lane 2 and tap p on lane 1 of the same cycle."""
     frame, outcome = noiseless_receive(CODE_31, 40, 414.1)

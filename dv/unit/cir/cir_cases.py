@@ -9,10 +9,10 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from model.acq import AcqStream
-from model.cir import DONE_DELAY, Accumulation, ItcCir, Returned
+from model.cir import Accumulation, ItcCir, Returned
 from model.fpd import FpdResult, ItcFpd
 from model.receive import RxConfig
 from model.timebase import LANES, TB_STEP, TIME_MASK
@@ -23,6 +23,7 @@ SYM_MASK = 0xFFFF
 Y_MAX = 127 * 64
 TAPS_PER_WORD = 8
 CIR_BITS = 24
+CIR_MASK = (1 << CIR_BITS) - 1
 FPD_LIMIT = 400
 FPD_DEFAULTS = dict(peak_tap=0, noise_mult=0x30, peak_frac=0x40, sb_window=32, noise_log2=6)
 
@@ -181,110 +182,19 @@ def model_stream(stream: Stream, tag_start: int) -> AcqStream:
     )
 
 
-def accumulated_run(cfg: RxConfig, acq: AcqStream, accumulation: Accumulation) -> list[np.ndarray]:
-    """Flat lane indices of each symbol of the completed accumulation."""
-    starts = np.flatnonzero(acq.sym_start.reshape(-1))
-    done_row = accumulation.done_cycle - acq.offset - DONE_DELAY
-    last = int(np.searchsorted(starts, LANES * done_row))
-    assert last < starts.size and starts[last] // LANES == done_row, "no symbol start ends the run"
-    bounds = starts[last - int(cfg.acc_symbols):last + 1]
-    return [np.arange(bounds[k], bounds[k + 1]) for k in range(len(bounds) - 1)]
-
-
-def tap_ordered(cfg: RxConfig, acq: AcqStream, run: list[np.ndarray]) -> AcqStream:
-    """The accumulated symbols laid out as N lanes in tap order, one extra start ending the run.
-
-    The model sums N lanes per symbol, so a symbol of N + 1 lags loses its lane with use_lag clear
-    and a symbol of N - 1 lags gets its missing tap as a lane with use_lag clear.
-    """
-    period = cfg.period
-    lanes = len(run) * period + 1
-    rows = -(-lanes // LANES)
-    y_i = np.zeros(LANES * rows, dtype=np.int64)
-    y_q = np.zeros(LANES * rows, dtype=np.int64)
-    use_lag = np.zeros(LANES * rows, dtype=bool)
-    sym_start = np.zeros(LANES * rows, dtype=bool)
-    sym = np.full(LANES * rows, len(run), dtype=np.int64)
-    for number, span in enumerate(run):
-        base = number * period
-        sym_start[base] = True
-        sym[base:base + period] = number
-        update = span[acq.use_lag.reshape(-1)[span] & acq.valid[span // LANES]]
-        taps = acq.tap.reshape(-1)[update]
-        assert np.unique(taps).size == taps.size, f"symbol {number} updates a tap twice"
-        y_i[base + taps] = acq.y_i.reshape(-1)[update]
-        y_q[base + taps] = acq.y_q.reshape(-1)[update]
-        use_lag[base + taps] = True
-    sym_start[len(run) * period] = True
-    flags = np.ones(rows, dtype=bool)
-    zeros = np.zeros((rows, LANES), dtype=np.int64)
-    return AcqStream(
-        offset=0,
-        valid=flags,
-        hold=~flags,
-        framed=flags,
-        seeded=flags,
-        tag=np.zeros(rows, dtype=np.int64),
-        y_i=y_i.reshape(rows, LANES),
-        y_q=y_q.reshape(rows, LANES),
-        energy=zeros,
-        eps=zeros,
-        tap=(np.arange(LANES * rows) % period).reshape(rows, LANES),
-        sym=sym.reshape(rows, LANES),
-        sym_start=sym_start.reshape(rows, LANES),
-        use_lag=use_lag.reshape(rows, LANES),
-    )
-
-
-def trigg_leach_bank(cfg: RxConfig, acq: AcqStream, returned: Returned) -> tuple[list, list]:
-    """Bank 1 after the receive from the returned state, None where the RAM was never written.
-
-    The visit in flight at the first framed cycle is not written, so its word keeps the state of
-    its previous visit.
-    """
-    period = cfg.period
-    engaged = ((acq.valid & ~acq.framed)[:, None] & (acq.tap < period)).reshape(-1)
-    lanes = np.flatnonzero(engaged)
-    taps = acq.tap.reshape(-1)
-    bank_i: list = [None] * period
-    bank_q: list = [None] * period
-    if not lanes.size:
-        return bank_i, bank_q
-    cut = lanes.size - 1
-    word = taps[lanes[cut]] // TAPS_PER_WORD
-    while cut > 0 and lanes[cut - 1] == lanes[cut] - 1 and taps[lanes[cut - 1]] // TAPS_PER_WORD == word:
-        cut -= 1
-    written = lanes[:cut]
-    for number in set((taps[written] // TAPS_PER_WORD).tolist()):
-        for tap in range(TAPS_PER_WORD * number, min(TAPS_PER_WORD * (number + 1), period)):
-            bank_i[tap] = bank_q[tap] = 0
-    # e_a is unsigned, but the window reads the 24-bit field sign-extended like every other
-    ef = returned.ef.reshape(-1)
-    ea = returned.ea.reshape(-1)
-    for lane in written.tolist():
-        bank_i[taps[lane]] = int(ef[lane])
-        bank_q[taps[lane]] = signed(int(ea[lane]), CIR_BITS)
-    return bank_i, bank_q
-
-
 def expect(cfg: RxConfig, stream: Stream, tag_start: int) -> Expected:
     acq = model_stream(stream, tag_start)
     cir = ItcCir()
     returned = cir.trigg_leach(cfg, acq)
     accumulation = cir.accumulate(cfg, acq)
-    bank1 = trigg_leach_bank(cfg, acq, returned)
+    bank1 = returned.bank
+    bank1_i = [int(v) if w else None for v, w in zip(bank1.ef, bank1.written)]
+    bank1_q = [int(v) if w else None for v, w in zip(bank1.ea, bank1.written)]
     if accumulation.done_cycle is None:
-        return Expected(returned, accumulation, [[None] * cfg.period, bank1[0]],
-                        [[None] * cfg.period, bank1[1]], None)
-    run = accumulated_run(cfg, acq, accumulation)
-    bank0_i, bank0_q = accumulation.bank_i, accumulation.bank_q
-    if any(span.size != cfg.period for span in run):
-        ordered = cir.accumulate(cfg, tap_ordered(cfg, acq, run))
-        assert ordered.count == accumulation.count
-        bank0_i, bank0_q = ordered.bank_i, ordered.bank_q
-    fpd = ItcFpd().run(cfg, bank0_i, bank0_q, accumulation.done_cycle)
-    return Expected(returned, accumulation, [[int(v) for v in bank0_i], bank1[0]],
-                    [[int(v) for v in bank0_q], bank1[1]], fpd)
+        return Expected(returned, accumulation, [[None] * cfg.period, bank1_i], [[None] * cfg.period, bank1_q], None)
+    fpd = ItcFpd().run(cfg, accumulation.bank_i, accumulation.bank_q, accumulation.done_cycle)
+    return Expected(returned, accumulation, [[int(v) for v in accumulation.bank_i], bank1_i],
+                    [[int(v) for v in accumulation.bank_q], bank1_q], fpd)
 
 
 # player files
@@ -350,6 +260,14 @@ class Bench:
         self.load = 0
         self.go = 0
         self.stop = 0
+        self.cycle = 0
+        self.request_cycle = None
+
+    async def count(self) -> None:
+        """Cycle k runs from the k-th rising edge, so a falling edge sees the number of its cycle."""
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
 
     async def reset(self, cycles: int = 3) -> None:
         dut = self.dut
@@ -410,6 +328,7 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.ctl_cir_rd.value = (1 << 12) | (bank << 11) | (tap << 1) | imag
+        self.request_cycle = self.cycle
         await FallingEdge(dut.clk)
         dut.ctl_cir_rd.value = 0
         rsp = int(dut.cir_ctl_rd.value)
@@ -423,17 +342,17 @@ def owned(dut) -> int:
     return (int(dut.cir_unit_status.value) >> (16 + 11)) & 1
 
 
-def signed(value: int, bits: int) -> int:
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 def unpack_word(value: int) -> list:
+    """The (I, Q) fields of every tap of a word, as raw 24-bit values."""
     taps = []
     for k in range(TAPS_PER_WORD):
         chunk = (value >> (48 * k)) & ((1 << 48) - 1)
-        taps.append((signed(chunk >> CIR_BITS, CIR_BITS), signed(chunk, CIR_BITS)))
+        taps.append((chunk >> CIR_BITS, chunk & CIR_MASK))
     return taps
+
+
+def tap_fields(expected: Expected, bank: int, tap: int) -> tuple:
+    return (expected.bank_i[bank][tap] & CIR_MASK, expected.bank_q[bank][tap] & CIR_MASK)
 
 
 def count_changes(accumulation: Accumulation) -> list[tuple[int, int]]:
@@ -492,7 +411,7 @@ async def run_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, check_apb: b
             got = unpack_word(value)
             for k in range(TAPS_PER_WORD):
                 tap = TAPS_PER_WORD * w + k
-                want = (expected.bank_i[0][tap], expected.bank_q[0][tap])
+                want = tap_fields(expected, 0, tap)
                 assert got[k] == want, f"bank 0 tap {tap}: expected {want}, seen {got[k]}"
     await bench.abort()
 
@@ -555,6 +474,7 @@ async def start_bench(dut) -> Bench:
     dut.stop_request.value = 0
     dut.go_idle.value = 0
     bench = Bench(dut)
+    cocotb.start_soon(bench.count())
     await bench.reset()
     await ClockCycles(dut.clk, 2)
     return bench
@@ -692,8 +612,8 @@ async def idle_stream(dut):
             got = unpack_word(value)
             for k in range(TAPS_PER_WORD):
                 tap = TAPS_PER_WORD * w + k
-                want = (expected.bank_i[bank][tap], expected.bank_q[bank][tap])
-                if want[0] is not None:
+                if expected.bank_i[bank][tap] is not None:
+                    want = tap_fields(expected, bank, tap)
                     assert got[k] == want, f"bank {bank} tap {tap} on the word port: expected {want}, seen {got[k]}"
     for bank in (0, 1):
         for tap in range(cfg.period):
@@ -716,61 +636,65 @@ async def ownership_edges(dut):
     cfg = config(8, acc_symbols=6, lock_symbols=2, rho_shift=2)
     stream = generate(rng, cfg, Plan(tl_cycles=60, symbols=12))
     zeros = [0] * cfg.period
+    command = {"start": 0, "abort": None}
 
-    async def expect_read(owned_in_cycle: bool, what: str) -> None:
+    # toggles at a falling edge take effect in the next cycle
+    async def pulse(start: bool, abort: bool) -> None:
+        await FallingEdge(dut.clk)
+        if start:
+            bench.go ^= 1
+            dut.go_request.value = bench.go
+            command["start"], command["abort"] = bench.cycle + 1, None
+        if abort:
+            bench.stop ^= 1
+            dut.stop_request.value = bench.stop
+            command["abort"] = bench.cycle + 1
+
+    async def expect_read(built_for: bool, what: str) -> None:
         valid, err, data = await bench.read_tap(int(rng.integers(0, 2)), int(rng.integers(0, cfg.period)), 0)
-        want, want_err = cir.apb_read(owned_in_cycle, zeros, zeros, 0, False)
+        refused = cir.apb_refused(bench.request_cycle, command["start"], command["abort"])
+        assert refused == built_for, (
+            f"{what}: the model gives err {int(refused)}, the case is built for {int(built_for)}")
+        want, want_err = cir.apb_read(refused, zeros, zeros, 0, False)
         assert (valid, err) == (1, int(want_err)), f"{what}: valid {valid} err {err}, expected err {int(want_err)}"
         if want_err:
             assert data == want, f"{what}: data {data:#x} with err"
 
-    async def owned_after(cycles: int) -> int:
-        for _ in range(cycles):
-            await FallingEdge(dut.clk)
-        return owned(dut)
+    async def expect_owned(built_for: bool, what: str) -> None:
+        await FallingEdge(dut.clk)
+        want = cir.owned(bench.cycle, command["start"], command["abort"])
+        assert want == built_for, f"{what}: the model gives owned {int(want)}, the case is built for {int(built_for)}"
+        assert owned(dut) == int(want), f"{what}: owned {owned(dut)}, expected {int(want)}"
 
     # a read in the start cycle is refused, ownership follows in the next cycle
     await bench.configure(cfg, stream, 0)
-    await FallingEdge(dut.clk)
-    bench.go ^= 1
-    dut.go_request.value = bench.go
-    assert await owned_after(1) == 0, "owned in the start cycle"
-    assert await owned_after(1) == 1, "not owned in the cycle after start"
+    await pulse(start=True, abort=False)
+    await expect_owned(False, "start cycle")
+    await expect_owned(True, "cycle after start")
     await ClockCycles(dut.clk, 40)
     await bench.abort()
     await bench.configure(cfg, stream, 0)
-    await FallingEdge(dut.clk)
-    bench.go ^= 1
-    dut.go_request.value = bench.go
+    await pulse(start=True, abort=False)
     await expect_read(True, "read in the start cycle")
     await expect_read(True, "read while owned")
 
     # the abort cycle is still owned, the next one is not
-    await FallingEdge(dut.clk)
-    bench.stop ^= 1
-    dut.stop_request.value = bench.stop
-    assert await owned_after(1) == 1, "not owned in the abort cycle"
-    assert await owned_after(1) == 0, "owned after the abort cycle"
+    await pulse(start=False, abort=True)
+    await expect_owned(True, "abort cycle")
+    await expect_owned(False, "cycle after abort")
     await bench.configure(cfg, stream, 0)
-    await FallingEdge(dut.clk)
-    bench.go ^= 1
-    dut.go_request.value = bench.go
+    await pulse(start=True, abort=False)
     await ClockCycles(dut.clk, 30)
-    await FallingEdge(dut.clk)
-    bench.stop ^= 1
-    dut.stop_request.value = bench.stop
+    await pulse(start=False, abort=True)
     await expect_read(True, "read in the abort cycle")
     await expect_read(False, "read after the abort cycle")
 
     # start and abort in one cycle: abort wins, but the read in that cycle is refused
     await bench.configure(cfg, stream, 0)
-    await FallingEdge(dut.clk)
-    bench.go ^= 1
-    dut.go_request.value = bench.go
-    bench.stop ^= 1
-    dut.stop_request.value = bench.stop
+    await pulse(start=True, abort=True)
     await expect_read(True, "read in the cycle of start and abort")
-    assert owned(dut) == 0, "owned after start with abort"
+    assert owned(dut) == int(cir.owned(bench.cycle, command["start"], command["abort"])) == 0, (
+        "owned after start with abort")
     await expect_read(False, "read after start with abort")
 
     # so the stream that follows meets an idle engine

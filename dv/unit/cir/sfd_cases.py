@@ -295,14 +295,12 @@ def check(dut, cfg, stream, events, seen, starts, expect_short=None, expect_matc
     want = expect(cfg, stream, events)
     decisions, match, result = seen
 
-    # the model stops deciding at the match, so later decisions have no expected value
-    model = [(d.cycle, d.sym, d.value) for d in want.decisions]
-    assert decisions[:len(model)] == model, (
+    # decisions after the match use the frozen reference
+    model = [(d.cycle, d.sym, d.value) for d in want.decisions + want.after_match]
+    assert decisions == model, (
         f"decisions differ: first mismatch "
         f"{next(((a, b) for a, b in zip(decisions, model) if a != b), None)}, "
         f"{len(decisions)} seen, {len(model)} expected")
-    if want.match_cycle is None:
-        assert len(decisions) == len(model), f"{len(decisions)} decisions, expected {len(model)}"
     assert match == want.match_cycle, f"match at {match}, expected {want.match_cycle}"
     if expect_match:
         assert match is not None, "pattern not found"

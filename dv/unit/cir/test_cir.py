@@ -19,7 +19,7 @@ RTL = ["itc_pkg.sv", "itc_ram_sp.sv", "itc_cir_bank.sv", "itc_cir_lane.sv", "itc
 CHECKERS = ["itc_cir_chk.sv", "itc_fpd_chk.sv"]
 JOBS = 2
 
-# the model parts from the specification in these cases, and the RTL follows the specification
+# cases that the model or the RTL fails, each with its reason
 KNOWN = {}
 
 

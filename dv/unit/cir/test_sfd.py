@@ -18,17 +18,8 @@ RTL = ["itc_pkg.sv", "itc_sfd.sv"]
 CHECKERS = ["itc_sfd_chk.sv"]
 JOBS = 2
 
-# the model parts from the specification in these cases, and the RTL follows the specification
-RECORD_TERM = "the model sends the result 3 cycles after the marker record, the specification 4"
-SHORT_RULE = "the model takes acc_done in the match cycle as seen, the specification only an earlier one"
-KNOWN = {
-    "preamble_and_pattern": RECORD_TERM,
-    "cir_short_rule": RECORD_TERM,
-    "cir_short_match_cycle": f"{SHORT_RULE}; {RECORD_TERM}",
-    "cir_short_match_cycle_tracked": SHORT_RULE,
-    "gain_steps_and_noise": RECORD_TERM,
-    "prompt_repeated": "the model decides a lag at p with use_lag clear as 0, the specification makes no decision",
-}
+# cases that the model or the RTL fails, each with its reason
+KNOWN = {}
 
 
 def rtl_dir() -> Path:
