@@ -79,7 +79,7 @@ Features not built yet, targets not met or not measured, and tests that fail. Ea
 9. Review A2: silent input is refused by the e_f > 0 term of the Trigg-Leach test, but no top-level test opens the receiver long before a noiseless packet.
 10. Review A4 and A5: the listen window and a gain step inside the acquisition scan are tested in the unit testbench only.
 11. test_rx.py first_path_timing (xfail): its stimulus cannot make the first-path result arrive after the start-of-frame match, since the first-path search became faster than the case assumed, so the commit's wait for the first path has no top-level check.
-12. test_rx.py prompt_ahead_of_first_symbol (xfail until the model follows the rule): a tap-p lane ahead of the first symbol start seeded the start-of-frame reference with a wrong lag in about 1 of 200 delays at L = 31, and the frame ended without a match.
+12. A tap-p lane ahead of the first symbol start is now ignored by itc_sfd. The case that found it (L = 31, p = 40, delay 414.1 units) runs on the model only (test_prompt_ahead_of_first_symbol), and no top-level case places tap p there.
 13. The saturated statistic ε ties the peak and its neighbours at L = 127 without noise, so acquisition hands off the lag one sample early. fpd corrects this through the offset d.
 14. A listen sweep with odd PG ends its last int_minus after T0 + 2·PG·N·Ts, so the decision time bound holds only for even PG. A timed listen start less than eight cycles ahead starts at once and has no late status.
 15. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
