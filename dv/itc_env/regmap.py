@@ -4,6 +4,8 @@ from __future__ import annotations
 
 from dataclasses import dataclass, field
 
+from model.regs import STATUS_BITS
+
 
 @dataclass(frozen=True)
 class Field:
@@ -125,27 +127,6 @@ _TABLE = [
 
 REGISTERS: dict[str, Register] = {register.name: register for register in _TABLE}
 
-STATUS_BITS = {
-    "RX_TS": 0,
-    "RX_STS": 1,
-    "RX_PAYLOAD": 2,
-    "TX_DONE": 3,
-    "LISTEN_DONE": 4,
-    "OP_END": 5,
-    "BUSY": 8,
-    "STS_FAIL": 9,
-    "CRC_FAIL": 10,
-    "TS_INVALID": 11,
-    "ADC_GAP": 16,
-    "PRE_TIMEOUT": 17,
-    "SFD_TIMEOUT": 18,
-    "FRAME_TIMEOUT": 19,
-    "CIR_SHORT": 20,
-    "TX_LATE": 21,
-    "TB_JUMP": 22,
-    "CFG_ERR": 23,
-    "ABORTED": 24,
-}
 
 ERROR_MASK = sum(1 << bit for bit in STATUS_BITS.values() if bit >= 16)
 

@@ -10,54 +10,25 @@ from .cir import ItcCir
 from .fpd import ItcFpd
 from .listen import ItcLed, LedConfig
 from .receive import ReceiveChain
+from .regs import (
+    ID_VALUE,
+    OP_ABORT,
+    OP_LISTEN,
+    OP_RECEIVE,
+    OP_TRANSMIT,
+    STATUS_BITS,
+    STATUS_MASK,
+    WHEN_NOW,
+    WHEN_SYNC,
+    WHEN_TIME,
+    status_names,
+)
+from .regs import status as status_bits
 from .rxin import ItcRxin
 from .sfd import ItcSfd
 from .timebase import TB_STEP, TIME_MASK, UNITS_PER_NS, signed_time, time_add
 from .trk import ItcTrk
 from .tx import ItcTx, TxConfig
-
-ID_VALUE = 0x49544301
-
-OP_RECEIVE = 1
-OP_TRANSMIT = 2
-OP_LISTEN = 3
-OP_ABORT = 4
-
-WHEN_NOW = 0
-WHEN_TIME = 1
-WHEN_SYNC = 2
-
-STATUS_BITS = {
-    "RX_TS": 0,
-    "RX_STS": 1,
-    "RX_PAYLOAD": 2,
-    "TX_DONE": 3,
-    "LISTEN_DONE": 4,
-    "OP_END": 5,
-    "BUSY": 8,
-    "STS_FAIL": 9,
-    "CRC_FAIL": 10,
-    "TS_INVALID": 11,
-    "ADC_GAP": 16,
-    "PRE_TIMEOUT": 17,
-    "SFD_TIMEOUT": 18,
-    "FRAME_TIMEOUT": 19,
-    "CIR_SHORT": 20,
-    "TX_LATE": 21,
-    "TB_JUMP": 22,
-    "CFG_ERR": 23,
-    "ABORTED": 24,
-}
-STATUS_MASK = sum(1 << bit for bit in STATUS_BITS.values())
-
-
-def status_bits(*names: str) -> int:
-    return sum(1 << STATUS_BITS[name] for name in names)
-
-
-def status_names(value: int) -> list[str]:
-    return [name for name, bit in STATUS_BITS.items() if (value >> bit) & 1]
-
 
 # control and result registers: (offset, writable mask or None for read-only)
 CONTROL = {
