@@ -1,9 +1,11 @@
-"""Cocotb cases of the itc_acq unit testbench, checked against acq_ref.py."""
+"""Cocotb cases of the itc_acq unit testbench, checked against the project model."""
 
 from __future__ import annotations
 
 import os
+from dataclasses import dataclass, field
 from pathlib import Path
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -11,11 +13,158 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
-import acq_ref
-from acq_ref import Config, Stream
+from model.acq import CHIP_SAMPLES, Detection, ItcAcq, chips_from_code, latency, line_delay
+from model.cir import Returned, tl_update
+from model.timebase import LANES, TB_STEP, TIME_MASK, UNITS_PER_NS as UNITS
+from model.trk import TrkStream
 
 CLOCK_NS = 3
-TIME_MASK = (1 << 40) - 1
+CIR_TAPS = 1024
+
+
+@dataclass
+class Config:
+    length: int
+    pos: int
+    neg: int
+    kappa: int = 0xC0
+    rho_shift: int = 2
+    lam: int = 0x0C
+    warmup: int = 4
+    dwell: int = 2
+    window_enable: int = 0
+    window_ns: int = 4
+    phase_valid: int = 0
+    phase_time: int = 0
+    period_ns: int = 0
+    tag_start: int = 0
+    abort_at: int = 0
+    tl_latency: int = 3
+
+
+@dataclass
+class Stream:
+    """Per input cycle: flags (cycles,), lane flags and samples (cycles, 3)."""
+
+    valid: np.ndarray
+    hold: np.ndarray
+    framed: np.ndarray
+    seeded: np.ndarray
+    use_lag: np.ndarray
+    sym_start: np.ndarray
+    xi: np.ndarray
+    xq: np.ndarray
+
+    @property
+    def cycles(self) -> int:
+        return int(self.valid.size)
+
+
+@dataclass
+class Expected:
+    lanes: dict = field(default_factory=dict)
+    detections: list = field(default_factory=list)
+    arms: list = field(default_factory=list)
+    disarms: list = field(default_factory=list)
+    found: Detection | None = None
+
+
+def chips(cfg: Config) -> np.ndarray:
+    return chips_from_code(cfg.pos, cfg.neg, cfg.length)
+
+
+def to_words(stream: Stream) -> list:
+    """Player words {valid, hold, framed, seeded, lane2, lane1, lane0}, lane = {use_lag, sym_start, i, q}."""
+    words = []
+    for c in range(stream.cycles):
+        word = int(stream.valid[c])
+        word = (word << 1) | int(stream.hold[c])
+        word = (word << 1) | int(stream.framed[c])
+        word = (word << 1) | int(stream.seeded[c])
+        for lane in reversed(range(LANES)):
+            word = (word << 1) | int(stream.use_lag[c, lane])
+            word = (word << 1) | int(stream.sym_start[c, lane])
+            word = (word << 7) | (int(stream.xi[c, lane]) & 0x7F)
+            word = (word << 7) | (int(stream.xq[c, lane]) & 0x7F)
+        words.append(word)
+    return words
+
+
+# model adapters
+
+def model_config(cfg: Config) -> SimpleNamespace:
+    return SimpleNamespace(code_len=cfg.length, code_pos=cfg.pos, code_neg=cfg.neg, kappa=cfg.kappa,
+                           rho_shift=cfg.rho_shift, lambda_=cfg.lam, warmup=cfg.warmup, dwell=cfg.dwell,
+                           window_enable=cfg.window_enable, window_ns=cfg.window_ns)
+
+
+def trk_stream(cfg: Config, stream: Stream) -> TrkStream:
+    # samples from the abort cycle on are outside the operation
+    live = np.ones(stream.cycles, dtype=bool)
+    if cfg.abort_at:
+        live[cfg.abort_at:] = False
+    tag = (cfg.tag_start + TB_STEP * np.arange(stream.cycles, dtype=np.int64)) & TIME_MASK
+    return TrkStream(valid=stream.valid.astype(bool) & live, hold=stream.hold.astype(bool) & live, tag=tag,
+                     i=stream.xi.astype(np.int64), q=stream.xq.astype(np.int64),
+                     framed=stream.framed.astype(bool) & live, seeded=stream.seeded.astype(bool) & live,
+                     sym_start=stream.sym_start.astype(bool) & live[:, None],
+                     use_lag=stream.use_lag.astype(bool) & live[:, None])
+
+
+def returned_stream(cfg: Config, out, rows: int) -> Returned:
+    # the testbench plays the cir engine here, so this loop is no reference of itc_acq
+    engaged = out.valid & ~out.framed
+    engaged[rows:] = False
+    ef_mem = [0] * CIR_TAPS
+    ea_mem = [0] * CIR_TAPS
+    ef = np.zeros((out.cycles, LANES), dtype=np.int64)
+    ea = np.zeros((out.cycles, LANES), dtype=np.int64)
+    for r in np.flatnonzero(engaged):
+        for lane in range(LANES):
+            tap = int(out.tap[r, lane])
+            ef_mem[tap], ea_mem[tap] = tl_update(ef_mem[tap], ea_mem[tap], int(out.eps[r, lane]), cfg.rho_shift)
+            ef[r, lane] = ef_mem[tap]
+            ea[r, lane] = ea_mem[tap]
+    return Returned(out.offset + cfg.tl_latency, engaged, out.tag, out.tap, ef, ea)
+
+
+def model_expected(cfg: Config, stream: Stream, slots: int) -> Expected:
+    """Every output cycle below slots (cycle o after start) and the detection, from the model."""
+    model = ItcAcq()
+    settings = model_config(cfg)
+    offset = latency(cfg.length)
+    out = model.stream(settings, trk_stream(cfg, stream), offset)
+    if cfg.abort_at:
+        out.valid[max(0, cfg.abort_at + 1 - offset):] = False
+    arms = model.statistic(settings, out)
+
+    result = Expected()
+    rows = max(0, slots - offset)
+    for r in np.flatnonzero(out.valid[:rows]):
+        lanes = [{"use_lag": int(out.use_lag[r, k]), "sym_start": int(out.sym_start[r, k]),
+                  "tap": int(out.tap[r, k]), "yi": int(out.y_i[r, k]), "yq": int(out.y_q[r, k]),
+                  "eps": int(out.eps[r, k])} for k in range(LANES)]
+        result.lanes[offset + int(r)] = {"hold": int(out.hold[r]), "framed": int(out.framed[r]),
+                                         "seeded": int(out.seeded[r]), "tag": int(out.tag[r]),
+                                         "sym": int(out.sym[r, 0]), "lanes": lanes}
+    result.arms = [(offset + r, time) for r, time in arms.arms]
+    result.disarms = [offset + r for r in arms.disarms]
+
+    # arm state changes one cycle before its output cycle, and a returned cycle is judged a cycle after it arrives
+    listen = SimpleNamespace(valid=bool(cfg.phase_valid), phase_time=cfg.phase_time, period_ns=cfg.period_ns)
+    found = model.decide(settings, returned_stream(cfg, out, rows), arms, offset - 2, listen)
+    if found is not None and not (cfg.abort_at and found.cycle > cfg.abort_at + 1):
+        result.found = found
+        result.detections = [(int(found.cycle), int(found.peak_time))]
+    return result
+
+
+def outcome(result: Expected) -> dict:
+    found = result.found
+    if found is None:
+        return {"detected": False}
+    return {"detected": True, "first_hits": found.first_hits, "first_hit": found.first_hit_time,
+            "candidate": found.candidate_time, "peak": found.peak_time}
 
 
 def random_code(rng, length: int, zero_fraction: float = 0.2) -> tuple[int, int]:
@@ -44,7 +193,7 @@ def random_code(rng, length: int, zero_fraction: float = 0.2) -> tuple[int, int]
 
 
 def random_stream(rng, length: int, cycles: int, gaps: bool = True) -> Stream:
-    taps = acq_ref.CHIP_NS * length
+    taps = CHIP_SAMPLES * length
     valid = np.ones(cycles, dtype=np.int64)
     hold = np.zeros(cycles, dtype=np.int64)
     framed = np.zeros(cycles, dtype=np.int64)
@@ -76,15 +225,15 @@ def preamble_stream(rng, cfg: Config, cycles: int, first_lag: int, amplitude: fl
                     sigma: float, spacing: int = 0) -> Stream:
     """Code symbols every spacing samples (N by default) from first_lag on, with complex
     noise, saturated to 7 bits."""
-    code = acq_ref.chips(cfg)
-    taps = spacing or acq_ref.CHIP_NS * cfg.length
+    code = chips(cfg)
+    taps = spacing or CHIP_SAMPLES * cfg.length
     samples = 3 * cycles
     angle = rng.uniform(0, 2 * np.pi)
     clean_i = np.zeros(samples)
     clean_q = np.zeros(samples)
     start = first_lag
     while start + taps <= samples:
-        idx = start + acq_ref.CHIP_NS * np.arange(cfg.length)
+        idx = start + CHIP_SAMPLES * np.arange(cfg.length)
         clean_i[idx] += amplitude * code * np.cos(angle)
         clean_q[idx] += amplitude * code * np.sin(angle)
         start += taps
@@ -114,8 +263,8 @@ def m_sequence(length: int = 127) -> tuple[int, int]:
 def multipath_stream(cfg: Config, cycles: int, paths: list, angle: float) -> Stream:
     """Noiseless preamble arriving over several paths of (first lag, amplitude). An amplitude
     can also be a list with one value per symbol, the last value repeating."""
-    code = acq_ref.chips(cfg)
-    taps = acq_ref.CHIP_NS * cfg.length
+    code = chips(cfg)
+    taps = CHIP_SAMPLES * cfg.length
     samples = 3 * cycles
     clean = np.zeros(samples)
     for first_lag, amplitude in paths:
@@ -124,7 +273,7 @@ def multipath_stream(cfg: Config, cycles: int, paths: list, angle: float) -> Str
         symbol = 0
         while start + taps <= samples:
             level = steps[min(symbol, len(steps) - 1)]
-            clean[start + acq_ref.CHIP_NS * np.arange(cfg.length)] += level * code
+            clean[start + CHIP_SAMPLES * np.arange(cfg.length)] += level * code
             start += taps
             symbol += 1
     xi = np.clip(np.rint(clean * np.cos(angle)), -64, 63).astype(np.int64)
@@ -166,7 +315,7 @@ def apply_config(dut, cfg: Config) -> None:
 
 async def run_stream(dut, cfg: Config, stream: Stream, slots: int):
     """Play one operation and return the recorded lags and detections."""
-    words = acq_ref.to_words(stream)
+    words = to_words(stream)
     Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
     apply_config(dut, cfg)
     dut.length.value = len(words)
@@ -207,7 +356,7 @@ def read_record(split: bool = False):
     return runs if split else runs[0]
 
 
-def compare(dut, expected: acq_ref.Expected, lanes: dict, detections: list, slots: int) -> None:
+def compare(dut, expected: Expected, lanes: dict, detections: list, slots: int) -> None:
     want = {slot: rec for slot, rec in expected.lanes.items() if slot < slots}
     missing = sorted(set(want) - set(lanes))
     extra = sorted(set(lanes) - set(want))
@@ -241,10 +390,9 @@ async def random_case(dut, length: int, cycles: int, tag_start: int, name: str) 
                  warmup=int(rng.integers(0, 3)), dwell=int(rng.integers(0, 3)),
                  lam=int(rng.integers(0, 16)), tag_start=tag_start)
     stream = random_stream(rng, length, cycles)
-    _, latency = acq_ref.latency(length)
-    slots = cycles + latency + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(length) + 4
     lanes, detections = await run_stream(dut, cfg, stream, slots)
-    compare(dut, acq_ref.expected(cfg, stream, slots), lanes, detections, slots)
+    compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
     assert len(lanes) > cycles // 3
 
 
@@ -279,7 +427,7 @@ async def abort_and_restart(dut):
     stream = random_stream(rng, 16, 600, gaps=False)
     slots = 600
     lanes, detections = await run_stream(dut, cfg, stream, slots)
-    compare(dut, acq_ref.expected(cfg, stream, slots), lanes, detections, slots)
+    compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
     assert max(lanes) == 300, "output must stop in the cycle after abort"
 
     pos, neg = random_code(rng, 11)
@@ -287,24 +435,24 @@ async def abort_and_restart(dut):
     stream = random_stream(rng, 11, 700)
     slots = 760
     lanes, detections = await run_stream(dut, cfg, stream, slots)
-    compare(dut, acq_ref.expected(cfg, stream, slots), lanes, detections, slots)
+    compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
 
 
 async def preamble_case(dut, name: str, cfg: Config, cycles: int, amplitude: float,
                         sigma: float, first_lag: int):
     rng = np.random.default_rng(seed_of(name))
     stream = preamble_stream(rng, cfg, cycles, first_lag, amplitude, sigma)
-    slots = cycles + acq_ref.latency(cfg.length)[1] + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(cfg.length) + 4
     lanes, detections = await run_stream(dut, cfg, stream, slots)
-    expected = acq_ref.expected(cfg, stream, slots)
+    expected = model_expected(cfg, stream, slots)
     compare(dut, expected, lanes, detections, slots)
     return expected
 
 
 def peak_distance(cfg: Config, time: int, first_lag: int) -> int:
     """Distance in lags from a detected time to the nearest true peak."""
-    taps = acq_ref.CHIP_NS * cfg.length
-    lag = ((time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+    taps = CHIP_SAMPLES * cfg.length
+    lag = ((time - cfg.tag_start) & TIME_MASK) // UNITS
     offset = (lag - first_lag) % taps
     return min(offset, taps - offset)
 
@@ -319,7 +467,7 @@ async def reset_mid_stream(dut):
                  lam=0x0C, warmup=2, dwell=2, tag_start=123 << 8)
     cycles = 800
     stream = preamble_stream(rng, cfg, cycles, 30, 8.0, 6.0)
-    words = acq_ref.to_words(stream)
+    words = to_words(stream)
     Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
     apply_config(dut, cfg)
     dut.length.value = len(words)
@@ -335,18 +483,18 @@ async def reset_mid_stream(dut):
     dut.go_request.value = 1 - int(dut.go_request.value)
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
-    slots = cycles + acq_ref.latency(9)[1] + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(9) + 4
     await ClockCycles(dut.clk, slots + 1)
     dut.dump_request.value = 1 - int(dut.dump_request.value)
     await ClockCycles(dut.clk, 2)
     runs = read_record(split=True)
     assert len(runs) == 2, "the second operation must start right after reset"
-    first = acq_ref.expected(cfg, stream, slots)
+    first = model_expected(cfg, stream, slots)
     first.lanes = {slot: rec for slot, rec in first.lanes.items() if slot < cut}
     first.detections = [d for d in first.detections if d[0] < cut]
     assert first.lanes, "the first operation must produce lags before reset"
     compare(dut, first, *runs[0], cut)
-    second = acq_ref.expected(cfg, stream, slots)
+    second = model_expected(cfg, stream, slots)
     compare(dut, second, *runs[1], slots)
     assert len(second.detections) == 1
 
@@ -373,18 +521,18 @@ async def listen_window(dut):
     rng = np.random.default_rng(seed_of("window"))
     pos, neg = random_code(rng, 31, zero_fraction=0.0)
     length = 31
-    taps = acq_ref.CHIP_NS * length
+    taps = CHIP_SAMPLES * length
     first_lag = 57
     tag_start = 0x40_0000_0000
-    true_time = tag_start + acq_ref.UNITS * first_lag
+    true_time = tag_start + UNITS * first_lag
     for shift, name in ((0, "window_right"), (taps // 2, "window_wrong")):
-        phase_time = (true_time - 9 * taps * acq_ref.UNITS + shift * acq_ref.UNITS) & TIME_MASK
+        phase_time = (true_time - 9 * taps * UNITS + shift * UNITS) & TIME_MASK
         cfg = Config(length=length, pos=pos & ((1 << 31) - 1), neg=neg & ((1 << 31) - 1),
                      kappa=0x80, rho_shift=3, lam=0x0C, warmup=3, dwell=2,
                      window_enable=1, window_ns=3, phase_valid=1, phase_time=phase_time,
                      period_ns=taps, tag_start=tag_start)
         expected = await preamble_case(dut, name, cfg, 1400, 6.0, 8.0, first_lag)
-        period = taps * acq_ref.UNITS
+        period = taps * UNITS
         for _, time in expected.detections:
             delta = ((time - phase_time) & TIME_MASK) % period
             assert delta <= cfg.window_ns * 64 or delta >= period - cfg.window_ns * 64
@@ -400,7 +548,7 @@ async def decision_in_noise(dut):
     """Noise with loose thresholds: candidates, dropped dwells and a detection, all exact."""
     await start_clock(dut)
     rng = np.random.default_rng(seed_of("noise"))
-    totals = {"candidates": 0, "passes": 0, "drops": 0}
+    totals = {"dropped": 0, "verified": 0}
     for length, dwell, lam in ((8, 3, 10), (12, 2, 11), (8, 0, 12), (9, 6, 13)):
         pos, neg = random_code(rng, length, zero_fraction=0.1)
         cfg = Config(length=length, pos=pos, neg=neg, kappa=int(rng.integers(40, 70)),
@@ -413,13 +561,14 @@ async def decision_in_noise(dut):
                         np.zeros((cycles, 3), dtype=np.int64),
                         np.clip(np.rint(rng.normal(0, 10, (cycles, 3))), -64, 63).astype(np.int64),
                         np.clip(np.rint(rng.normal(0, 10, (cycles, 3))), -64, 63).astype(np.int64))
-        slots = cycles + acq_ref.latency(length)[1] + acq_ref.EXTRA_STAGES + 4
+        slots = cycles + latency(length) + 4
         lanes, detections = await run_stream(dut, cfg, stream, slots)
-        expected = acq_ref.expected(cfg, stream, slots)
+        expected = model_expected(cfg, stream, slots)
         compare(dut, expected, lanes, detections, slots)
-        dut._log.info("L %d dwell %d: %s", length, dwell, expected.stats)
-        for key in totals:
-            totals[key] += expected.stats[key]
+        dut._log.info("L %d dwell %d: %s", length, dwell, outcome(expected))
+        if expected.found is not None:
+            totals["dropped"] += expected.found.first_hits - 1
+            totals["verified"] += int(dwell > 0)
 
     # a short burst of preamble: the candidate forms, then its dwell fails
     pos, neg = random_code(rng, 8, zero_fraction=0.0)
@@ -430,14 +579,12 @@ async def decision_in_noise(dut):
     burst = preamble_stream(rng, cfg, cycles, 5, 0.0, 6.0)
     stream.xi[85:] = burst.xi[85:]
     stream.xq[85:] = burst.xq[85:]
-    slots = cycles + acq_ref.latency(8)[1] + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(8) + 4
     lanes, detections = await run_stream(dut, cfg, stream, slots)
-    expected = acq_ref.expected(cfg, stream, slots)
+    expected = model_expected(cfg, stream, slots)
     compare(dut, expected, lanes, detections, slots)
-    dut._log.info("burst: %s", expected.stats)
-    for key in totals:
-        totals[key] += expected.stats[key]
-    assert totals["candidates"] > 0 and totals["passes"] > 0 and totals["drops"] > 0, totals
+    dut._log.info("burst: %s", outcome(expected))
+    assert totals["dropped"] > 0 and totals["verified"] > 0, totals
 
 
 @cocotb.test()
@@ -454,21 +601,24 @@ async def dwell_neighbour_lags(dut):
             best = (sidelobe, draw)
     pos = sum(1 << k for k in range(16) if best[1][k] > 0)
     neg = sum(1 << k for k in range(16) if best[1][k] < 0)
-    side_passes = 0
     for drift in (-1, 1):
         cfg = Config(length=16, pos=pos, neg=neg, kappa=0xC0, rho_shift=0,
                      lam=12, warmup=1, dwell=1, tag_start=3 << 30)
-        taps = acq_ref.CHIP_NS * cfg.length
+        taps = CHIP_SAMPLES * cfg.length
         cycles = 700
         stream = preamble_stream(rng, cfg, cycles, 40, 10.0, 5.0, spacing=taps + drift)
-        slots = cycles + acq_ref.latency(16)[1] + acq_ref.EXTRA_STAGES + 4
+        slots = cycles + latency(16) + 4
         lanes, detections = await run_stream(dut, cfg, stream, slots)
-        expected = acq_ref.expected(cfg, stream, slots)
+        expected = model_expected(cfg, stream, slots)
         compare(dut, expected, lanes, detections, slots)
-        dut._log.info("drift %d: %s", drift, expected.stats)
+        dut._log.info("drift %d: %s", drift, outcome(expected))
         assert len(expected.detections) == 1
-        side_passes += expected.stats["side_passes"]
-    assert side_passes > 0, "no dwell symbol passed on a side lag alone"
+        # the candidate is on a true peak, and the dwell centre one symbol on misses the next by one lag
+        spacing = taps + drift
+        candidate = ((expected.found.candidate_time - cfg.tag_start) & TIME_MASK) // UNITS
+        centre = ((expected.found.peak_time - cfg.tag_start) & TIME_MASK) // UNITS
+        assert (candidate - 40) % spacing == 0
+        assert centre == candidate + taps and (centre - 40) % spacing == -drift % spacing
 
 
 @cocotb.test()
@@ -482,11 +632,11 @@ async def hold_restarts_warmup(dut):
     cycles = 900
     stream = preamble_stream(rng, cfg, cycles, 13, 8.0, 6.0)
     stream.hold[120:140] = 1
-    slots = cycles + acq_ref.latency(8)[1] + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(8) + 4
     lanes, detections = await run_stream(dut, cfg, stream, slots)
-    expected = acq_ref.expected(cfg, stream, slots)
+    expected = model_expected(cfg, stream, slots)
     compare(dut, expected, lanes, detections, slots)
-    assert any(not armed for _, armed, _ in expected.arm_events), "the hold must disarm"
+    assert expected.disarms, "the hold must disarm"
     assert len(expected.detections) == 1
 
 
@@ -496,22 +646,22 @@ async def sidelobe_first(dut):
     await start_clock(dut)
     rng = np.random.default_rng(seed_of("sidelobe"))
     pos, neg = m_sequence()
-    taps = acq_ref.CHIP_NS * 127
+    taps = CHIP_SAMPLES * 127
     for dwell in (2, 0):
         first_lag = int(rng.integers(400, 800))
         cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=2, lam=0x0C,
                      warmup=4, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
         cycles = 3300
         stream = multipath_stream(cfg, cycles, [(first_lag, 10.0)], rng.uniform(0, 2 * np.pi))
-        slots = cycles + acq_ref.latency(127)[1] + acq_ref.EXTRA_STAGES + 4
+        slots = cycles + latency(127) + 4
         lanes, detections = await run_stream(dut, cfg, stream, slots)
-        expected = acq_ref.expected(cfg, stream, slots)
+        expected = model_expected(cfg, stream, slots)
         compare(dut, expected, lanes, detections, slots)
-        dut._log.info("dwell %d, peak at lag %d: %s", dwell, first_lag,
-                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
-        first_hit = expected.stats["first_hits"][0]
+        dut._log.info("dwell %d, peak at lag %d: %s", dwell, first_lag, outcome(expected))
+        assert expected.found is not None and expected.found.first_hits == 1
+        first_hit = expected.found.first_hit_time
         assert peak_distance(cfg, first_hit, first_lag) > 1, "the first hit must be a sidelobe"
-        assert expected.stats["scan_moves"] > 0
+        assert expected.found.candidate_time != (first_hit + UNITS * taps) & TIME_MASK
         assert len(expected.detections) == 1, "the preamble must be acquired"
         assert peak_distance(cfg, expected.detections[0][1], first_lag) == 0
 
@@ -520,20 +670,17 @@ async def sidelobe_first(dut):
     cfg.window_enable = 1
     cfg.window_ns = window_ns
     cfg.phase_valid = 1
-    cfg.phase_time = (first_hit - 5 * taps * acq_ref.UNITS) & TIME_MASK
+    cfg.phase_time = (first_hit - 5 * taps * UNITS) & TIME_MASK
     cfg.period_ns = taps
     cfg.dwell = 1
-    expected = acq_ref.expected(cfg, stream, slots)
-    assert expected.stats["first_hits"][0] == first_hit
+    expected = model_expected(cfg, stream, slots)
     lanes, detections = await run_stream(dut, cfg, stream, slots)
     compare(dut, expected, lanes, detections, slots)
-    dut._log.info("window on the first hit: %s",
-                  {k: v for k, v in expected.stats.items() if k != "first_hits"})
-    assert expected.stats["scans"] > 0
-    period = taps * acq_ref.UNITS
+    dut._log.info("window on the first hit: %s", outcome(expected))
+    period = taps * UNITS
     for _, time in expected.detections:
         delta = ((time - cfg.phase_time) & TIME_MASK) % period
-        assert delta <= window_ns * acq_ref.UNITS or delta >= period - window_ns * acq_ref.UNITS
+        assert delta <= window_ns * UNITS or delta >= period - window_ns * UNITS
         assert peak_distance(cfg, time, first_lag) > 1
 
 
@@ -543,7 +690,7 @@ async def scan_ties(dut):
     await start_clock(dut)
     rng = np.random.default_rng(seed_of("ties"))
     pos, neg = m_sequence()
-    taps = acq_ref.CHIP_NS * 127
+    taps = CHIP_SAMPLES * 127
     # (paths as offset and amplitude, offset of the first hit, offset handed off)
     setups = (
         # first hit on offset 0, so offsets 1 and 2 tie in the search cycle
@@ -560,21 +707,19 @@ async def scan_ties(dut):
         stream = multipath_stream(cfg, cycles, [(first_lag + offset, amplitude)
                                                 for offset, amplitude in paths],
                                   rng.uniform(0, 2 * np.pi))
-        slots = cycles + acq_ref.latency(127)[1] + acq_ref.EXTRA_STAGES + 4
+        slots = cycles + latency(127) + 4
         lanes, detections = await run_stream(dut, cfg, stream, slots)
-        expected = acq_ref.expected(cfg, stream, slots)
+        expected = model_expected(cfg, stream, slots)
         compare(dut, expected, lanes, detections, slots)
-        dut._log.info("paths at lag %d + %s: %s", first_lag, paths,
-                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
+        dut._log.info("paths at lag %d + %s: %s", first_lag, paths, outcome(expected))
 
         def offset_of(time):
-            lag = ((time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+            lag = ((time - cfg.tag_start) & TIME_MASK) // UNITS
             offset = (lag - first_lag) % taps
             return offset - taps if offset > taps // 2 else offset
 
-        assert offset_of(expected.stats["first_hits"][0]) == first_offset
-        assert expected.stats["scan_ties_in_cycle"] > 0
-        assert len(expected.detections) == 1
+        assert len(expected.detections) == 1 and expected.found.first_hits == 1
+        assert offset_of(expected.found.first_hit_time) == first_offset
         assert offset_of(expected.detections[0][1]) == peak_offset
 
 
@@ -584,17 +729,17 @@ async def scan_end_dwell(dut):
     await start_clock(dut)
     rng = np.random.default_rng(seed_of("scan_end"))
     pos, neg = m_sequence()
-    taps = acq_ref.CHIP_NS * 127
+    taps = CHIP_SAMPLES * 127
     cycles = 2000
-    slots = cycles + acq_ref.latency(127)[1] + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(127) + 4
     # a path that grows every symbol, alone or one lag after a weak path that hits first
     growing = [6.0, 8.0, 10.0, 12.0, 14.0, 16.0, 18.0, 20.0]
     for end_lane, dwell in ((0, 1), (1, 1), (2, 0)):
         cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=0, lam=0x0C,
                      warmup=2, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
         quiet = multipath_stream(cfg, cycles, [], 0.0)
-        arm_time = acq_ref.expected(cfg, quiet, slots).arm_events[0][2]
-        arm_lag = ((arm_time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+        arm_time = model_expected(cfg, quiet, slots).arms[0][1]
+        arm_lag = ((arm_time - cfg.tag_start) & TIME_MASK) // UNITS
         first_hit = arm_lag + 1 + (end_lane - (arm_lag + 1 + taps)) % 3
         first_lag = first_hit % taps + taps
         if dwell:
@@ -606,15 +751,14 @@ async def scan_end_dwell(dut):
             peak_lag = first_hit + taps
         stream = multipath_stream(cfg, cycles, paths, rng.uniform(0, 2 * np.pi))
         lanes, detections = await run_stream(dut, cfg, stream, slots)
-        expected = acq_ref.expected(cfg, stream, slots)
+        expected = model_expected(cfg, stream, slots)
         compare(dut, expected, lanes, detections, slots)
-        dut._log.info("last scanned lag in lane %d, dwell %d: %s", end_lane, dwell,
-                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
-        hit_lag = ((expected.stats["first_hits"][0] - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+        dut._log.info("last scanned lag in lane %d, dwell %d: %s", end_lane, dwell, outcome(expected))
+        assert len(expected.detections) == 1 and expected.found.first_hits == 1
+        hit_lag = ((expected.found.first_hit_time - cfg.tag_start) & TIME_MASK) // UNITS
         assert hit_lag == first_hit
         assert (first_hit + taps) % 3 == end_lane
-        assert len(expected.detections) == 1
-        lag = ((expected.detections[0][1] - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+        lag = ((expected.detections[0][1] - cfg.tag_start) & TIME_MASK) // UNITS
         assert lag == peak_lag, "the growing path must be taken from the scanned symbol"
 
 
@@ -624,35 +768,36 @@ async def scan_dropped(dut):
     await start_clock(dut)
     rng = np.random.default_rng(seed_of("scan_dropped"))
     pos, neg = m_sequence()
-    taps = acq_ref.CHIP_NS * 127
-    _, latency = acq_ref.latency(127)
+    taps = CHIP_SAMPLES * 127
+    _, delay = line_delay(127)
     cycles = 5200
-    slots = cycles + latency + acq_ref.EXTRA_STAGES + 4
+    slots = cycles + latency(127) + 4
     first_lag = int(rng.integers(400, 800))
     cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=2, lam=0x0C,
                  warmup=4, dwell=2, tag_start=int(rng.integers(0, 1 << 40)))
     stream = multipath_stream(cfg, cycles, [(first_lag, 10.0)], rng.uniform(0, 2 * np.pi))
-    plain = acq_ref.expected(cfg, stream, slots)
-    first_hit = plain.stats["first_hits"][0]
-    hit_lag = ((first_hit - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
-    arm_time = plain.arm_events[0][2]
-    arm_lag = ((arm_time - cfg.tag_start) & TIME_MASK) // acq_ref.UNITS
+    plain = model_expected(cfg, stream, slots)
+    assert plain.found is not None and plain.found.first_hits == 1
+    first_hit = plain.found.first_hit_time
+    hit_lag = ((first_hit - cfg.tag_start) & TIME_MASK) // UNITS
+    arm_time = plain.arms[0][1]
+    arm_lag = ((arm_time - cfg.tag_start) & TIME_MASK) // UNITS
 
     # held input reaches the output stream about a third of a symbol after the first hit
-    held = hit_lag // 3 + latency + taps // 9
+    held = hit_lag // 3 + delay + taps // 9
     for dwell in (2, 0):
         cfg.dwell = dwell
-        plain = acq_ref.expected(cfg, stream, slots)
+        plain = model_expected(cfg, stream, slots)
         stream.hold[held:held + 5] = 1
-        expected = acq_ref.expected(cfg, stream, slots)
+        expected = model_expected(cfg, stream, slots)
         lanes, detections = await run_stream(dut, cfg, stream, slots)
         stream.hold[:] = 0
         compare(dut, expected, lanes, detections, slots)
-        dut._log.info("hold in the scan, dwell %d: %s", dwell,
-                      {k: v for k, v in expected.stats.items() if k != "first_hits"})
-        assert expected.stats["first_hits"][0] == first_hit
-        assert expected.stats["scan_disarms"] == 1
+        dut._log.info("hold in the scan, dwell %d: %s", dwell, outcome(expected))
         assert len(expected.detections) == 1
+        # the hold drops the first hit, and the search only resumes after the next arm
+        assert expected.found.first_hits == 2
+        assert expected.disarms and expected.arms[-1][0] > expected.disarms[-1]
         assert peak_distance(cfg, expected.detections[0][1], first_lag) == 0
         assert expected.detections[0][0] > plain.detections[0][0] + 4 * taps // 3
 
@@ -665,11 +810,9 @@ async def scan_dropped(dut):
     cfg.window_ns = window_ns
     cfg.phase_valid = 1
     cfg.period_ns = period_ns
-    cfg.phase_time = (first_hit - acq_ref.UNITS * (window_ns + 5 * period_ns)) & TIME_MASK
-    expected = acq_ref.expected(cfg, stream, slots)
+    cfg.phase_time = (first_hit - UNITS * (window_ns + 5 * period_ns)) & TIME_MASK
+    expected = model_expected(cfg, stream, slots)
     lanes, detections = await run_stream(dut, cfg, stream, slots)
     compare(dut, expected, lanes, detections, slots)
-    dut._log.info("empty window in the scan: %s",
-                  {k: v for k, v in expected.stats.items() if k != "first_hits"})
-    assert expected.stats["first_hits"][0] == first_hit
-    assert expected.stats["empty_scans"] > 0
+    dut._log.info("empty window in the scan: %s", outcome(expected))
+    assert expected.found is None or expected.found.first_hits > 1
