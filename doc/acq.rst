@@ -326,7 +326,7 @@ rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid 
 Unit testbench
 --------------
 
-dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. acq_ref.py computes the expected values independently from this document: the correlation with NumPy, the span flags, tag, tap and symbol numbers, ε, the warm-up, a Trigg-Leach stand-in for the CIR engine (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) and the detector, which it steps lane by lane. Every recorded field and the cycle of every output and detection must match. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
+dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. The expected values come from the project's reference model (the ItcAcq class of the model): the correlation, the span flags, tag, tap and symbol numbers, ε, the warm-up and the detection. The testbench also plays the CIR engine's part with a Trigg-Leach stand-in (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) built on the model's update rule. Every recorded field and the cycle of every output and detection must match. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
 
 .. list-table::
    :header-rows: 1
@@ -359,4 +359,4 @@ dv/unit/acq/ drives itc_acq alone from a stream player and records every valid o
    * - scan_dropped
      - A hold during the scan with V = 2 and V = 0, and a listen window with no lag in the scanned symbol
 
-Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq under ITC_BUILD_ROOT). The expected position of the first hit and of the handed-off lag in the four scan cases follows from the stimulus and the rules above, and each case also checks it against acq_ref.py. The testbench passed for seeds 1 to 5. Each of eleven single-line faults placed by hand in the search, scan and dwell logic of itc_acq_tl failed at least one case.
+Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq/unit under ITC_BUILD_ROOT). The expected position of the handed-off lag in the four scan cases follows from the stimulus and the rules above, and each case also checks it against the model. Because the model reports only the final detection, the intermediate first hits, scan results and dwell symbols are checked through their effect on the detection.
