@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the first-path search and the start-of-frame unit also have unit testbenches, which take their expected values from the same model (the correlator's from a NumPy reference of its own). Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
+The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the first-path search and the start-of-frame unit also have unit testbenches, which take their expected values from the same model. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
 
 Tests in place
 --------------
