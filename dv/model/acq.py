@@ -224,13 +224,13 @@ class ItcAcq:
 
         sym_start = trk.sym_start & valid[:, None]
         use_lag = trk.use_lag & valid[:, None]
-        tap, sym = self._numbering(valid, sym_start, 8 * length)
+        tap, sym = self._numbering(valid, sym_start, use_lag, 8 * length)
         energy = y_i ** 2 + y_q ** 2
         return AcqStream(offset, valid, hold, framed, seeded, tag, y_i, y_q, energy,
                          np.zeros((cycles, LANES), dtype=np.int64), tap, sym, sym_start, use_lag)
 
     @staticmethod
-    def _numbering(valid: np.ndarray, sym_start: np.ndarray, period: int):
+    def _numbering(valid: np.ndarray, sym_start: np.ndarray, use_lag: np.ndarray, period: int):
         cycles = valid.size
         tap = np.zeros((cycles, LANES), dtype=np.int64)
         sym = np.full((cycles, LANES), SYM_NONE, dtype=np.int64)
@@ -245,7 +245,10 @@ class ItcAcq:
         if starts.size:
             index = np.searchsorted(starts, samples, side="right") - 1
             after = index >= 0
-            flat_tap[after] = (samples[after] - starts[index[after]]) % period
+
+            # from the first sym_start on, only a lane with use_lag steps the tap
+            stepped = np.concatenate([[0], np.cumsum(use_lag.reshape(-1), dtype=np.int64)])
+            flat_tap[after] = (stepped[samples[after]] - stepped[starts[index[after]]]) % period
             flat_sym[after] = index[after] & SYM_MASK
         tap = flat_tap.reshape(cycles, LANES)
         sym = flat_sym.reshape(cycles, LANES)

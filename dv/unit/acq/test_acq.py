@@ -21,12 +21,7 @@ BENCH = UnitBench(
 )
 
 # cases that the RTL fails, each with its reason
-KNOWN: dict[str, str] = {
-    "correlator_l8": "the model steps the tap after a lane with use_lag clear, where the specification keeps it",
-    "correlator_l31": "the model steps the tap after a lane with use_lag clear, where the specification keeps it",
-    "correlator_l127": "the model steps the tap after a lane with use_lag clear, where the specification keeps it",
-    "abort_and_restart": "the model steps the tap after a lane with use_lag clear, where the specification keeps it",
-}
+KNOWN: dict[str, str] = {}
 
 
 @pytest.fixture(scope="module")
