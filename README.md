@@ -59,7 +59,7 @@ Each figure names the target that measured it. Layout figures come from runs of 
 | Noiseless single path, four antennas, timestamp minus antenna delay | within 3 units (47 ps) | −24 to +5 units, within the half nanosecond that integer first paths allow | make test (test_rx.py, single_path) |
 | Delayed transmit, all 192 slot and fine-delay values and across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
 | Loop-back from one transmitter into four receivers | RX − TX equals the channel and antenna delays | within 19 units | make test (test_tx.py, loop_back_into_receivers) |
-| Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 23 receive cases of four instances each (timestamps, first-path group, whole CIR), 20 sweeps, and the 1,024-symbol packet | make test (test_rx.py, test_listen.py) |
+| Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 13 receive cases that commit a frame, on four instances each (52 packets): the result group in all of them and the whole CIR in 44; 20 sweeps; the 1,024-symbol packet | make test (test_rx.py, test_listen.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +113 ps worst setup slack, 251,392 cells | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +1,139 ps setup slack, 0 hold violations, 4,574 cells | make pnr UNIT=itc_tx |
 | itc_led layout | as above | routed, 0 DRC, +1,198 ps setup slack, 0 hold violations, 8,458 cells | make pnr UNIT=itc_led |
