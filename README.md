@@ -70,7 +70,7 @@ Features not built yet, targets not met or not measured, and tests that fail. Ea
 
 1. The sequence check (itc_sts) is not built. STS_CFG, the KEY window's consumer, STS_INFO, STS_FP, STS_PEAK and the STATUS bits RX_STS and STS_FAIL have no effect or read zero, CIR bank 1 is used only for the Trigg-Leach state, and the review rows R8, S3, S4, F3 to F5 and F9 to F11 wait for it.
 2. The payload (itc_dem, the encoder in itc_tx) is not built. PAY_CFG0, PAY_CFG1, TX_BUF and RX_BUF are stored or read zero but not sent or received, RX_PAYLOAD and CRC_FAIL never set, and the payload layout check of review R9 is not made.
-3. The tracking loops (delay-lock loop, carrier loop, Farrow filter) are not built. µ is 0, CLOCK_OFFSET reads 0 and the NCO runs at NCO_FREQ, so a clock offset is not followed. The review rows R3, R6, S1, S2, F1, F2 and F6 to F8 wait for them.
+3. The tracking loops (delay-lock loop, carrier loop, Farrow filter) are not built. µ is 0, CLOCK_OFFSET reads 0 and the NCO runs at NCO_FREQ, so a clock offset is not followed. NCO_PHASE reports the phase at the ranging marker, not yet the phase at the centre of the accumulation with its time that the plan asks for (review F7). The review rows R3, R6, S1, S2, F1, F2 and F6 to F8 wait for them.
 4. The 8x upsampling FIR and the peak interpolation are not built, so the first-path fraction is 0 and the timestamp is whole nanoseconds. The 3-unit invariant is not met, and the noiseless timestamps lie within half a nanosecond (−24 to +5 units in test_rx.py single_path).
 5. The ranging target (RMS 60 ps and mean 20 ps over 1,000 packets at up to 40 ppm, and the 95% first-path rate with a stronger later path) is not measured, because it needs items 3 and 4.
 6. The whole block has 251,392 cells after synthesis (make synth), against about 100,000 in the plan. The correlator's delay line and adder trees are the largest part. Layout was run unit by unit for itc_tx and itc_led only, and the other units and the whole block have not been laid out.
