@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from itc_env import REGISTERS, STATUS_BITS, Testbench, run, status_mask, time_add, time_difference
 from model import channel
@@ -629,6 +629,48 @@ async def noiseless_l127_peak(dut):
 
 
 @cocotb.test()
+async def front_end_first_cycles(dut):
+    """The first cycles of a receive leave the front end with their ingest tag and samples, as in the model."""
+    tb = await boot(dut)
+    cfg = rx_config()
+    link = single_link(snr_db=6.0, seed=77)
+    await each(tb.antennas, configure, cfg)
+    frame = make_frame(cfg, link, player_start(tb))
+    model_receive(frame)
+    rxin = frame.outcomes[0].units["rxin"]
+    stream = tb[0].handle.u_dut.rxin_trk_stream
+    beats: list[int] = []
+    count = 24
+
+    async def watch():
+        # rxin_stream_t from its most significant bit: valid, hold, tag, nco_phase, lanes 2 to 0 of (i, q)
+        while len(beats) < count:
+            await RisingEdge(tb.clk)
+            await ReadOnly()
+            text = str(stream.value)
+            if text[0] == "1":
+                beats.append(int(text.replace("x", "0").replace("X", "0").replace("z", "0"), 2)
+                             if not stream.value.is_resolvable else int(stream.value))
+
+    watcher = cocotb.start_soon(watch())
+    await receive_frame(tb, frame, configure_first=False)
+    await watcher
+    failures = []
+    for row, word in enumerate(beats):
+        tag = (word >> 80) & TIME_MASK
+        if tag != int(rxin.tag[row]):
+            failures.append(f"cycle {row}: tag {tag:#x}, model {int(rxin.tag[row]):#x}")
+        for lane in range(LANES):
+            i = (word >> (16 * lane + 8)) & 0xFF
+            q = (word >> (16 * lane)) & 0xFF
+            i, q = i - ((i & 0x80) << 1), q - ((q & 0x80) << 1)
+            if (i, q) != (int(rxin.i[row, lane]), int(rxin.q[row, lane])):
+                failures.append(f"cycle {row} lane {lane}: ({i}, {q}), model "
+                                f"({int(rxin.i[row, lane])}, {int(rxin.q[row, lane])})")
+    report(failures)
+
+
+@cocotb.test()
 async def long_packet(dut):
     """A 127-chip code with 1,024 accumulated symbols in noise, bit-exact."""
     tb = await boot(dut)
@@ -851,6 +893,7 @@ RX_TESTS = [
     "code_length_8",
     "code_length_127",
     "noiseless_l127_peak",
+    "front_end_first_cycles",
     "long_packet",
     "adc_gap",
     "preamble_timeout",

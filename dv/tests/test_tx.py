@@ -335,6 +335,30 @@ async def targets_half_a_wrap_away(dut):
 
 
 @cocotb.test()
+async def far_targets_wait(dut):
+    tb, transmitters = await setup(dut)
+    config = tx.TxConfig(code=(1, -1, 0, 1, 1, -1, 0, -1), preamble_symbols=16, pattern=(1, -1, 0, 1))
+    # S - now is positive and at least the lead for all of these, so each waits until it is aborted
+    leads = [1 << 38, (1 << 38) + (1 << 37), (1 << 39) - 1, tx.LEAD + (1 << 20)]
+
+    async def armed(transmitter, lead):
+        await transmitter.configure(config)
+        access = time_add(tb.time, 40 * TB_STEP)
+        now = time_add(access, (START_CYCLES + 1) * TB_STEP)
+        await transmitter.set_start_time(time_add(now, lead))
+        assert transmitter.model.start_transmit()
+        await transmitter.command(Transmitter.cmd_value(OP_TRANSMIT, WHEN_TIME), access)
+        await ClockCycles(tb.clk, 200)
+        await transmitter.command(Transmitter.cmd_value(OP_ABORT))
+        transmitter.model.abort()
+        await ClockCycles(tb.clk, 20)
+        assert transmitter.antenna.tx_recorder.count == 0, f"S - now = {lead:#x}: pulses were sent"
+        await transmitter.compare_registers()
+
+    await all_of(*[armed(transmitter, lead) for transmitter, lead in zip(transmitters, leads)])
+
+
+@cocotb.test()
 async def leading_zero_chips(dut):
     tb, transmitters = await setup(dut)
     rng = np.random.default_rng(33)
@@ -786,6 +810,10 @@ def test_lead_boundaries():
 
 def test_targets_half_a_wrap_away():
     run_case("targets_half_a_wrap_away")
+
+
+def test_far_targets_wait():
+    run_case("far_targets_wait")
 
 
 def test_leading_zero_chips():

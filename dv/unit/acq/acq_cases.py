@@ -544,6 +544,32 @@ async def listen_window(dut):
 
 
 @cocotb.test()
+async def listen_window_fraction(dut):
+    """A predicted phase with a sub-nanosecond fraction, the true peak half a nanosecond outside each edge."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("window_fraction"))
+    length = 31
+    pos, neg = random_code(rng, length, zero_fraction=0.0)
+    taps = CHIP_SAMPLES * length
+    period = taps * UNITS
+    first_lag = 57
+    tag_start = 0x40_0000_0000
+    true_time = tag_start + UNITS * first_lag
+    window_ns = 3
+    edge = window_ns * UNITS
+    # the peak lies 32 units past one edge or before the other, so it is outside by half a nanosecond
+    for distance, name in ((edge + 32, "fraction_after"), (period - edge - 32, "fraction_before")):
+        phase_time = (true_time - 9 * period - distance) & TIME_MASK
+        cfg = Config(length=length, pos=pos & ((1 << length) - 1), neg=neg & ((1 << length) - 1),
+                     kappa=0x80, rho_shift=3, lam=0x0C, warmup=3, dwell=2,
+                     window_enable=1, window_ns=window_ns, phase_valid=1, phase_time=phase_time,
+                     period_ns=taps, tag_start=tag_start)
+        expected = await preamble_case(dut, name, cfg, 1400, 6.0, 8.0, first_lag)
+        for _, time in expected.detections:
+            assert peak_distance(cfg, time, first_lag) >= 1, f"{name}: the peak lag was taken"
+
+
+@cocotb.test()
 async def decision_in_noise(dut):
     """Noise with loose thresholds: candidates, dropped dwells and a detection, all exact."""
     await start_clock(dut)

@@ -86,4 +86,4 @@ Features not built yet, targets not met or not measured, and tests that fail. Ea
 16. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
 17. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 18. cir keeps both banks owned until the receive ends, because it has no first-path-done input. A receive ends at its timestamp today, so the CIR windows read normally afterwards.
-19. Mutant row 8 (itc_cir running_next) survives and is waived as equivalent (dv/mutants/waivers.tsv). The rows of itc_sts and itc_dem are not drawn yet, so the table has 26 of its 30 rows.
+19. Mutant rows 4 (itc_ctl_regs, an IRQ_EN case item) and 8 (itc_cir, running_next) survive and are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. The rows of itc_sts and itc_dem are not drawn yet, so the table has 26 of its 30 rows.
