@@ -23,13 +23,13 @@ Tests in place
      - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset
      - dv/tests/test_control.py
    * - Receive
-     - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays
+     - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays, the first front-end cycles of a receive against the model
      - dv/tests/test_rx.py
    * - Acquisition target
      - 500 preambles at the SNR of Pd 0.8 and Pfa 1e-6, 1e7 noise-only lags
      - dv/tests/test_rx_acq_target.py
    * - Transmit
-     - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround
+     - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, far targets that must wait, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround
      - dv/tests/test_tx.py
    * - Listen
      - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, hand-off to acquisition
@@ -38,7 +38,7 @@ Tests in place
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
      - dv/tests/test_listen_stats.py
    * - Correlator
-     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, Trigg-Leach decision, dwell, listen window, sidelobe first, scan ties and drops
+     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops
      - dv/unit/acq
    * - CIR engine, first path, start of frame
      - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match
