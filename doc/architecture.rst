@@ -58,7 +58,7 @@ itc_rxin removes DC, applies the gain loop and derotates the samples with the ca
 
 itc_trk converts the stream to the 7-bit correlator input and labels it with the symbol framing. The framing is a symbol-start flag on the lane that holds tap 0 of a symbol window, one per symbol, and a record per symbol with its start time, µ and the NCO state. Before acquisition there is no framing.
 
-itc_acq correlates three consecutive lags per cycle, y(t) = Σ c(k)·x(t + 8k), over a delay line that carries the per-sample flags with the data. Before acquisition, bank 1 of itc_cir holds the Trigg-Leach state of every lag modulo N, updated by the cir engine in stream order from the statistic ε = |y|² − κ·m̂. The test e_f ≥ λ·e_a after the warm-up is free of scale, so a sidelobe lag with a steady positive statistic can pass it before the peak lag comes round, which is common at high SNR. The first lag that passes therefore only opens a scan of the next full symbol of returned lags, and the lag with the largest e_f in that symbol becomes the candidate. It is verified over the dwell symbols at lags within ±1, and the verified peak time goes to itc_trk, which starts the framing so that the peak falls at the programmed tap p.
+itc_acq correlates three consecutive lags per cycle, y(t) = Σ c(k)·x(t + 8k), over a delay line that carries the per-sample flags with the data. Before acquisition, bank 1 of itc_cir holds the Trigg-Leach state of every lag modulo N, updated by the cir engine in stream order from the statistic ε = \|y\|² − κ·m̂. The test e_f ≥ λ·e_a after the warm-up is free of scale, so a sidelobe lag with a steady positive statistic can pass it before the peak lag comes round, which is common at high SNR. The first lag that passes therefore only opens a scan of the next full symbol of returned lags, and the lag with the largest e_f in that symbol becomes the candidate. It is verified over the dwell symbols at lags within ±1, and the verified peak time goes to itc_trk, which starts the framing so that the peak falls at the programmed tap p.
 
 itc_cir accumulates exactly the programmed number of symbols into bank 0, starting at the first symbol after the loops are seeded. The banks are single-port RAMs of 128 words by eight complex taps, so the engine collects eight taps, prefetches the word and writes it back. The first symbol writes without reading. The input is shifted right by max(0, ⌈log2 count⌉ − 10) so that no sum overflows 24 bits. A gain step before lock discards the accumulation, which restarts at the next symbol after the gain settles. Lock freezes the gain and the DC estimate.
 
