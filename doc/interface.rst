@@ -331,13 +331,13 @@ Results are committed in groups. A group's registers change only when the next g
      - [24:0] first-path threshold
    * - 0x0238
      - CLOCK_OFFSET
-     - Clock-offset estimate (signed)
+     - Clock-offset estimate, signed, in units of 2^−32 (one part per million is about 4,295); positive when the transmitter's clock runs fast against the local timebase. The accuracy is given in the itc_trk specification
    * - 0x023C
      - NCO_PHASE
-     - NCO phase at the ranging marker
+     - Unwrapped NCO phase averaged over the accumulated symbols, modulo 2^32, valid at the centre time in NCO_TIME
    * - 0x0240
      - NCO_FREQ_RX
-     - NCO frequency word at the ranging marker
+     - NCO frequency word at the centre time
    * - 0x0244
      - RX_DIAG
      - [4:0] gain code at lock; [31:16] saturated samples in the frame
@@ -353,6 +353,9 @@ Results are committed in groups. A group's registers change only when the next g
    * - 0x0258
      - STS_PEAK
      - [24:0] sequence peak magnitude
+   * - 0x025C
+     - STS_NOISE
+     - [24:0] sequence noise-floor magnitude
    * - 0x0260
      - PAY_INFO
      - [15:0] frame number; [16] group valid; [17] CRC good; [30:24] bytes received
@@ -377,6 +380,12 @@ Results are committed in groups. A group's registers change only when the next g
    * - 0x028C
      - LED_START_HI
      - [7:0] sweep start time [39:32]
+   * - 0x0290
+     - NCO_TIME_LO
+     - Centre time of the accumulation [31:0], to which NCO_PHASE refers; a read captures NCO_TIME_HI
+   * - 0x0294
+     - NCO_TIME_HI
+     - [7:0] centre time [39:32]
 
 Windows
 ~~~~~~~

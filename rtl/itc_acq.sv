@@ -11,6 +11,11 @@ module itc_acq
     input  trk_stream_t    trk_acq_stream,
     input  cir_tl_stream_t cir_acq_tl,
     input  led_phase_t     led_acq_phase,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic           sfd_acq_match,
+    input  sts_code_t      sts_acq_code,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           acq_sts_take,
     output acq_stream_t    acq_unit_stream,
     output acq_detect_t    acq_trk_detect
 );
@@ -247,6 +252,8 @@ module itc_acq
       acq_unit_stream.lane[k].use_lag   = stream_s7.lane[k].use_lag & stream_s7.valid;
       acq_unit_stream.lane[k].sym_start = stream_s7.lane[k].sym_start & stream_s7.valid;
       acq_unit_stream.lane[k].eps       = eps_s7[k];
+      acq_unit_stream.lane[k].sts       = 1'b0;
+      acq_unit_stream.lane[k].sts_first = 1'b0;
     end
   end
 
@@ -267,5 +274,7 @@ module itc_acq
       .led_acq_phase (led_acq_phase),
       .acq_trk_detect(acq_trk_detect)
   );
+
+  assign acq_sts_take = 1'b0;
 
 endmodule

@@ -263,6 +263,8 @@ module itc_acq_corr
       corr_s3.lane[j].tap       = '0;
       corr_s3.lane[j].y         = y_s3[j];
       corr_s3.lane[j].eps       = '0;
+      corr_s3.lane[j].sts       = 1'b0;
+      corr_s3.lane[j].sts_first = 1'b0;
     end
   end
 

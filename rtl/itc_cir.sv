@@ -637,6 +637,7 @@ module itc_cir
 
   always_comb begin
     cir_unit_status.acc_done  = done_pipe[DONE_STAGE];
+    cir_unit_status.sts_done  = 1'b0;
     cir_unit_status.lock      = lock;
     cir_unit_status.owned     = running;
     cir_unit_status.acc_count = acc_count;

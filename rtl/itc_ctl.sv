@@ -35,6 +35,8 @@ module itc_ctl
     input  cir_apb_rsp_t cir_ctl_rd,
     output led_rd_req_t  ctl_led_rd,
     input  led_rd_rsp_t  led_ctl_rd,
+    output sts_key_t     ctl_sts_key,
+    output tx_buf_rsp_t  ctl_tx_buf,
 
     // fields that duplicate another input or serve other units are left unread
     /* verilator lint_off UNUSEDSIGNAL */
@@ -47,7 +49,11 @@ module itc_ctl
     input sfd_result_t  sfd_ctl_result,
     input trk_result_t  trk_ctl_result,
     input tx_status_t   tx_ctl_status,
-    input led_result_t  led_ctl_result
+    input led_result_t  led_ctl_result,
+    input sts_result_t  sts_ctl_result,
+    input dem_byte_t    dem_ctl_byte,
+    input dem_result_t  dem_ctl_result,
+    input tx_buf_req_t  tx_ctl_buf
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -219,5 +225,8 @@ module itc_ctl
       .tx_ctl_timestamp  (tx_ctl_status.timestamp),
       .led_ctl_result    (led_ctl_result)
   );
+
+  assign ctl_sts_key = '0;
+  assign ctl_tx_buf  = '0;
 
 endmodule

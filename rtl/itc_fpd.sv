@@ -14,7 +14,9 @@ module itc_fpd
     output cir_rd_req_t fpd_cir_rd,
     input  cir_rd_rsp_t cir_fpd_rd,
 
-    output fpd_result_t fpd_unit_result
+    output fpd_result_t fpd_unit_result,
+    output fpd_result_t fpd_sts_result,
+    output fpd_chan_t   fpd_dem_chan
 );
 
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
@@ -378,5 +380,8 @@ module itc_fpd
     fpd_unit_result.fp_frac   = '0;
     fpd_unit_result.fp_val    = fp_val;
   end
+
+  assign fpd_sts_result = '0;
+  assign fpd_dem_chan   = '0;
 
 endmodule

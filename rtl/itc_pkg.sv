@@ -49,10 +49,21 @@ package itc_pkg;
   localparam int unsigned TL_W = 24;
   localparam int unsigned CIR_RD_LATENCY = 2;
 
+  // loops
+  localparam int unsigned RATE_W = 32;
+
   // first path
   localparam int unsigned FRAC_W = 7;
   localparam int unsigned OFFSET_W = 11;
   localparam int unsigned MAG_W = 25;
+
+  // sequence check and payload
+  localparam int unsigned AES_W = 128;
+  localparam int unsigned STS_TOL_W = 8;
+  localparam int unsigned STS_PN_W = 16;
+  localparam int unsigned PAY_SYM_W = 12;
+  localparam int unsigned PAY_GAP_W = 16;
+  localparam int unsigned CHAN_LEN_W = 6;
 
   // listen
   localparam int unsigned LED_TS_W = 10;
@@ -134,6 +145,7 @@ package itc_pkg;
     sym_t sym;
     tb_t start_time;
     mu_t mu;
+    logic signed [RATE_W-1:0] rate;
     logic [NCO_W-1:0] nco_phase;
     logic [NCO_W-1:0] nco_freq;
   } trk_sym_t;
@@ -144,9 +156,12 @@ package itc_pkg;
     logic signed [CORR_W-1:0] q;
   } corr_t;
 
+  // sts marks a lag correlated with a sequence block code, sts_first one of block 0
   typedef struct packed {
     logic use_lag;
     logic sym_start;
+    logic sts;
+    logic sts_first;
     tap_t tap;
     corr_t y;
     logic signed [TL_W-1:0] eps;
@@ -264,6 +279,27 @@ package itc_pkg;
   } acq_cfg_t;
 
   typedef struct packed {
+    logic [STS_BLOCKS_W-1:0] blocks;
+    logic [STS_TOL_W-1:0] tolerance;
+    logic [STS_PN_W-1:0] pn_floor;
+  } sts_cfg_t;
+
+  typedef struct packed {
+    logic [PAY_SYM_W-1:0] sym_ns;
+    logic [BURST_W-1:0] burst;
+    logic [PAY_BYTES_W-1:0] bytes;
+    logic [BURST_MAX-1:0] burst_code;
+    logic [PAY_GAP_W-1:0] gap_ns;
+  } pay_cfg_t;
+
+  // active key and both starting counters
+  typedef struct packed {
+    logic [AES_W-1:0] key;
+    logic [AES_W-1:0] tx_counter;
+    logic [AES_W-1:0] rx_counter;
+  } sts_key_t;
+
+  typedef struct packed {
     logic [ACC_SYM_W-1:0] acc_symbols;
     logic [ACC_SYM_W-1:0] lock_symbols;
     tap_t peak_tap;
@@ -274,7 +310,7 @@ package itc_pkg;
     logic [7:0] peak_frac;
     tap_t sb_window;
     logic [3:0] noise_log2;
-    logic [5:0] chan_window;
+    logic [CHAN_LEN_W-1:0] chan_window;
   } fpd_cfg_t;
 
   typedef struct packed {
@@ -284,6 +320,8 @@ package itc_pkg;
     acq_cfg_t acq;
     cir_cfg_t cir;
     fpd_cfg_t fpd;
+    sts_cfg_t sts;
+    pay_cfg_t pay;
     logic [TIMEOUT_W-1:0] pre_timeout;
     logic [TIMEOUT_W-1:0] sfd_timeout;
     logic [TIMEOUT_W-1:0] frame_timeout;
@@ -292,6 +330,8 @@ package itc_pkg;
   typedef struct packed {
     code_cfg_t code;
     sfd_cfg_t sfd;
+    sts_cfg_t sts;
+    pay_cfg_t pay;
     logic [NPRE_W-1:0] npre;
     logic [ANT_DELAY_W-1:0] ant_delay;
   } tx_cfg_t;
@@ -327,16 +367,20 @@ package itc_pkg;
     cir_val_t [2:0] fp_val;
   } fpd_result_t;
 
+  // centre_* refer the averaged first-path phase to the centre of the accumulation
   typedef struct packed {
     logic valid;
     logic cir_short;
     tb_t timestamp;
     sym_t marker_sym;
     trk_sym_t marker;
+    tb_t centre_time;
+    logic [NCO_W-1:0] centre_phase;
+    logic [NCO_W-1:0] centre_freq;
   } sfd_result_t;
 
   typedef struct packed {
-    logic signed [31:0] clock_offset;
+    logic signed [RATE_W-1:0] clock_offset;
   } trk_result_t;
 
   typedef struct packed {
@@ -346,6 +390,7 @@ package itc_pkg;
 
   typedef struct packed {
     logic acc_done;
+    logic sts_done;
     logic lock;
     logic owned;
     logic [ACC_SYM_W-1:0] acc_count;
@@ -385,5 +430,49 @@ package itc_pkg;
     tb_t timestamp;
     tb_t marker_time;
   } tx_status_t;
+
+  // sequence block code, chip k is -1 where neg[k] is set and +1 otherwise
+  typedef struct packed {
+    logic valid;
+    logic [STS_BLOCKS_W-1:0] block;
+    logic [CODE_LEN_MAX-1:0] neg;
+  } sts_code_t;
+
+  typedef struct packed {
+    logic valid;
+    logic consistent;
+    logic signed [OFFSET_W-1:0] fp_offset;
+    logic [MAG_W-1:0] peak_mag;
+    logic [MAG_W-1:0] noise;
+  } sts_result_t;
+
+  // channel window for the payload, one tap per cycle in window order
+  typedef struct packed {
+    logic valid;
+    logic last;
+    cir_val_t val;
+  } fpd_chan_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PAY_BYTES_W-1:0] index;
+    logic [7:0] data;
+  } dem_byte_t;
+
+  typedef struct packed {
+    logic valid;
+    logic crc_ok;
+    logic [PAY_BYTES_W-1:0] bytes;
+  } dem_result_t;
+
+  typedef struct packed {
+    logic req;
+    logic [PAY_BYTES_W-1:0] index;
+  } tx_buf_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [7:0] data;
+  } tx_buf_rsp_t;
 
 endpackage

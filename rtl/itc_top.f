@@ -27,6 +27,8 @@ itc_cir.sv
 itc_fpd_word.sv
 itc_fpd.sv
 itc_sfd.sv
+itc_sts.sv
+itc_dem.sv
 itc_tx.sv
 itc_led_ade.sv
 itc_led.sv

@@ -78,8 +78,22 @@ module itc_top
   cir_rd_rsp_t     cir_fpd_rd;
 
   fpd_result_t     fpd_unit_result;
-  logic            sfd_ctl_match;
+  fpd_result_t     fpd_sts_result;
+  fpd_chan_t       fpd_dem_chan;
+  logic            sfd_unit_match;
   sfd_result_t     sfd_ctl_result;
+
+  sts_key_t        ctl_sts_key;
+  sts_code_t       sts_acq_code;
+  sts_code_t       sts_tx_code;
+  logic            acq_sts_take;
+  logic            tx_sts_take;
+  sts_result_t     sts_ctl_result;
+
+  dem_byte_t       dem_ctl_byte;
+  dem_result_t     dem_ctl_result;
+  tx_buf_req_t     tx_ctl_buf;
+  tx_buf_rsp_t     ctl_tx_buf;
 
   tx_status_t      tx_ctl_status;
   led_result_t     led_ctl_result;
@@ -120,16 +134,22 @@ module itc_top
     .cir_ctl_rd      (cir_ctl_rd),
     .ctl_led_rd      (ctl_led_rd),
     .led_ctl_rd      (led_ctl_rd),
+    .ctl_sts_key     (ctl_sts_key),
+    .ctl_tx_buf      (ctl_tx_buf),
     .rxin_ctl_status (rxin_ctl_status),
     .rxin_ctl_gap    (rxin_ctl_gap),
     .acq_ctl_detect  (acq_trk_detect),
     .cir_ctl_status  (cir_unit_status),
     .fpd_ctl_result  (fpd_unit_result),
-    .sfd_ctl_match   (sfd_ctl_match),
+    .sfd_ctl_match   (sfd_unit_match),
     .sfd_ctl_result  (sfd_ctl_result),
     .trk_ctl_result  (trk_ctl_result),
     .tx_ctl_status   (tx_ctl_status),
-    .led_ctl_result  (led_ctl_result)
+    .led_ctl_result  (led_ctl_result),
+    .sts_ctl_result  (sts_ctl_result),
+    .dem_ctl_byte    (dem_ctl_byte),
+    .dem_ctl_result  (dem_ctl_result),
+    .tx_ctl_buf      (tx_ctl_buf)
   );
 
   // receive front end
@@ -161,6 +181,7 @@ module itc_top
     .rxin_trk_stream (rxin_trk_stream),
     .acq_trk_detect  (acq_trk_detect),
     .sfd_trk_decision(sfd_trk_decision),
+    .sfd_trk_match   (sfd_unit_match),
     .acq_trk_stream  (acq_unit_stream),
     .trk_acq_stream  (trk_acq_stream),
     .trk_sfd_sym     (trk_sfd_sym),
@@ -177,6 +198,9 @@ module itc_top
     .trk_acq_stream (trk_acq_stream),
     .cir_acq_tl     (cir_acq_tl),
     .led_acq_phase  (led_acq_phase),
+    .sfd_acq_match  (sfd_unit_match),
+    .sts_acq_code   (sts_acq_code),
+    .acq_sts_take   (acq_sts_take),
     .acq_unit_stream(acq_unit_stream),
     .acq_trk_detect (acq_trk_detect)
   );
@@ -206,7 +230,9 @@ module itc_top
     .cir_fpd_status (cir_unit_status),
     .fpd_cir_rd     (fpd_cir_rd),
     .cir_fpd_rd     (cir_fpd_rd),
-    .fpd_unit_result(fpd_unit_result)
+    .fpd_unit_result(fpd_unit_result),
+    .fpd_sts_result (fpd_sts_result),
+    .fpd_dem_chan   (fpd_dem_chan)
   );
 
   // start of frame and timestamp
@@ -220,8 +246,40 @@ module itc_top
     .fpd_sfd_result  (fpd_unit_result),
     .cir_sfd_status  (cir_unit_status),
     .sfd_trk_decision(sfd_trk_decision),
-    .sfd_ctl_match   (sfd_ctl_match),
+    .sfd_ctl_match   (sfd_unit_match),
     .sfd_ctl_result  (sfd_ctl_result)
+  );
+
+  // sequence check
+  itc_sts u_sts (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .ctl_rx_cfg     (ctl_rx_cfg),
+    .ctl_tx_cfg     (ctl_tx_cfg),
+    .ctl_rx_cmd     (ctl_rx_cmd),
+    .ctl_tx_cmd     (ctl_tx_cmd),
+    .ctl_sts_key    (ctl_sts_key),
+    .sfd_sts_match  (sfd_unit_match),
+    .fpd_unit_result(fpd_unit_result),
+    .fpd_sts_result (fpd_sts_result),
+    .acq_sts_take   (acq_sts_take),
+    .tx_sts_take    (tx_sts_take),
+    .sts_acq_code   (sts_acq_code),
+    .sts_tx_code    (sts_tx_code),
+    .sts_ctl_result (sts_ctl_result)
+  );
+
+  // payload demodulation and decoding
+  itc_dem u_dem (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .ctl_rx_cfg    (ctl_rx_cfg),
+    .ctl_rx_cmd    (ctl_rx_cmd),
+    .trk_dem_stream(trk_acq_stream),
+    .sfd_dem_result(sfd_ctl_result),
+    .fpd_dem_chan  (fpd_dem_chan),
+    .dem_ctl_byte  (dem_ctl_byte),
+    .dem_ctl_result(dem_ctl_result)
   );
 
   // transmit
@@ -231,6 +289,10 @@ module itc_top
     .ctl_unit_tb  (ctl_unit_tb),
     .ctl_tx_cfg   (ctl_tx_cfg),
     .ctl_tx_cmd   (ctl_tx_cmd),
+    .sts_tx_code  (sts_tx_code),
+    .ctl_tx_buf   (ctl_tx_buf),
+    .tx_sts_take  (tx_sts_take),
+    .tx_ctl_buf   (tx_ctl_buf),
     .tx_pulse_pos (tx_pulse_pos),
     .tx_pulse_neg (tx_pulse_neg),
     .tx_fine_delay(tx_fine_delay),

@@ -9,6 +9,7 @@ module itc_trk
     input rx_cfg_t       ctl_rx_cfg,
     input cmd_t          ctl_rx_cmd,
     input sfd_decision_t sfd_trk_decision,
+    input logic          sfd_trk_match,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input rxin_stream_t rxin_trk_stream,
@@ -153,6 +154,7 @@ module itc_trk
   assign trk_sfd_sym.sym        = sym_s1;
   assign trk_sfd_sym.start_time = start_time_s1;
   assign trk_sfd_sym.mu         = '0;
+  assign trk_sfd_sym.rate       = '0;
   assign trk_sfd_sym.nco_phase  = start_phase_s1;
   assign trk_sfd_sym.nco_freq   = nco_freq;
 

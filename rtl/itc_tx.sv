@@ -5,8 +5,15 @@ module itc_tx
     input logic rst_n,
 
     input tb_t     ctl_unit_tb,
-    input tx_cfg_t ctl_tx_cfg,
     input cmd_t    ctl_tx_cmd,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tx_cfg_t     ctl_tx_cfg,
+    input  sts_code_t   sts_tx_code,
+    input  tx_buf_rsp_t ctl_tx_buf,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        tx_sts_take,
+    output tx_buf_req_t tx_ctl_buf,
 
     output logic       [ LANES-1:0] tx_pulse_pos,
     output logic       [ LANES-1:0] tx_pulse_neg,
@@ -367,5 +374,8 @@ module itc_tx
   assign tx_ctl_status.ts_valid    = status_done;
   assign tx_ctl_status.timestamp   = status_timestamp;
   assign tx_ctl_status.marker_time = status_marker_time;
+
+  assign tx_sts_take = 1'b0;
+  assign tx_ctl_buf  = '0;
 
 endmodule
