@@ -65,15 +65,16 @@ formal:
 	@ls syn/formal/*.sby >/dev/null 2>&1 || { echo "formal: no syn/formal/*.sby"; exit 1; }
 	@for job in syn/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job; done
 
-# the whole block through synthesis and floorplan, which reports the timing of the netlist
-synth:
-	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/synth
-	$(MAKE) -C $(BUILD)/synth -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=itc_top WORK_HOME=$(CURDIR)/$(BUILD)/synth floorplan
-
 # UNIT names one unit (itc_tx, itc_led, ...); the default is the whole block
 UNIT ?= itc_top
+
+# synthesis and floorplan, which report the timing of the netlist
+synth:
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth/$(UNIT)
+	$(MAKE) -C $(BUILD)/synth/$(UNIT) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/synth/$(UNIT) floorplan
+
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f syn/config.mk || { echo "pnr: syn/config.mk is missing"; exit 1; }

@@ -210,6 +210,9 @@ STATUS bits. Every bit is set by the hardware, cleared by writing one and raises
    * - 24
      - ABORTED
      - An abort command ended an operation
+   * - 25
+     - LISTEN_LATE
+     - A timed listen start could not begin at its time; no sweep was run
 
 Configuration
 ~~~~~~~~~~~~~
@@ -276,7 +279,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [6:0] sequence blocks K (0 to 64); [15:8] first-path tolerance in taps; [31:16] sequence peak-to-noise floor
    * - 0x0144
      - PAY_CFG0
-     - [11:0] payload symbol length in ns; [16:12] burst length B (1 to 16); [23:17] payload bytes (0 to 127)
+     - [11:0] payload symbol length in ns, 0 for a frame without payload; [16:12] burst length B (1 to 16); [23:17] payload bytes (0 to 127)
    * - 0x0148
      - PAY_CFG1
      - [15:0] burst code, bit b set for a −1 pulse; [31:16] gap from the ranging marker to the payload in ns
@@ -289,6 +292,12 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
    * - 0x0158
      - LED_CFG2
      - [9:0] listen searchback window in sweep positions
+   * - 0x0160
+     - TRK_CFG0
+     - [4:0] delay-lock loop proportional shift; [12:8] delay-lock loop rate shift; [20:16] carrier loop shift; the itc_trk specification gives their use
+   * - 0x0164
+     - TRK_CFG1
+     - Ratio of the sample rate to the carrier frequency (u0.32), which converts the carrier frequency estimate into the seed of the delay-lock loop rate
 
 Results
 ~~~~~~~

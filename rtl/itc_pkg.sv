@@ -279,6 +279,13 @@ package itc_pkg;
   } acq_cfg_t;
 
   typedef struct packed {
+    logic [4:0] dll_prop_shift;
+    logic [4:0] dll_rate_shift;
+    logic [4:0] carrier_shift;
+    logic [31:0] rate_ratio;
+  } trk_cfg_t;
+
+  typedef struct packed {
     logic [STS_BLOCKS_W-1:0] blocks;
     logic [STS_TOL_W-1:0] tolerance;
     logic [STS_PN_W-1:0] pn_floor;
@@ -320,6 +327,7 @@ package itc_pkg;
     acq_cfg_t acq;
     cir_cfg_t cir;
     fpd_cfg_t fpd;
+    trk_cfg_t trk;
     sts_cfg_t sts;
     pay_cfg_t pay;
     logic [TIMEOUT_W-1:0] pre_timeout;

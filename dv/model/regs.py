@@ -39,6 +39,7 @@ STATUS_BITS = {
     "TB_JUMP": 22,
     "CFG_ERR": 23,
     "ABORTED": 24,
+    "LISTEN_LATE": 25,
 }
 STATUS_MASK = sum(1 << bit for bit in STATUS_BITS.values())
 
@@ -111,6 +112,8 @@ REGISTERS = [
     _config("LED_CFG0", 0x0150, (9, 0), (14, 10), (22, 16), (29, 24)),
     _config("LED_CFG1", 0x0154, (7, 0), (12, 8), (20, 16), (31, 31)),
     _config("LED_CFG2", 0x0158, (9, 0)),
+    _config("TRK_CFG0", 0x0160, (4, 0), (12, 8), (20, 16)),
+    _config("TRK_CFG1", 0x0164, (31, 0)),
     # results
     _result("RX_INFO", 0x0200, (17, 0)),
     _result("RX_TS_LO", 0x0204, (31, 0)),
@@ -129,6 +132,7 @@ REGISTERS = [
     _result("STS_INFO", 0x0250, (17, 0)),
     _result("STS_FP", 0x0254, (10, 0)),
     _result("STS_PEAK", 0x0258, (24, 0)),
+    _result("STS_NOISE", 0x025C, (24, 0)),
     _result("PAY_INFO", 0x0260, (17, 0), (30, 24)),
     _result("TX_INFO", 0x0270, (16, 0)),
     _result("TX_TS_LO", 0x0274, (31, 0)),
@@ -137,6 +141,8 @@ REGISTERS = [
     _result("LED_RESULT", 0x0284, (9, 0), (25, 16), (31, 26)),
     _result("LED_START_LO", 0x0288, (31, 0)),
     _result("LED_START_HI", 0x028C, (7, 0)),
+    _result("NCO_TIME_LO", 0x0290, (31, 0)),
+    _result("NCO_TIME_HI", 0x0294, (7, 0)),
 ]
 BY_NAME = {register.name: register for register in REGISTERS}
 BY_ADDRESS = {register.address: register for register in REGISTERS}
