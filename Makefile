@@ -10,6 +10,8 @@ BUILD_LISTS := $(filter-out $(CHECKER_LIST),$(wildcard rtl/*.f))
 WAIVERS := $(wildcard dv/lint/waivers.vlt)
 FLATTEN := $(PYTHON) dv/itc_env/build.py flatten
 MODEL_TESTS := $(wildcard dv/tests/test_*_stats.py)
+TEST_FILES := $(wildcard dv/tests/test_*.py) $(wildcard dv/unit/*/test_*.py)
+TEST_JOBS ?= $(shell nproc)
 
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 export PYTHONDONTWRITEBYTECODE := 1
@@ -46,9 +48,14 @@ elab:
 	@yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys || { grep -i -e warning -e error $(BUILD)/elab/yosys.log; exit 1; }
 	@echo "elab: itc_top has no latch, loop, undriven or multiply driven net"
 
+# one pytest per test file, as many at once as the machine has cores; -k lets every file run
 test:
 	@mkdir -p $(BUILD)/test
-	$(PYTHON) -m pytest -p no:cacheprovider -q -rfEX --junitxml=$(BUILD)/test/results.xml dv
+	@$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) $(addprefix test-file/,$(TEST_FILES))
+
+test-file/%:
+	@echo "test: $*"
+	@$(PYTHON) -m pytest -p no:cacheprovider -q -rfEX --junitxml=$(BUILD)/test/$(subst /,.,$*).xml $*
 
 model:
 	@test -n "$(MODEL_TESTS)" || { echo "model: no dv/tests/test_*_stats.py"; exit 1; }
