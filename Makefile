@@ -45,7 +45,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@$(FLATTEN) $(TOP_LIST) >$(BUILD)/elab/itc_top.f
 	slang --quiet -Wnone -Wunassigned-variable -Wundriven-net -Werror --top itc_top -f $(BUILD)/elab/itc_top.f
-	@yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys || { grep -i -e warning -e error $(BUILD)/elab/yosys.log; exit 1; }
+	@sed 's|@LIST@|$(BUILD)/elab/itc_top.f|' syn/elab.ys >$(BUILD)/elab/elab.ys
+	@yosys -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys || { grep -i -e warning -e error $(BUILD)/elab/yosys.log; exit 1; }
 	@echo "elab: itc_top has no latch, loop, undriven or multiply driven net"
 
 # one pytest per test file, as many at once as the machine has cores; -k lets every file run

@@ -5,5 +5,7 @@ chk/itc_acq_chk.sv
 chk/itc_cir_chk.sv
 chk/itc_fpd_chk.sv
 chk/itc_sfd_chk.sv
+chk/itc_sts_chk.sv
+chk/itc_dem_chk.sv
 chk/itc_tx_chk.sv
 chk/itc_led_chk.sv

@@ -35,6 +35,7 @@ package itc_pkg;
   localparam int unsigned SYM_W = 16;
   localparam int unsigned GAIN_W = 5;
   localparam int unsigned NCO_W = 32;
+  localparam int unsigned NCO_TURN_W = 16;
   localparam int unsigned SAT_CNT_W = 16;
 
   // channel impulse response
@@ -64,6 +65,14 @@ package itc_pkg;
   localparam int unsigned PAY_SYM_W = 12;
   localparam int unsigned PAY_GAP_W = 16;
   localparam int unsigned CHAN_LEN_W = 6;
+  localparam int unsigned CHAN_LEAD = 1;
+  localparam int unsigned DEM_PIPE_NS = 24;
+  localparam int unsigned CHAN_TAPS = 63;
+  localparam int unsigned DEM_POS_W = 24;
+  localparam int unsigned DEM_TAP_W = 8;
+  localparam int unsigned DEM_Z_W = 26;
+  localparam int unsigned SOFT_W = 6;
+  localparam int unsigned PAY_STEP_W = 11;
 
   // listen
   localparam int unsigned LED_TS_W = 10;
@@ -115,6 +124,8 @@ package itc_pkg;
     logic hold;
     tb_t tag;
     logic [NCO_W-1:0] nco_phase;
+    logic signed [NCO_TURN_W-1:0] nco_turns;
+    logic [NCO_W-1:0] nco_freq;
     rxs_smp_t [LANES-1:0] smp;
   } rxin_stream_t;
 
@@ -139,7 +150,7 @@ package itc_pkg;
     trk_lane_t [LANES-1:0] lane;
   } trk_stream_t;
 
-  // one record per symbol start, time of the tap-0 sample
+  // one record per symbol, issued at its tap-p sample
   typedef struct packed {
     logic valid;
     sym_t sym;
@@ -147,6 +158,7 @@ package itc_pkg;
     mu_t mu;
     logic signed [RATE_W-1:0] rate;
     logic [NCO_W-1:0] nco_phase;
+    logic signed [NCO_TURN_W-1:0] nco_turns;
     logic [NCO_W-1:0] nco_freq;
   } trk_sym_t;
 
@@ -354,6 +366,8 @@ package itc_pkg;
     logic [LED_PULSE_W-1:0] reset_ns;
     logic [LED_IDX_W-1:0] sb_window;
     logic handoff;
+    logic [LED_IDX_W-1:0] last_index;
+    logic [LED_TS_W-1:0] last_phase;
   } led_cfg_t;
 
   // results
@@ -418,6 +432,7 @@ package itc_pkg;
 
   typedef struct packed {
     logic valid;
+    logic late;
     logic [LED_IDX_W-1:0] found_index;
     logic [LED_IDX_W-1:0] max_index;
     logic [LED_ADE_W-1:0] max_value;
@@ -472,6 +487,28 @@ package itc_pkg;
     logic crc_ok;
     logic [PAY_BYTES_W-1:0] bytes;
   } dem_result_t;
+
+  // payload receiver internals: window tap, half-symbol sums, soft pair
+  typedef struct packed {
+    logic signed [DEM_TAP_W-1:0] i;
+    logic signed [DEM_TAP_W-1:0] q;
+  } dem_tap_t;
+
+  typedef struct packed {
+    logic signed [DEM_Z_W-1:0] i;
+    logic signed [DEM_Z_W-1:0] q;
+  } dem_z_t;
+
+  typedef struct packed {
+    logic valid;
+    dem_z_t [1:0] half;
+  } dem_pair_t;
+
+  typedef struct packed {
+    logic valid;
+    logic signed [SOFT_W-1:0] s133;
+    logic signed [SOFT_W-1:0] s171;
+  } dem_soft_t;
 
   typedef struct packed {
     logic req;

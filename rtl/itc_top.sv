@@ -277,6 +277,7 @@ module itc_top
     .ctl_rx_cmd    (ctl_rx_cmd),
     .trk_dem_stream(trk_acq_stream),
     .sfd_dem_result(sfd_ctl_result),
+    .fpd_dem_result(fpd_unit_result),
     .fpd_dem_chan  (fpd_dem_chan),
     .dem_ctl_byte  (dem_ctl_byte),
     .dem_ctl_result(dem_ctl_result)

@@ -1,5 +1,5 @@
-# run from the repository root by make elab, which writes the flattened file list
-read_slang -f build/elab/itc_top.f --top itc_top
+# make elab writes the flattened file list and puts its path in place of @LIST@
+read_slang -f @LIST@ --top itc_top
 hierarchy -check -top itc_top
 proc
 flatten
