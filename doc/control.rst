@@ -19,9 +19,13 @@ Structure
    * - itc_ctl_apb
      - APB4 completer, window read requests and their time-out
    * - itc_ctl_regs
-     - Control registers, STATUS and IRQ_EN, staging configuration, CODE, KEY and TX_BUF windows, command register, read multiplexer
+     - Control registers, STATUS and IRQ_EN, staging configuration, CODE window, command register, read multiplexer
+   * - itc_ctl_key
+     - KEY window, active key and counters, high-water mark and the counter checks
+   * - itc_ctl_buf
+     - TX_BUF and RX_BUF, the transmitter's read port and the decoder's byte writes
    * - itc_ctl_check
-     - Configuration checks, registered
+     - Configuration checks and the listen position count, registered
    * - itc_ctl_seq
      - Timebase register and check, pending start, operation flags, timeouts, active configuration, unit commands, STATUS events, STATE
    * - itc_ctl_res
@@ -77,9 +81,9 @@ Commands to the units use cmd_t.
    * - abort
      - One-cycle pulse in the cycle after the operation ends
 
-abort is pulsed for the receive on every end, the normal end at the timestamp commit included. It is pulsed for the transmit and the listen only when they are ended by an abort command, an error or a timebase jump, because their normal end is reported by the unit itself. An operation that ends before its start pulse gets no abort pulse. start and abort of one command are never high in the same cycle.
+abort is pulsed for the receive on every end, the normal end after its last group included. It is pulsed for the transmit and the listen only when they are ended by an abort command, an error or a timebase jump, because their normal end is reported by the unit itself. An operation that ends before its start pulse gets no abort pulse. start and abort of one command are never high in the same cycle.
 
-An abort command, TB_JUMP, a receive error and TX_LATE all end every operation that runs or waits. A normal end ends only its own operation.
+An abort command, TB_JUMP, a receive error, TX_LATE and LISTEN_LATE all end every operation that runs or waits. LISTEN_LATE is raised by led_ctl_result.late during a listen. A normal end ends only its own operation.
 
 Receive sequencing
 ------------------
@@ -97,13 +101,34 @@ The unit events are taken only while the receive runs, which is from the start p
    * - SFD_TIMEOUT
      - sfd_timeout ≠ 0, detected, no sfd_ctl_match so far or in this cycle, acquisition counter = sfd_timeout
    * - FRAME_TIMEOUT
-     - frame_timeout ≠ 0, no sfd_ctl_result.valid in this cycle, run counter = frame_timeout
+     - frame_timeout ≠ 0, no normal end and no CIR_SHORT in this cycle, run counter = frame_timeout
    * - ADC_GAP
      - rxin_ctl_gap high
    * - CIR_SHORT
      - sfd_ctl_result.valid with cir_short
 
-sfd_ctl_result.valid without cir_short commits the receive group and ends the receive. Only the first acq_ctl_detect of a receive counts. The phase shown in STATE is derived from acq_ctl_detect, cir_ctl_status.acc_count, cir_ctl_status.acc_done, fpd_ctl_result.valid and the group commit, each held from its first pulse until the end of the receive.
+The three groups of a receive commit on these inputs while the receive runs. Each is taken once, on its first valid pulse, and a done flag holds it until the next receive start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Group
+     - Commits on
+     - Expected when
+   * - timestamp
+     - sfd_ctl_result.valid without cir_short
+     - always
+   * - sequence
+     - sts_ctl_result.valid
+     - ctl_rx_cfg.sts.blocks ≠ 0
+   * - payload
+     - dem_ctl_result.valid
+     - ctl_rx_cfg.pay.sym_ns ≠ 0
+
+The receive ends normally in the cycle in which every expected group is done, counting a group that commits in that cycle. A valid pulse of a group that is not expected is ignored. Only the first acq_ctl_detect and the first sfd_ctl_result.valid of a receive count. The phase shown in STATE is derived from acq_ctl_detect, cir_ctl_status.acc_count, cir_ctl_status.acc_done, fpd_ctl_result.valid, the timestamp commit and the normal end, each held from its first pulse until the end of the receive.
+
+dem_ctl_byte.valid writes data to RX_BUF byte index while the receive runs with a payload expected. The write happens at the end of the cycle of the pulse, and there is no other writer. The start of a receive with a payload expected clears all 128 bytes at the end of the cycle of its start pulse.
 
 rf_rx_on is the registered run flag of the receive, so it is high from cycle s to the cycle of the end and low from the cycle of the abort pulse.
 
@@ -126,8 +151,8 @@ fpd_ctl_result is held when its valid pulse arrives during a receive, because th
      - fp_val[0] (the tap before the first path), fp_val[1] (at it) and fp_val[2] (after it), I then Q
    * - CLOCK_OFFSET
      - trk_ctl_result.clock_offset in the commit cycle
-   * - NCO_PHASE, NCO_FREQ_RX
-     - sfd_ctl_result.marker.nco_phase and nco_freq
+   * - NCO_PHASE, NCO_FREQ_RX, NCO_TIME
+     - sfd_ctl_result.centre_phase, centre_freq and centre_time
    * - RX_DIAG
      - rxin_ctl_status.gain and sat_count in the commit cycle. The gain is frozen from lock, so it is the gain at lock
    * - RX_ACC_COUNT
@@ -135,17 +160,54 @@ fpd_ctl_result is held when its valid pulse arrives during a receive, because th
    * - RX_INFO[17]
      - A tb_sync in any cycle of the receive up to and including the commit cycle
 
+The sequence group takes consistent, fp_offset, peak_mag and noise of sts_ctl_result into STS_INFO[17], STS_FP, STS_PEAK and STS_NOISE. The payload group takes crc_ok and bytes of dem_ctl_result into PAY_INFO[17] and PAY_INFO[30:24]. Both carry the frame number of the receive and set their valid bit.
+
 The TX group takes tx_ctl_status.timestamp on ts_valid during a transmit. The listen group takes found_index, max_index, max_value and sweep_start on led_ctl_result.valid during a listen. With TURN, the turnaround time is tx_ctl_status.marker_time + TURN_DELAY, computed when ts_valid arrives.
 
 Configuration mapping
 ---------------------
 
-The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as named in the register map. code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code and the start-of-frame fields with the receive configuration. The check results are registered every cycle from the staging copy. A command is judged at least three cycles after the access cycle of the last staging write, so the registered result is always current.
+The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as named in the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Field
+     - Source
+   * - rx_cfg.trk.dll_prop_shift, dll_rate_shift, carrier_shift
+     - TRK_CFG0[4:0], [12:8], [20:16]
+   * - rx_cfg.trk.rate_ratio
+     - TRK_CFG1
+   * - rx_cfg.sts, tx_cfg.sts: blocks, tolerance, pn_floor
+     - STS_CFG[6:0], [15:8], [31:16]
+   * - rx_cfg.pay, tx_cfg.pay: sym_ns, burst, bytes
+     - PAY_CFG0[11:0], [16:12], [23:17]
+   * - rx_cfg.pay, tx_cfg.pay: burst_code, gap_ns
+     - PAY_CFG1[15:0], [31:16]
+   * - led_cfg.last_index, last_phase
+     - N − 1 and (N − 1)·tstep from LED_CFG0, computed by itc_ctl_check
+
+code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code, the start-of-frame, the sequence and the payload fields with the receive configuration.
+
+The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Two checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The payload layout check is one stage.
+
+KEY window and high-water mark
+------------------------------
+
+itc_ctl_key holds the twelve staging words, the active sts_key_t and the mark H (129 bits). An accepted receive or transmit start loads ctl_sts_key from the staging words at the end of the judging cycle, together with the other active copies, and ctl_sts_key then holds until the next such start. A listen start does not load it.
+
+The first stage registers Ct + K and Cr + K as 129-bit sums from the staging counters and K. The second registers five flags against the current H and the first stage: Ct ≥ H, Cr ≥ H, Ct + K ≤ 2^128, Cr + K ≤ 2^128 and Cr ≥ Ct + K. The sequencer combines them with K = 0 into the counter results for receive, transmit and turnaround. An accepted start with K ≠ 0 loads H with Cr + K for a receive or a turnaround and with Ct + K for a transmit. A write access to key words 0 to 3 clears H at the end of its access cycle. No start can be accepted in that cycle, because a command is judged in the cycle after its own access.
+
+TX_BUF port
+-----------
+
+TX_BUF and RX_BUF are 32 words of flops each. A request on tx_ctl_buf (req with a byte index) is answered in the next cycle on ctl_tx_buf with valid high and the byte as stored at the end of the request cycle. The port serves one request per cycle and ignores whether a transmit runs.
 
 Wrappers
 --------
 
-Every RAM and synchronizer of the design sits behind one of these modules.
+Every RAM, clock gate and synchronizer of the design sits behind one of these modules.
 
 .. list-table::
    :header-rows: 1
@@ -161,10 +223,12 @@ Every RAM and synchronizer of the design sits behind one of these modules.
      - Two flops per bit, reset to zero. Each bit is synchronized on its own, so a multi-bit value must be Gray-coded or held stable
    * - itc_rst_sync
      - Asserts asynchronously with rst_n and releases at the second rising edge after rst_n rises
+   * - itc_clk_gate
+     - gclk follows clk in every cycle whose enable was high at the preceding falling edge of clk and stays low otherwise, so a flop on gclk loads exactly in the cycles in which a flop on clk with that enable would. With ITC_ASAP7_MACROS defined it is the ASAP7 integrated clock gate ICGx1_ASAP7_75t_R with its scan enable tied low
 
 With ITC_ASAP7_MACROS defined, a RAM of more than 4,096 bits is built from ASAP7 macros, fakeram7_128x64 for itc_ram_sp and fakeregfile_128x64 for itc_ram_1r1w, tiled in rows of 128 words and columns of 64 bits. A CIR bank of 128 words by 384 bits takes six macros. Without the define, and for smaller arrays, the behavioural model is used.
 
 Assertions
 ----------
 
-itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, and irq against STATUS and IRQ_EN.
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, and a high-water mark that only grows between clears.

@@ -206,7 +206,7 @@ STATUS bits. Every bit is set by the hardware, cleared by writing one and raises
      - tb_time stepped by other than +192 without tb_sync
    * - 23
      - CFG_ERR
-     - A start was refused because the active configuration is invalid
+     - A start was refused because its staging configuration is invalid or its sequence counters are already used
    * - 24
      - ABORTED
      - An abort command ended an operation
@@ -276,13 +276,13 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [15:0] transmit antenna delay in 1/64 ns, added to the TX timestamp
    * - 0x0140
      - STS_CFG
-     - [6:0] sequence blocks K (0 to 64); [15:8] first-path tolerance in taps; [31:16] sequence peak-to-noise floor
+     - [6:0] sequence blocks K (0 to 64), 0 for a frame without sequence; [15:8] first-path tolerance in taps; [31:16] sequence peak-to-noise floor
    * - 0x0144
      - PAY_CFG0
      - [11:0] payload symbol length in ns, 0 for a frame without payload; [16:12] burst length B (1 to 16); [23:17] payload bytes (0 to 127)
    * - 0x0148
      - PAY_CFG1
-     - [15:0] burst code, bit b set for a −1 pulse; [31:16] gap from the ranging marker to the payload in ns
+     - [15:0] burst code, bit b set for a −1 pulse; [31:16] gap from the ranging marker to the first payload symbol in ns
    * - 0x0150
      - LED_CFG0
      - [9:0] Ts in ns (20 to 1,000); [14:10] tstep in ns (1 to 20); [22:16] Tw in ns (4 to 100); [29:24] PG (1 to 63)
@@ -411,10 +411,10 @@ Windows
      - Preamble code, shadowed; chip k in word k/16, bits [2(k mod 16)+1 : 2(k mod 16)], coded 00 for 0, 01 for +1, 11 for −1 (10 reads back as written and counts as 0)
    * - 0x0500 to 0x052C
      - KEY
-     - Write only, reads zero: sequence key (0x0500 to 0x050C), transmit starting counter (0x0510 to 0x051C) and receive starting counter (0x0520 to 0x052C), least significant word first
+     - Write only, reads zero: sequence key (0x0500 to 0x050C), transmit starting counter (0x0510 to 0x051C) and receive starting counter (0x0520 to 0x052C), least significant word first. Shadowed like the configuration
    * - 0x0800 to 0x087C
      - TX_BUF
-     - Transmit payload, byte n in word n/4, lane n mod 4
+     - Transmit payload, byte n in word n/4, lane n mod 4. Not shadowed
    * - 0x0900 to 0x097C
      - RX_BUF
      - Received payload, read only, same layout
@@ -428,7 +428,31 @@ Windows
      - CIR1
      - Sequence CIR, same layout at 0x6000
 
-The sequence check uses the KEY window as follows once it is built. Every frame with K > 0 takes its starting counter from the window, the transmit counter for a transmit and the receive counter for a receive. One high-water mark per key is shared by both. A start whose counter lies below the mark, or whose K counters would wrap the 128-bit counter, is refused with CFG_ERR, and an accepted start moves the mark to the end of its range at once. A write to the key and a reset clear the mark, so firmware owns the uniqueness of counters across key loads.
+Sequence counters
+~~~~~~~~~~~~~~~~~
+
+Block b of a frame with K > 0 uses the counter value C + b, where C is the starting counter of the operation, so the frame uses the range C to C + K − 1. A transmit takes C from the transmit counter and a receive from the receive counter. A turnaround receive uses the receive counter that its transmit start loaded. Frames with K = 0 use no counter.
+
+The block keeps one high-water mark H for the key, shared by transmit and receive. H is a 129-bit value, so it can hold 2^128. Reset and every write to a key word (0x0500 to 0x050C) set H to 0, whatever the strobes. Counter writes leave H alone. A start with K > 0 is judged against H as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Start
+     - Refused with CFG_ERR when
+     - H after an accepted start
+   * - receive
+     - Cr < H, or Cr + K > 2^128
+     - Cr + K
+   * - transmit
+     - Ct < H, or Ct + K > 2^128
+     - Ct + K
+   * - transmit with TURN
+     - Ct < H, Ct + K > 2^128, Cr < Ct + K, or Cr + K > 2^128
+     - Cr + K
+
+Ct and Cr are the staging transmit and receive counters. A turnaround therefore needs the receive range to lie at or above the end of the transmit range. The mark moves at the end of the cycle in which the start is accepted, before the operation begins, and it is not moved back when the operation later fails or is aborted. A start with K = 0 neither reads nor moves H. Counter values stay unique under one key only while firmware does not rewrite the key, because a key write forgets every range used before it.
 
 .. include:: interface_control.rst
 
@@ -437,5 +461,7 @@ The sequence check uses the KEY window as follows once it is built. Every frame 
 .. include:: interface_receive.rst
 
 .. include:: interface_transmit.rst
+
+.. include:: interface_payload.rst
 
 .. include:: interface_listen.rst

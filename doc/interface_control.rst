@@ -30,12 +30,12 @@ Read data are taken from the register in the cycle in which PREADY is high. A wr
 
 PSTRB selects the bytes of a write. A byte whose strobe is low keeps its old value in a read-write register, clears nothing in STATUS, and is taken as zero in CMD, so a CMD write with PSTRB[0] low issues no command. PPROT[0] and PPROT[2] are not decoded.
 
-Every register and every location of the CODE, KEY and TX_BUF windows resets to zero, except ID. RX_BUF reads as zero.
+Every register and every location of the CODE, KEY, TX_BUF and RX_BUF windows resets to zero, except ID.
 
 Operations
 ----------
 
-Three operations exist: receive, transmit and listen. Only one of them runs or waits at a time. The single exception is the turnaround, in which the receive started by a transmit may run while that transmit finishes. A start is accepted only when no operation runs or waits, and only when the staging configuration passes the checks listed below. An accepted start loads the active configuration from the staging registers and the CODE window, and it copies START_TIME and TURN_DELAY, so later writes to any of them have no effect on that operation.
+Three operations exist: receive, transmit and listen. Only one of them runs or waits at a time. The single exception is the turnaround, in which the receive started by a transmit may run while that transmit finishes. A start is accepted only when no operation runs or waits, and only when the staging configuration passes the checks listed below. An accepted start loads the active configuration from the staging registers and the CODE window, and it copies START_TIME and TURN_DELAY, so later writes to any of them have no effect on that operation. A receive or transmit start also loads the active key and both starting counters from the KEY window.
 
 Cycle numbers below count clock cycles at the ports. Cycle a is the cycle in which PREADY is high for the CMD write.
 
@@ -130,14 +130,38 @@ The receive phase in STATE[7:4] follows the receive pipeline one cycle after eac
      - When the first-path result is ready
    * - 6
      - done
-     - When the timestamp group commits
+     - When the receive ends normally, after its last group
+   * - 7
+     - sequence and payload
+     - When the timestamp group commits and a sequence or payload group is still to come
 
 An error or an abort freezes the phase at the step where the receive stopped, and the phase keeps that value until the next start is accepted.
 
 Receive sequencing
 ------------------
 
-A receive runs from cycle s = c + 1, the first cycle with rf_rx_on high. It ends normally in the cycle in which its timestamp and first-path group commits. Every error listed below ends it in the cycle e in which the error is raised, sets the error's STATUS bit and OP_END at the end of cycle e, and takes rf_rx_on low from cycle e + 1. Results of a receive that ended by an error are not committed.
+A receive runs from cycle s = c + 1, the first cycle with rf_rx_on high. Its result groups are the timestamp group in every receive, the sequence group when K (STS_CFG) is not 0, and the payload group when the PAY_CFG0 symbol length is not 0. Each group commits in the cycle in which its unit reports it during the receive, and only the first report of each counts. The receive ends normally in the cycle in which the last of its groups has committed, so a receive with K = 0 and no payload ends with its timestamp group. The end sets OP_END and takes rf_rx_on low from the next cycle.
+
+Every error listed below ends the receive in the cycle e in which the error is raised, sets the error's STATUS bit and OP_END at the end of cycle e, and takes rf_rx_on low from cycle e + 1. A group that has committed by cycle e stays committed, and the groups still to come are lost. STS_FAIL and CRC_FAIL are not errors. They are set with their group, and the receive continues to its next group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Group
+     - Source
+     - STATUS bits set with the commit
+   * - timestamp
+     - start-of-frame result without CIR short
+     - RX_TS
+   * - sequence
+     - sequence check result
+     - RX_STS, and STS_FAIL when the consistency flag is clear
+   * - payload
+     - payload decoder result
+     - RX_PAYLOAD, and CRC_FAIL when the CRC-32 did not match
+
+A report of a group that the receive does not expect (a sequence result with K = 0, a payload result without payload) is ignored. A receive whose expected group never comes, for example because the frame carries no sequence, ends only by its frame timeout or an abort, so firmware sets RX_FRAME_TIMEOUT for every receive with a sequence or a payload.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +174,7 @@ A receive runs from cycle s = c + 1, the first cycle with rf_rx_on high. It ends
    * - SFD_TIMEOUT
      - d + RX_SFD_TIMEOUT, where d is the cycle in which acquisition was declared, unless the start-of-frame pattern matched in a cycle from d up to and including that one
    * - FRAME_TIMEOUT
-     - s + RX_FRAME_TIMEOUT, unless the timestamp group commits or CIR_SHORT is raised in that cycle or earlier
+     - s + RX_FRAME_TIMEOUT, unless the receive ended normally or CIR_SHORT was raised in that cycle or earlier. The timeout thus bounds the whole frame, its sequence and payload groups included
    * - ADC_GAP
      - The cycle in which the ingest reports a gap in the ADC stream
    * - CIR_SHORT
@@ -163,21 +187,44 @@ Timebase
 
 tb_time is checked in every cycle from the second cycle after the reset release. In a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, and tb_sync is low, TB_JUMP is set at the end of cycle j. It is set whether or not an operation runs, and it ends every operation that runs or waits in cycle j.
 
-A tb_sync in a cycle in which an operation runs sets TS_INVALID. If the operation is a receive, its timestamp group carries RX_INFO[17] set. The operation is not ended. A receive runs in the cycles with rf_rx_on high. A transmit runs from cycle c + 1 until the cycle in which TX_DONE or TX_LATE is raised, and a listen from cycle c + 1 until the cycle in which LISTEN_DONE is raised, both inclusive. A tb_sync while an operation waits for its start time marks nothing, and the start time is then compared with the new timebase.
+A tb_sync in a cycle in which an operation runs sets TS_INVALID. If the operation is a receive, its timestamp group carries RX_INFO[17] set when the tb_sync came up to and including the commit cycle of that group. The operation is not ended. A receive runs in the cycles with rf_rx_on high. A transmit runs from cycle c + 1 until the cycle in which TX_DONE or TX_LATE is raised, and a listen from cycle c + 1 until the cycle in which LISTEN_DONE or LISTEN_LATE is raised, both inclusive. A tb_sync while an operation waits for its start time marks nothing, and the start time is then compared with the new timebase.
 
 Results and interrupts
 ----------------------
 
-A result group commits in one clock edge and then stays unchanged until the next group of the same kind commits. The receive group commits when the timestamp is ready, and the receive ends there. The TX group commits when the transmitter reports the ranging marker, and the listen group when the sweep result is ready.
+A result group commits in one clock edge and then stays unchanged until the next group of the same kind commits. A receive commits its groups as described under receive sequencing. The TX group commits when the transmitter reports the ranging marker, and the listen group when the sweep result is ready.
 
-A read of RX_TS_LO, TX_TS_LO, LED_START_LO or TB_LO captures the matching high word at the end of the access cycle. The HI register returns the captured value, which is zero until the first read of the LO register. A group that commits in the same cycle as the read of its LO word leaves a consistent pair from before the commit.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Registers
+   * - timestamp
+     - RX_INFO, RX_TS, FP_INDEX, FP_TAP, FP_VALUE, PEAK_MAG, NOISE, THRESHOLD, CLOCK_OFFSET, NCO_PHASE, NCO_FREQ_RX, NCO_TIME, RX_DIAG, RX_ACC_COUNT
+   * - sequence
+     - STS_INFO, STS_FP, STS_PEAK, STS_NOISE
+   * - payload
+     - PAY_INFO
+   * - TX
+     - TX_INFO, TX_TS
+   * - listen
+     - LED_INFO, LED_RESULT, LED_START
+
+STS_INFO and PAY_INFO carry the frame number of the receive, as RX_INFO does. PAY_INFO[30:24] is the number of payload bytes that the decoder wrote to RX_BUF.
+
+RX_BUF is written byte by byte while the payload is decoded, before its group commits, so it is the one result that does not change in a single edge. Every byte of RX_BUF is cleared when a receive with a payload starts (the cycle of the start pulse), and byte n of the payload is written when it is decoded, during the receive only. From the commit of a payload group until the next receive with a payload starts, RX_BUF holds the bytes of that group and zero at and above the PAY_INFO byte count. A receive that ends before its payload group commits leaves the bytes it has written.
+
+TX_BUF is not shadowed. The transmitter reads byte n when it encodes that byte, through a read port that answers one cycle after each request with the value at the end of the request cycle. Firmware therefore writes TX_BUF before the transmit start and leaves it alone until TX_DONE. A write during a transmit changes the frame if it lands before the transmitter reads the byte, and a write in the cycle of the read is not seen by that read.
+
+A read of RX_TS_LO, TX_TS_LO, LED_START_LO, NCO_TIME_LO or TB_LO captures the matching high word at the end of the access cycle. The HI register returns the captured value, which is zero until the first read of the LO register. A group that commits in the same cycle as the read of its LO word leaves a consistent pair from before the commit.
 
 STATUS bits are set at the end of the cycle of their event and are visible from the next cycle. irq is high in every cycle in which STATUS and IRQ_EN share a set bit.
 
 Configuration checks
 --------------------
 
-A start whose staging configuration fails any of these checks is refused with CFG_ERR, and nothing starts. The checks read the staging registers as they were one cycle before the command is judged, which always includes every earlier write.
+A start whose staging configuration fails any of these checks is refused with CFG_ERR, and nothing starts. The checks read the staging registers and the high-water mark as they were at the end of cycle a − 1, which always includes every earlier write and the mark moved by every earlier start.
 
 .. list-table::
    :header-rows: 1
@@ -186,13 +233,26 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; the accumulation count is 0 or above 1,024; the peak tap p is N = 8·L or more
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; the accumulation count is 0 or above 1,024; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
-     - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16. With TURN set, also every receive check
+     - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
      - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
 
-The payload layout check is not implemented yet.
+A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Refused when
+   * - receive
+     - B outside 1 to 16; W = 0; S < 2·(8·(B − 1) + W + D_dem); G < 8·L·K + 1,200
+   * - transmit
+     - B outside 1 to 16; S < 16·B; G < 8·L·K
+
+The first receive rule keeps every half-symbol, ⌊S/2⌋, at least as long as the burst spread over the channel window plus the decoder pipeline, so the decoder keeps up with the stream. The gap rule makes the payload begin after the K sequence blocks and at least 1,200 ns (the 400-cycle first-path budget) after them, so the channel window from the first-path search is ready before the first payload symbol. The transmit rules keep every burst at least 8 ns clear of the next half (⌊S/2⌋ ≥ 8·B) and the payload after the sequence. A receive with a sequence needs L ≥ 16, because the correlator cannot load a block code in time for shorter codes.
 
 Collisions
 ----------
@@ -230,7 +290,23 @@ Collisions
    * - tb_sync while an operation runs
      - TS_INVALID is set and the operation continues. A receive's group carries RX_INFO[17]
    * - Write to a shadowed register (0x0100 to 0x01FF, CODE, KEY) during an operation
-     - The staging copy changes and reads back the new value. The running operation keeps its active copy until the next accepted start
+     - The staging copy changes and reads back the new value (KEY reads zero). The running operation keeps its active copy until the next accepted start
+   * - Write to a key word during an operation
+     - The running operation keeps its active key and counters. The high-water mark is cleared at once, so the range of the running operation is no longer guarded
+   * - Start while a receive waits for its sequence or payload group
+     - Refused with BUSY, whatever its counter or layout. The high-water mark and the running receive are unchanged
+   * - Start that fails the counter rule and another check
+     - Refused with CFG_ERR once. The mark is unchanged
+   * - Sequence or payload result in the same cycle as an error or abort that ends the receive
+     - The group commits with its STATUS bits, and the error or ABORTED is set. The receive ends
+   * - Sequence or payload result after the receive has ended
+     - Ignored
+   * - TX_BUF write during a transmit
+     - The byte changes. The frame carries the new value only if the transmitter reads the byte after the write cycle
+   * - RX_BUF read in the cycle in which a decoded byte is written to the same word
+     - Returns the word before the write
+   * - Timed listen start whose time has passed or lies inside the listen lead
+     - LISTEN_LATE and OP_END are set, and no sweep runs
    * - Write to START_TIME or TURN_DELAY while an operation waits
      - No effect on that operation
    * - W1C write to STATUS in the same cycle as a hardware set of the same bit
@@ -243,11 +319,6 @@ Collisions
 Reset
 -----
 
-rst_n clears every control state at once. All registers take their reset values, every operation is dropped without a status bit, rf_rx_on and irq go low and PREADY goes low. The logic leaves reset at the second rising clock edge after rst_n rises. Until then no port accepts a transfer: PREADY stays low, and the ADC stream, tb_time, tb_sync and the front-end inputs are ignored. The contents of the CIR banks and the ADE memory are undefined after reset.
+rst_n clears every control state at once. All registers take their reset values, every operation is dropped without a status bit, rf_rx_on and irq go low and PREADY goes low. The logic leaves reset at the second rising clock edge after rst_n rises. Until then no port accepts a transfer: PREADY stays low, and the ADC stream, tb_time, tb_sync and the front-end inputs are ignored. The high-water mark of the sequence counters is cleared. The contents of the CIR banks and the ADE memory are undefined after reset.
 
 A transfer whose setup phase falls into the reset is answered after the release. The completer starts a transfer in the first cycle after the release in which PSEL is high, whether or not PENABLE is already high, and raises PREADY in the next cycle. Such a transfer sees the reset values.
-
-Not yet implemented
--------------------
-
-The sequence check group (STS_INFO, STS_FP, STS_PEAK), the payload group (PAY_INFO), RX_BUF and the STATUS bits RX_STS, RX_PAYLOAD, STS_FAIL and CRC_FAIL read as zero, because the units that produce them are not part of the design yet. STS_CFG, PAY_CFG0, PAY_CFG1, the KEY window and TX_BUF are stored and read back (except KEY) but not used. A receive ends when its timestamp group commits.

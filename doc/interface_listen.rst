@@ -1,7 +1,7 @@
 Listen mode
 -----------
 
-A listen operation drives the differential energy detector of the front end through one sweep and reports the phase at which the energy of a repeated pulse rises. The detector integrates for Tw at a phase φ in one pulse period (led_int_plus, then led_dump) and for Tw at φ + tstep in the next (led_int_minus). It then presents one comparison bit on led_de, and led_reset clears it for the next pair. The block steps φ over N = ⌈Ts/tstep⌉ positions, repeats the sweep over PG passes and counts the bits that are 1 per position. A sweep lasts PG·N·2·Ts. The unit specification (itc_led) gives the exact edge of every strobe.
+A listen operation drives the differential energy detector of the front end through one sweep and reports the phase at which the energy of a repeated pulse rises. The detector integrates for Tw at a phase φ in one pulse period (led_int_plus, then led_dump) and for Tw at φ + tstep in the next (led_int_minus). It then presents one comparison bit on led_de, and led_reset clears it for the next pair. The block steps φ over N = ⌈Ts/tstep⌉ positions, repeats the sweep over PG passes and counts the bits that are 1 per position. The passes alternate in direction, and the last one always runs downward to position 0, so a sweep lasts exactly 2·PG·N·Ts at every PG and every pair lies inside that span. The unit specification (itc_led) gives the exact edge of every strobe.
 
 Setup and start
 ~~~~~~~~~~~~~~~
@@ -12,7 +12,7 @@ Firmware writes LED_CFG0 to LED_CFG2 and issues CMD with OP 3. WHEN 0 starts at 
 - Ts − Tw − 2·tstep ≥ DE sample delay + reset pulse + 3 ns,
 - Ts + tstep − Tw ≥ dump pulse.
 
-The sweep start T0 is reported in LED_START. For a start at a time it is START_TIME rounded up to the next nanosecond of the strobe ports. A START_TIME that is less than eight cycles ahead when the start reaches the listen unit, or already past, starts the sweep at once instead, and LED_START shows when it began.
+The sweep start T0 is reported in LED_START. For a start at a time it is START_TIME rounded up to the next nanosecond of the strobe ports. A start at a time is late when that nanosecond lies less than eight cycles ahead when the start reaches the listen unit, or has already passed. The difference is read as a signed 40-bit value, as for a transmit, so a START_TIME 2^39 units or more ahead is also late. A late start sets STATUS.LISTEN_LATE and OP_END, ends the operation and runs no sweep. No strobe is driven, rf_listen_on stays low, the listen group does not commit and the ADE window keeps the counts of the previous sweep. A start with WHEN 0 or 2 is never late. The listen unit judges the start in the cycle of its start pulse, c + 1, and in every later cycle until the sweep starts, and STATUS.LISTEN_LATE is set at the end of the third cycle after the judging cycle (c + 4 for a time that had passed at the start pulse).
 
 Port behaviour
 ~~~~~~~~~~~~~~

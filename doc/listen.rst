@@ -61,7 +61,7 @@ Ports
    * - led_ctl_result
      - out
      - led_result_t
-     - Sweep result, valid for one cycle
+     - Sweep result, valid for one cycle, or a one-cycle late pulse for a start that came too late
 
 Every output is driven from a flop.
 
@@ -104,6 +104,12 @@ The fields of led_cfg_t are used as follows. Every duration is in nanoseconds.
    * - handoff
      -
      - Drive led_acq_phase with the found phase
+   * - last_index
+     - N − 1
+     - Highest position, ⌈Ts/tstep⌉ − 1, computed by the control unit
+   * - last_phase
+     - φ_{N−1}
+     - Phase of the highest position, (N − 1)·tstep, computed by the control unit
 
 The control unit refuses a start with a configuration outside these ranges or one that breaks either gap rule, so the sequencer never runs with one. Both rules are in nanoseconds.
 
@@ -115,9 +121,9 @@ The first rule covers the shortest gap between the end of one pair's int_minus a
 Sweep
 -----
 
-A sweep has N = ⌈Ts/tstep⌉ positions with phases φ_i = i·tstep, so φ_i < Ts for every position. The unit never divides. It detects the last position of an upward pass from φ_i + tstep ≥ Ts.
+A sweep has N = ⌈Ts/tstep⌉ positions with phases φ_i = i·tstep, so φ_i < Ts for every position. The unit never divides. It takes N − 1 and φ_{N−1} from the configuration and detects the last position of an upward pass from φ_i + tstep ≥ Ts.
 
-The sweep consists of PG passes of N pairs, numbered j = 0 to PG·N − 1 in time order. Pair j belongs to pass p = ⌊j/N⌋ and, with r = j mod N, measures position i = r when p is even and i = N − 1 − r when p is odd. Even passes therefore run upward and odd passes downward, and consecutive pairs start 2·Ts + tstep, 2·Ts − tstep or, at a turn, 2·Ts apart.
+The sweep consists of PG passes of N pairs, numbered j = 0 to PG·N − 1 in time order. Pair j belongs to pass p = ⌊j/N⌋, and with r = j mod N it measures position i = N − 1 − r when PG − 1 − p is even and i = r when it is odd. The last pass therefore always runs downward and ends at position 0, and the passes before it alternate. With an even PG the sweep begins with an upward pass from position 0, and with an odd PG it begins with a downward pass from position N − 1. Consecutive pairs start 2·Ts + tstep, 2·Ts − tstep or, at a turn, 2·Ts apart, and every pair of positions and passes is measured exactly once.
 
 Pair j has the following edges, in nanoseconds from the sweep start. A pulse from a to b is high in nanoseconds a to b − 1 and is empty when a = b.
 
@@ -146,7 +152,7 @@ Pair j has the following edges, in nanoseconds from the sweep start. A pulse fro
 
 The reset starts with the first cycle after the cycle in which the DE bit is captured. With λ0 the lane of the sweep start (below), nanosecond n sits in lane (n + λ0) mod 3 of its cycle, so R = S + 3 − ((S + λ0) mod 3) and R − S is 1, 2 or 3.
 
-The pair schedule spans 2·PG·N pulse periods, so a sweep lasts PG·N·2·Ts. When PG is odd the last pass runs upward and the last int_minus starts at (2·PG·N − 1)·Ts + N·tstep, which is at or after 2·PG·N·Ts.
+The pair schedule spans 2·PG·N pulse periods, so a sweep lasts exactly 2·PG·N·Ts at every PG. The last pair measures position 0, and its int_minus ends at (2·PG·N − 1)·Ts + tstep + Tw, which the first gap rule keeps below 2·PG·N·Ts − tstep − 3. Every strobe edge and every DE sample therefore lies between T0 and T0 + 2·PG·N·Ts.
 
 DE sample and synchronizer
 --------------------------
@@ -175,12 +181,13 @@ The sweep start T0 is a time on the port's nanosecond grid, and nanosecond n of 
 
 Immediate start (when = WHEN_NOW) in cycle s gives T0 = b(s) and λ0 = 0. WHEN_SYNC is treated like WHEN_NOW, because the control unit turns a start on tb_sync into an immediate start in the cycle after tb_sync. With that control unit, T0 is the tb_time value presented with tb_sync plus 8·192.
 
-Start at a time (when = WHEN_TIME) in cycle s evaluates d(c) = time_at − b(c), read as a signed 40-bit value, for c = s, s + 1 and so on. The sweep starts at the first cycle e with d(e) ≤ 128, with
+Start at a time (when = WHEN_TIME) in cycle s evaluates d(c) = time_at − b(c), read as a signed 40-bit value, for c = s, s + 1 and so on. The decision is taken in the first cycle e with d(e) ≤ 128.
 
-- T0 = b(e) and λ0 = 0 when d(e) ≤ 0,
-- T0 = b(e) + 64·λ0 with λ0 = ⌈d(e)/64⌉ (1 or 2) otherwise.
+- d(e) ≤ −64 is late. No strobe is driven, no ADE location is written, and led_ctl_result.late pulses in cycle e + 3. The unit is idle from that cycle.
+- −64 < d(e) ≤ 0 starts the sweep with T0 = b(e) and λ0 = 0.
+- 0 < d(e) ≤ 128 starts the sweep with T0 = b(e) + 64·λ0, where λ0 = ⌈d(e)/64⌉ (1 or 2).
 
-T0 is thus time_at rounded up to the next nanosecond of the port grid. A time that has passed, or lies fewer than 8 cycles ahead, at the start command gives d(s) ≤ 0 and an immediate start at b(s). So does a timebase step that jumps over the time during the wait. A time_at 2^39 units or more ahead of b(s) reads as passed. led_ctl_result.sweep_start reports T0 in every case.
+T0 is thus time_at rounded up to the next nanosecond of the port grid, and a start is late exactly when that nanosecond lies before b(e). While the timebase advances by 192 every cycle, d falls by 192 per cycle, so a start that is not late in cycle s is never late later. A time that has passed, or lies less than 8·192 − 63 units ahead of ctl_unit_tb in cycle s, gives d(s) ≤ −64 and is late. So is a time that a forward timebase step jumps over during the wait. A time_at 2^39 units or more ahead of b(s) reads as passed and is late. led_ctl_result.sweep_start reports T0 of every sweep that runs.
 
 The lead is counted in cycles, so a timebase step during the wait or the sweep moves the strobes off the new timebase. The control unit flags the operation for it.
 
@@ -189,12 +196,12 @@ ADE memory
 
 ADE_i is the number of pairs at position i whose DE bit was 1, so 0 ≤ ADE_i ≤ PG (eq. 10). Counts are 6 bits wide (LED_ADE_W) and never saturate. The memory is a 128x64 itc_ram_sp with eight counts per word, position i in word ⌊i/8⌋, bits 6·(i mod 8) + 5 to 6·(i mod 8). Bits 63 to 48 are written as zero.
 
-Pass 0 runs upward and writes each word without reading it. A word register collects the counts of the word being filled, starting from zero at every position with i mod 8 = 0, and the whole word is written at every pair, so positions at and above N in the last word read as zero. Every later pass reads the word, adds the DE bit to the position's count and writes it back. Pairs start at least 34 ns (11 cycles) apart, so one read-modify-write never meets the next.
+Pass 0 writes each word without reading it. A word register collects the counts of the word being filled and is written whole at every pair. It starts from zero at the first pair of the pass and whenever the pass enters a new word, which is at i mod 8 = 0 on an upward pass and at i mod 8 = 7 on a downward one. Positions at and above N in the last word therefore read as zero. Every later pass reads the word, adds the DE bit to the position's count and writes it back. Pairs start at least 34 ns (11 cycles) apart, so one read-modify-write never meets the next.
 
 Maximum and searchback
 ----------------------
 
-The maximum M and its index m are taken over the final counts as the last pass writes them. Among equal counts the lowest index wins, whichever way the last pass runs.
+The maximum M and its index m are taken over the final counts as the last pass writes them. Among equal counts the lowest index wins.
 
 The searchback then streams the counts of positions 0 to m, one word per cycle. A position is above when ADE_i ≥ M − 1 (every position is above when M = 0). The found index f is the lowest index of the cluster of above positions that ends at m, where two above positions a < b belong to one cluster when b − a ≤ Wsb, that is when fewer than Wsb positions below the threshold lie between them. Equivalently, f is the highest above position at or below m whose Wsb predecessors f − Wsb to f − 1 are all below, with predecessors before position 0 counting as below. The window is clamped at position 0 and never wraps. The search therefore returns 0 when the cluster reaches position 0, f = m when Wsb = 0, and f = m when no above position lies within Wsb before m.
 
@@ -222,7 +229,7 @@ Result
    * - period_ns (led_acq_phase)
      - Ts
 
-led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. Let cD be the output cycle whose ending edge captures the last DE bit and cL the last cycle with rf_listen_on high. The result is valid in cycle max(cD + 10 + ⌊m/8⌋, cL + 1), so it never comes before the strobes have ended. With N ≤ 64 that is at most 17 cycles after cD unless a long reset pulse runs later.
+led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. led_ctl_result.late is high for one cycle for a late start and is never high together with valid. A late start leaves the other fields, the ADE memory and its readout as they were. Let cD be the output cycle whose ending edge captures the last DE bit and cL the last cycle with rf_listen_on high. The result is valid in cycle max(cD + 10 + ⌊m/8⌋, cL + 1), so it never comes before the strobes have ended. With N ≤ 64 that is at most 17 cycles after cD unless a long reset pulse runs later.
 
 The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) has its last pair at position 0 with S = 39,935 + Dde ns, and the gap rule limits Dde to 57 ns. The result therefore comes at most about 40,035 ns after T0, well within 40 µs plus 64 cycles.
 
@@ -273,6 +280,9 @@ Latencies and constants
    * - Last DE capture to result
      - 10 + ⌊m/8⌋ cycles
      - from cD, or cL + 1 if later
+   * - Late decision to late pulse
+     - 3 cycles
+     - from the cycle e whose d(e) is judged
    * - Nanosecond count width
      - 28 bits
      - covers 2·63·1,000·1,000 ns with margin

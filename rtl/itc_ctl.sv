@@ -57,35 +57,56 @@ module itc_ctl
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic         [APB_DATA_W-1:0] reg_apb_rdata;
-  logic                          reg_apb_err;
-  logic         [APB_ADDR_W-1:0] apb_reg_addr;
-  cir_apb_req_t                  reg_apb_cir;
-  led_rd_req_t                   reg_apb_ade;
-  logic                          apb_reg_read;
-  logic                          apb_reg_write;
-  logic         [APB_DATA_W-1:0] res_reg_rdata;
+  logic         [       APB_DATA_W-1:0] reg_apb_rdata;
+  logic                                 reg_apb_err;
+  logic         [       APB_ADDR_W-1:0] apb_reg_addr;
+  cir_apb_req_t                         reg_apb_cir;
+  led_rd_req_t                          reg_apb_ade;
+  logic                                 apb_reg_read;
+  logic                                 apb_reg_write;
+  logic         [       APB_DATA_W-1:0] res_reg_rdata;
 
-  ctl_cmd_t                      reg_seq_cmd;
-  tb_t                           reg_seq_start_time;
-  logic         [    WORD_W-1:0] reg_seq_turn_delay;
-  rx_cfg_t                       reg_stg_rx_cfg;
-  tx_cfg_t                       reg_stg_tx_cfg;
-  led_cfg_t                      reg_stg_led_cfg;
-  logic                          chk_seq_rx_ok;
-  logic                          chk_seq_tx_ok;
-  logic                          chk_seq_led_ok;
+  ctl_cmd_t                             reg_seq_cmd;
+  tb_t                                  reg_seq_start_time;
+  logic         [           WORD_W-1:0] reg_seq_turn_delay;
+  rx_cfg_t                              reg_stg_rx_cfg;
+  tx_cfg_t                              reg_stg_tx_cfg;
+  led_cfg_t                             reg_stg_led_cfg;
+  logic                                 chk_seq_rx_ok;
+  logic                                 chk_seq_tx_ok;
+  logic                                 chk_seq_led_ok;
+  logic         [        LED_IDX_W-1:0] chk_seq_led_last_index;
+  logic         [         LED_TS_W-1:0] chk_seq_led_last_phase;
+  led_cfg_t                             stg_led_cfg;
 
-  logic         [    WORD_W-1:0] seq_reg_status_set;
-  logic         [    WORD_W-1:0] seq_reg_state;
-  logic                          seq_res_fpd_take;
-  logic                          seq_res_rx_commit;
-  logic         [   FRAME_W-1:0] seq_res_rx_frame;
-  logic                          seq_res_rx_invalid;
-  logic                          seq_res_tx_commit;
-  logic         [   FRAME_W-1:0] seq_res_tx_frame;
-  logic                          seq_res_led_commit;
-  logic         [   FRAME_W-1:0] seq_res_led_frame;
+  logic                                 reg_key_write;
+  logic                                 reg_buf_write;
+  logic         [$clog2(KEY_WORDS)-1:0] reg_key_index;
+  logic         [$clog2(BUF_WORDS)-1:0] reg_buf_index;
+  logic         [           WORD_W-1:0] reg_wdata;
+  logic         [           WORD_W-1:0] reg_wmask;
+  logic         [           WORD_W-1:0] buf_reg_tx_rdata;
+  logic         [           WORD_W-1:0] buf_reg_rx_rdata;
+  logic                                 key_seq_rx_ok;
+  logic                                 key_seq_tx_ok;
+  logic                                 key_seq_turn_ok;
+  logic                                 seq_key_load;
+  logic                                 seq_key_rx_range;
+  logic                                 seq_buf_rx_write;
+  logic                                 seq_buf_rx_clear;
+
+  logic         [           WORD_W-1:0] seq_reg_status_set;
+  logic         [           WORD_W-1:0] seq_reg_state;
+  logic                                 seq_res_fpd_take;
+  logic                                 seq_res_rx_commit;
+  logic         [          FRAME_W-1:0] seq_res_rx_frame;
+  logic                                 seq_res_rx_invalid;
+  logic                                 seq_res_sts_commit;
+  logic                                 seq_res_pay_commit;
+  logic                                 seq_res_tx_commit;
+  logic         [          FRAME_W-1:0] seq_res_tx_frame;
+  logic                                 seq_res_led_commit;
+  logic         [          FRAME_W-1:0] seq_res_led_frame;
 
   // apb completer
   itc_ctl_apb u_apb (
@@ -127,6 +148,14 @@ module itc_ctl
       .reg_apb_cir       (reg_apb_cir),
       .reg_apb_ade       (reg_apb_ade),
       .res_reg_rdata     (res_reg_rdata),
+      .reg_key_write     (reg_key_write),
+      .reg_buf_write     (reg_buf_write),
+      .reg_key_index     (reg_key_index),
+      .reg_buf_index     (reg_buf_index),
+      .reg_wdata         (reg_wdata),
+      .reg_wmask         (reg_wmask),
+      .buf_reg_tx_rdata  (buf_reg_tx_rdata),
+      .buf_reg_rx_rdata  (buf_reg_rx_rdata),
       .ctl_unit_tb       (ctl_unit_tb),
       .seq_reg_state     (seq_reg_state),
       .seq_reg_status_set(seq_reg_status_set),
@@ -141,14 +170,56 @@ module itc_ctl
 
   // configuration checks
   itc_ctl_check u_check (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_chk_rx_cfg (reg_stg_rx_cfg),
-      .reg_chk_tx_cfg (reg_stg_tx_cfg),
-      .reg_chk_led_cfg(reg_stg_led_cfg),
-      .chk_seq_rx_ok  (chk_seq_rx_ok),
-      .chk_seq_tx_ok  (chk_seq_tx_ok),
-      .chk_seq_led_ok (chk_seq_led_ok)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reg_chk_rx_cfg        (reg_stg_rx_cfg),
+      .reg_chk_tx_cfg        (reg_stg_tx_cfg),
+      .reg_chk_led_cfg       (reg_stg_led_cfg),
+      .chk_seq_rx_ok         (chk_seq_rx_ok),
+      .chk_seq_tx_ok         (chk_seq_tx_ok),
+      .chk_seq_led_ok        (chk_seq_led_ok),
+      .chk_seq_led_last_index(chk_seq_led_last_index),
+      .chk_seq_led_last_phase(chk_seq_led_last_phase)
+  );
+
+  always_comb begin
+    stg_led_cfg            = reg_stg_led_cfg;
+    stg_led_cfg.last_index = chk_seq_led_last_index;
+    stg_led_cfg.last_phase = chk_seq_led_last_phase;
+  end
+
+  // key window and counter checks
+  itc_ctl_key u_key (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_key_write   (reg_key_write),
+      .reg_key_index   (reg_key_index),
+      .reg_wdata       (reg_wdata),
+      .reg_wmask       (reg_wmask),
+      .reg_key_blocks  (reg_stg_rx_cfg.sts.blocks),
+      .seq_key_load    (seq_key_load),
+      .seq_key_rx_range(seq_key_rx_range),
+      .ctl_sts_key     (ctl_sts_key),
+      .key_seq_rx_ok   (key_seq_rx_ok),
+      .key_seq_tx_ok   (key_seq_tx_ok),
+      .key_seq_turn_ok (key_seq_turn_ok)
+  );
+
+  // payload buffers
+  itc_ctl_buf u_buf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_buf_write   (reg_buf_write),
+      .reg_buf_index   (reg_buf_index),
+      .reg_wdata       (reg_wdata),
+      .reg_wmask       (reg_wmask),
+      .buf_reg_tx_rdata(buf_reg_tx_rdata),
+      .buf_reg_rx_rdata(buf_reg_rx_rdata),
+      .tx_ctl_buf      (tx_ctl_buf),
+      .ctl_tx_buf      (ctl_tx_buf),
+      .seq_buf_rx_write(seq_buf_rx_write),
+      .seq_buf_rx_clear(seq_buf_rx_clear),
+      .dem_ctl_byte    (dem_ctl_byte)
   );
 
   // sequencing
@@ -162,10 +233,13 @@ module itc_ctl
       .reg_seq_turn_delay(reg_seq_turn_delay),
       .reg_stg_rx_cfg    (reg_stg_rx_cfg),
       .reg_stg_tx_cfg    (reg_stg_tx_cfg),
-      .reg_stg_led_cfg   (reg_stg_led_cfg),
+      .reg_stg_led_cfg   (stg_led_cfg),
       .chk_seq_rx_ok     (chk_seq_rx_ok),
       .chk_seq_tx_ok     (chk_seq_tx_ok),
       .chk_seq_led_ok    (chk_seq_led_ok),
+      .key_seq_rx_ok     (key_seq_rx_ok),
+      .key_seq_tx_ok     (key_seq_tx_ok),
+      .key_seq_turn_ok   (key_seq_turn_ok),
       .rxin_ctl_gap      (rxin_ctl_gap),
       .acq_ctl_detect    (acq_ctl_detect.valid),
       .cir_ctl_acc_done  (cir_ctl_status.acc_done),
@@ -179,6 +253,12 @@ module itc_ctl
       .tx_ctl_ts_valid   (tx_ctl_status.ts_valid),
       .tx_ctl_marker_time(tx_ctl_status.marker_time),
       .led_ctl_valid     (led_ctl_result.valid),
+      .led_ctl_late      (led_ctl_result.late),
+      .sts_ctl_valid     (sts_ctl_result.valid),
+      .sts_ctl_consistent(sts_ctl_result.consistent),
+      .dem_ctl_valid     (dem_ctl_result.valid),
+      .dem_ctl_crc_ok    (dem_ctl_result.crc_ok),
+      .dem_ctl_byte_valid(dem_ctl_byte.valid),
       .ctl_unit_tb       (ctl_unit_tb),
       .ctl_rx_cfg        (ctl_rx_cfg),
       .ctl_tx_cfg        (ctl_tx_cfg),
@@ -189,8 +269,14 @@ module itc_ctl
       .rf_rx_on          (rf_rx_on),
       .seq_reg_status_set(seq_reg_status_set),
       .seq_reg_state     (seq_reg_state),
+      .seq_key_load      (seq_key_load),
+      .seq_key_rx_range  (seq_key_rx_range),
+      .seq_buf_rx_write  (seq_buf_rx_write),
+      .seq_buf_rx_clear  (seq_buf_rx_clear),
       .seq_res_fpd_take  (seq_res_fpd_take),
       .seq_res_rx_commit (seq_res_rx_commit),
+      .seq_res_sts_commit(seq_res_sts_commit),
+      .seq_res_pay_commit(seq_res_pay_commit),
       .seq_res_rx_frame  (seq_res_rx_frame),
       .seq_res_rx_invalid(seq_res_rx_invalid),
       .seq_res_tx_commit (seq_res_tx_commit),
@@ -201,32 +287,34 @@ module itc_ctl
 
   // committed result groups
   itc_ctl_res u_res (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .apb_reg_addr      (apb_reg_addr),
-      .apb_reg_read      (apb_reg_read),
-      .res_reg_rdata     (res_reg_rdata),
-      .seq_res_fpd_take  (seq_res_fpd_take),
-      .seq_res_rx_commit (seq_res_rx_commit),
-      .seq_res_rx_frame  (seq_res_rx_frame),
-      .seq_res_rx_invalid(seq_res_rx_invalid),
-      .seq_res_tx_commit (seq_res_tx_commit),
-      .seq_res_tx_frame  (seq_res_tx_frame),
-      .seq_res_led_commit(seq_res_led_commit),
-      .seq_res_led_frame (seq_res_led_frame),
-      .fpd_ctl_result    (fpd_ctl_result),
-      .sfd_ctl_timestamp (sfd_ctl_result.timestamp),
-      .sfd_ctl_nco_phase (sfd_ctl_result.marker.nco_phase),
-      .sfd_ctl_nco_freq  (sfd_ctl_result.marker.nco_freq),
-      .trk_ctl_result    (trk_ctl_result),
-      .rxin_ctl_gain     (rxin_ctl_status.gain),
-      .rxin_ctl_sat_count(rxin_ctl_status.sat_count),
-      .cir_ctl_acc_count (cir_ctl_status.acc_count),
-      .tx_ctl_timestamp  (tx_ctl_status.timestamp),
-      .led_ctl_result    (led_ctl_result)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_reg_addr        (apb_reg_addr),
+      .apb_reg_read        (apb_reg_read),
+      .res_reg_rdata       (res_reg_rdata),
+      .seq_res_fpd_take    (seq_res_fpd_take),
+      .seq_res_rx_commit   (seq_res_rx_commit),
+      .seq_res_rx_frame    (seq_res_rx_frame),
+      .seq_res_rx_invalid  (seq_res_rx_invalid),
+      .seq_res_sts_commit  (seq_res_sts_commit),
+      .seq_res_pay_commit  (seq_res_pay_commit),
+      .seq_res_tx_commit   (seq_res_tx_commit),
+      .seq_res_tx_frame    (seq_res_tx_frame),
+      .seq_res_led_commit  (seq_res_led_commit),
+      .seq_res_led_frame   (seq_res_led_frame),
+      .fpd_ctl_result      (fpd_ctl_result),
+      .sfd_ctl_timestamp   (sfd_ctl_result.timestamp),
+      .sfd_ctl_centre_time (sfd_ctl_result.centre_time),
+      .sfd_ctl_centre_phase(sfd_ctl_result.centre_phase),
+      .sfd_ctl_centre_freq (sfd_ctl_result.centre_freq),
+      .trk_ctl_result      (trk_ctl_result),
+      .rxin_ctl_gain       (rxin_ctl_status.gain),
+      .rxin_ctl_sat_count  (rxin_ctl_status.sat_count),
+      .cir_ctl_acc_count   (cir_ctl_status.acc_count),
+      .tx_ctl_timestamp    (tx_ctl_status.timestamp),
+      .led_ctl_result      (led_ctl_result),
+      .sts_ctl_result      (sts_ctl_result),
+      .dem_ctl_result      (dem_ctl_result)
   );
-
-  assign ctl_sts_key = '0;
-  assign ctl_tx_buf  = '0;
 
 endmodule

@@ -1,5 +1,6 @@
 module itc_ctl_check
   import itc_pkg::*;
+  import itc_ctl_pkg::*;
 (
     input  logic     clk,
     input  logic     rst_n,
@@ -11,7 +12,10 @@ module itc_ctl_check
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     chk_seq_rx_ok,
     output logic     chk_seq_tx_ok,
-    output logic     chk_seq_led_ok
+    output logic     chk_seq_led_ok,
+
+    output logic [LED_IDX_W-1:0] chk_seq_led_last_index,
+    output logic [ LED_TS_W-1:0] chk_seq_led_last_phase
 );
 
   localparam int unsigned LED_TS_MIN = 20;
@@ -23,21 +27,58 @@ module itc_ctl_check
   localparam int unsigned LED_PG_MIN = 1;
   localparam int unsigned LED_CAPTURE_NS = 3;
   localparam int unsigned GAP_W = LED_TS_W + 2;
+  localparam int unsigned HALF_W = PAY_SYM_W + 1;
+  localparam int unsigned SEQ_NS_W = PAY_GAP_W + 3;
+  localparam int unsigned SPLIT = LED_TS_W / 2;
+  localparam int unsigned STS_CODE_LEN_MIN = 16;
 
-  logic                    rx_code_ok;
-  logic                    rx_sfd_ok;
-  logic                    rx_acc_ok;
-  logic                    rx_peak_ok;
-  logic                    tx_code_ok;
-  logic                    tx_sfd_ok;
-  logic                    tx_npre_ok;
-  logic                    led_range_ok;
-  logic                    led_gap_ok;
-  logic signed [GAP_W-1:0] led_gap_low;
-  logic signed [GAP_W-1:0] led_gap_low_need;
-  logic signed [GAP_W-1:0] led_gap_high;
-  logic signed [GAP_W-1:0] led_gap_high_need;
-  logic        [TAP_W-1:0] rx_symbol_taps;
+  logic                          rx_code_ok;
+  logic                          rx_sfd_ok;
+  logic                          rx_acc_ok;
+  logic                          rx_peak_ok;
+  logic                          tx_code_ok;
+  logic                          tx_sfd_ok;
+  logic                          tx_npre_ok;
+  logic                          led_range_ok;
+  logic                          led_gap_ok;
+  logic signed [      GAP_W-1:0] led_gap_low;
+  logic signed [      GAP_W-1:0] led_gap_low_need;
+  logic signed [      GAP_W-1:0] led_gap_high;
+  logic signed [      GAP_W-1:0] led_gap_high_need;
+  logic        [      TAP_W-1:0] rx_symbol_taps;
+  logic                          rx_blocks_ok;
+  logic                          rx_pay_ok;
+  logic                          tx_blocks_ok;
+  logic                          tx_pay_ok;
+  logic        [   SEQ_NS_W-1:0] rx_sequence_ns;
+  logic        [   SEQ_NS_W-1:0] tx_sequence_ns;
+  logic        [     HALF_W-2:0] rx_half_need;
+  logic        [     HALF_W-2:0] tx_half_need;
+
+  // listen position count
+  logic        [   LED_TS_W-1:0] led_dividend;
+  logic        [LED_TSTEP_W-1:0] led_divisor;
+  logic        [   LED_TS_W-1:0] led_quotient;
+  logic        [LED_TSTEP_W-1:0] led_remainder;
+  logic        [   LED_TS_W-1:0] div_dividend_s1;
+  logic        [LED_TSTEP_W-1:0] div_divisor_s1;
+  logic        [   LED_TS_W-1:0] div_quotient_s1;
+  logic        [LED_TSTEP_W-1:0] div_remainder_s1;
+  logic        [   LED_TS_W-1:0] div_quotient_s2;
+  logic        [LED_TSTEP_W-1:0] div_remainder_s2;
+
+  // one restoring step; a remainder that is not below the divisor only comes from
+  // a zero divisor, which the listen checks refuse
+  function automatic logic [LED_TSTEP_W:0] divide_step(input logic [LED_TSTEP_W-1:0] remainder,
+                                                       input logic dividend_bit,
+                                                       input logic [LED_TSTEP_W-1:0] divisor);
+    logic [LED_TSTEP_W:0] trial;
+    trial = {remainder, dividend_bit};
+    if (trial >= {1'b0, divisor}) begin
+      return {1'b1, LED_TSTEP_W'(trial - {1'b0, divisor})};
+    end
+    return {1'b0, trial[LED_TSTEP_W-1:0]};
+  endfunction
 
   // receive: chips beyond L arrive masked, so any set bit is a nonzero chip
   assign rx_code_ok = reg_chk_rx_cfg.code.len >= CODE_LEN_W'(CODE_LEN_MIN)
@@ -49,6 +90,33 @@ module itc_ctl_check
 
   assign rx_symbol_taps = TAP_W'(reg_chk_rx_cfg.code.len) * TAP_W'(CHIP_NS);
   assign rx_peak_ok = reg_chk_rx_cfg.cir.peak_tap < rx_symbol_taps;
+
+  // sequence blocks and payload layout
+  assign rx_blocks_ok = reg_chk_rx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX)
+                     && (reg_chk_rx_cfg.sts.blocks == '0
+                         || reg_chk_rx_cfg.code.len >= CODE_LEN_W'(STS_CODE_LEN_MIN));
+  assign rx_sequence_ns = SEQ_NS_W'(reg_chk_rx_cfg.code.len) * SEQ_NS_W'(reg_chk_rx_cfg.sts.blocks)
+                          * SEQ_NS_W'(CHIP_NS);
+  assign rx_half_need = PAY_SYM_W'(reg_chk_rx_cfg.pay.burst) * PAY_SYM_W'(CHIP_NS)
+                        - PAY_SYM_W'(CHIP_NS) + PAY_SYM_W'(reg_chk_rx_cfg.fpd.chan_window)
+                        + PAY_SYM_W'(DEM_PIPE_NS);
+  assign rx_pay_ok = reg_chk_rx_cfg.pay.sym_ns == '0
+                  || (reg_chk_rx_cfg.pay.burst != '0
+                      && reg_chk_rx_cfg.pay.burst <= BURST_W'(BURST_MAX)
+                      && reg_chk_rx_cfg.fpd.chan_window != '0
+                      && HALF_W'(reg_chk_rx_cfg.pay.sym_ns) >= {rx_half_need, 1'b0}
+                      && SEQ_NS_W'(reg_chk_rx_cfg.pay.gap_ns)
+                         >= rx_sequence_ns + SEQ_NS_W'(FP_LATENCY_NS));
+
+  assign tx_blocks_ok = reg_chk_tx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX);
+  assign tx_sequence_ns = SEQ_NS_W'(reg_chk_tx_cfg.code.len) * SEQ_NS_W'(reg_chk_tx_cfg.sts.blocks)
+                          * SEQ_NS_W'(CHIP_NS);
+  assign tx_half_need = PAY_SYM_W'(reg_chk_tx_cfg.pay.burst) * PAY_SYM_W'(CHIP_NS);
+  assign tx_pay_ok = reg_chk_tx_cfg.pay.sym_ns == '0
+                  || (reg_chk_tx_cfg.pay.burst != '0
+                      && reg_chk_tx_cfg.pay.burst <= BURST_W'(BURST_MAX)
+                      && HALF_W'(reg_chk_tx_cfg.pay.sym_ns) >= {tx_half_need, 1'b0}
+                      && SEQ_NS_W'(reg_chk_tx_cfg.pay.gap_ns) >= tx_sequence_ns);
 
   // transmit
   assign tx_code_ok = reg_chk_tx_cfg.code.len >= CODE_LEN_W'(CODE_LEN_MIN)
@@ -87,9 +155,59 @@ module itc_ctl_check
       chk_seq_tx_ok  <= 1'b0;
       chk_seq_led_ok <= 1'b0;
     end else begin
-      chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok;
-      chk_seq_tx_ok  <= tx_code_ok && tx_sfd_ok && tx_npre_ok;
+      chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_blocks_ok && rx_pay_ok;
+      chk_seq_tx_ok <= tx_code_ok && tx_sfd_ok && tx_npre_ok && tx_blocks_ok && tx_pay_ok;
       chk_seq_led_ok <= led_range_ok && led_gap_ok;
+    end
+  end
+
+  // N - 1 = (Ts - 1) / tstep over two stages of five quotient bits
+  assign led_dividend = reg_chk_led_cfg.ts_ns - LED_TS_W'(1);
+  assign led_divisor  = reg_chk_led_cfg.tstep_ns;
+
+  always_comb begin
+    logic [LED_TSTEP_W:0] step;
+    led_quotient  = '0;
+    led_remainder = '0;
+    for (int k = LED_TS_W - 1; k >= SPLIT; k--) begin
+      step            = divide_step(led_remainder, led_dividend[k], led_divisor);
+      led_quotient[k] = step[LED_TSTEP_W];
+      led_remainder   = step[LED_TSTEP_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_dividend_s1  <= '0;
+      div_divisor_s1   <= '0;
+      div_quotient_s1  <= '0;
+      div_remainder_s1 <= '0;
+    end else begin
+      div_dividend_s1  <= led_dividend;
+      div_divisor_s1   <= led_divisor;
+      div_quotient_s1  <= led_quotient;
+      div_remainder_s1 <= led_remainder;
+    end
+  end
+
+  always_comb begin
+    logic [LED_TSTEP_W:0] step;
+    div_quotient_s2  = div_quotient_s1;
+    div_remainder_s2 = div_remainder_s1;
+    for (int k = SPLIT - 1; k >= 0; k--) begin
+      step               = divide_step(div_remainder_s2, div_dividend_s1[k], div_divisor_s1);
+      div_quotient_s2[k] = step[LED_TSTEP_W];
+      div_remainder_s2   = step[LED_TSTEP_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_seq_led_last_index <= '0;
+      chk_seq_led_last_phase <= '0;
+    end else begin
+      chk_seq_led_last_index <= div_quotient_s2;
+      chk_seq_led_last_phase <= div_dividend_s1 - LED_TS_W'(div_remainder_s2);
     end
   end
 

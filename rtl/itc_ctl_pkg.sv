@@ -22,7 +22,7 @@ package itc_ctl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TB_HI = 16'h0024;
 
   // configuration words from 0x0100, one entry per word index
-  localparam int unsigned CFG_WORDS = 23;
+  localparam int unsigned CFG_WORDS = 26;
   localparam logic [APB_ADDR_W-1:0] CFG_BASE = 16'h0100;
   localparam int unsigned CFG_CODE = 0;
   localparam int unsigned CFG_SFD_PATTERN = 1;
@@ -40,11 +40,16 @@ package itc_ctl_pkg;
   localparam int unsigned CFG_SFD_TIMEOUT = 13;
   localparam int unsigned CFG_FRAME_TIMEOUT = 14;
   localparam int unsigned CFG_TX_ANT_DELAY = 15;
+  localparam int unsigned CFG_STS = 16;
+  localparam int unsigned CFG_PAY0 = 17;
+  localparam int unsigned CFG_PAY1 = 18;
   localparam int unsigned CFG_LED0 = 20;
   localparam int unsigned CFG_LED1 = 21;
   localparam int unsigned CFG_LED2 = 22;
+  localparam int unsigned CFG_TRK0 = 24;
+  localparam int unsigned CFG_TRK1 = 25;
 
-  // writable bits per configuration word, zero for the hole at 0x014C
+  // writable bits per configuration word, zero for the holes at 0x014C and 0x015C
   localparam logic [WORD_W-1:0] CFG_MASK[CFG_WORDS] = '{
       32'h1F0F_FF7F,
       32'hFFFF_FFFF,
@@ -68,7 +73,10 @@ package itc_ctl_pkg;
       32'h0000_0000,
       32'h3F7F_7FFF,
       32'h801F_1FFF,
-      32'h0000_03FF
+      32'h0000_03FF,
+      32'h0000_0000,
+      32'h001F_1F1F,
+      32'hFFFF_FFFF
   };
 
   // result registers
@@ -89,6 +97,7 @@ package itc_ctl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STS_INFO = 16'h0250;
   localparam logic [APB_ADDR_W-1:0] REG_STS_FP = 16'h0254;
   localparam logic [APB_ADDR_W-1:0] REG_STS_PEAK = 16'h0258;
+  localparam logic [APB_ADDR_W-1:0] REG_STS_NOISE = 16'h025C;
   localparam logic [APB_ADDR_W-1:0] REG_PAY_INFO = 16'h0260;
   localparam logic [APB_ADDR_W-1:0] REG_TX_INFO = 16'h0270;
   localparam logic [APB_ADDR_W-1:0] REG_TX_TS_LO = 16'h0274;
@@ -97,17 +106,20 @@ package itc_ctl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LED_RESULT = 16'h0284;
   localparam logic [APB_ADDR_W-1:0] REG_LED_START_LO = 16'h0288;
   localparam logic [APB_ADDR_W-1:0] REG_LED_START_HI = 16'h028C;
+  localparam logic [APB_ADDR_W-1:0] REG_NCO_TIME_LO = 16'h0290;
+  localparam logic [APB_ADDR_W-1:0] REG_NCO_TIME_HI = 16'h0294;
 
-  // result addresses that hold a register, including the groups without a source yet
+  // result addresses that hold a register
   function automatic logic result_mapped(input logic [APB_ADDR_W-1:0] addr);
     unique case (addr)
       REG_RX_INFO, REG_RX_TS_LO, REG_RX_TS_HI, REG_FP_INDEX, REG_FP_TAP,
       REG_FP_VALUE, REG_FP_VALUE + 16'd4, REG_FP_VALUE + 16'd8, REG_FP_VALUE + 16'd12,
       REG_FP_VALUE + 16'd16, REG_FP_VALUE + 16'd20, REG_PEAK_MAG, REG_NOISE, REG_THRESHOLD,
       REG_CLOCK_OFFSET, REG_NCO_PHASE, REG_NCO_FREQ_RX, REG_RX_DIAG, REG_RX_ACC_COUNT,
-      REG_STS_INFO, REG_STS_FP, REG_STS_PEAK, REG_PAY_INFO,
+      REG_STS_INFO, REG_STS_FP, REG_STS_PEAK, REG_STS_NOISE, REG_PAY_INFO,
       REG_TX_INFO, REG_TX_TS_LO, REG_TX_TS_HI,
-      REG_LED_INFO, REG_LED_RESULT, REG_LED_START_LO, REG_LED_START_HI:
+      REG_LED_INFO, REG_LED_RESULT, REG_LED_START_LO, REG_LED_START_HI,
+      REG_NCO_TIME_LO, REG_NCO_TIME_HI:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -119,18 +131,25 @@ package itc_ctl_pkg;
   localparam int unsigned CHIPS_PER_WORD = WORD_W / 2;
   localparam logic [APB_ADDR_W-1:0] WIN_KEY = 16'h0500;
   localparam int unsigned KEY_WORDS = 12;
+  localparam int unsigned KEY_SECRET_WORDS = 4;
+  localparam int unsigned COUNTER_WORDS = AES_W / WORD_W;
   localparam logic [APB_ADDR_W-1:0] WIN_TX_BUF = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] WIN_RX_BUF = 16'h0900;
   localparam int unsigned BUF_WORDS = 32;
+  localparam int unsigned BUF_BYTES = BUF_WORDS * BYTES_PER_WORD;
   localparam logic [APB_ADDR_W-1:0] WIN_ADE = 16'h1000;
   localparam logic [APB_ADDR_W-1:0] WIN_CIR = 16'h4000;
 
-  // status bits; the sequence and payload bits have no source yet
+  // status bits
   localparam int unsigned ST_RX_TS = 0;
+  localparam int unsigned ST_RX_STS = 1;
+  localparam int unsigned ST_RX_PAYLOAD = 2;
   localparam int unsigned ST_TX_DONE = 3;
   localparam int unsigned ST_LISTEN_DONE = 4;
   localparam int unsigned ST_OP_END = 5;
   localparam int unsigned ST_BUSY = 8;
+  localparam int unsigned ST_STS_FAIL = 9;
+  localparam int unsigned ST_CRC_FAIL = 10;
   localparam int unsigned ST_TS_INVALID = 11;
   localparam int unsigned ST_ADC_GAP = 16;
   localparam int unsigned ST_PRE_TIMEOUT = 17;
@@ -141,8 +160,12 @@ package itc_ctl_pkg;
   localparam int unsigned ST_TB_JUMP = 22;
   localparam int unsigned ST_CFG_ERR = 23;
   localparam int unsigned ST_ABORTED = 24;
+  localparam int unsigned ST_LISTEN_LATE = 25;
 
-  localparam logic [WORD_W-1:0] STATUS_MASK = 32'h01FF_0F3F;
+  localparam logic [WORD_W-1:0] STATUS_MASK = 32'h03FF_0F3F;
+
+  // payload layout: first-path budget of 400 cycles
+  localparam int unsigned FP_LATENCY_NS = 1200;
 
   // command register
   typedef enum logic [2:0] {
@@ -168,7 +191,8 @@ package itc_ctl_pkg;
     PHASE_ACCUMULATE = 4'd3,
     PHASE_FIRST_PATH = 4'd4,
     PHASE_SOF        = 4'd5,
-    PHASE_DONE       = 4'd6
+    PHASE_DONE       = 4'd6,
+    PHASE_GROUPS     = 4'd7
   } phase_e;
 
 endpackage

@@ -19,6 +19,15 @@ module itc_ctl_regs
 
     input logic [APB_DATA_W-1:0] res_reg_rdata,
 
+    output logic                         reg_key_write,
+    output logic                         reg_buf_write,
+    output logic [$clog2(KEY_WORDS)-1:0] reg_key_index,
+    output logic [$clog2(BUF_WORDS)-1:0] reg_buf_index,
+    output logic [           WORD_W-1:0] reg_wdata,
+    output logic [           WORD_W-1:0] reg_wmask,
+    input  logic [           WORD_W-1:0] buf_reg_tx_rdata,
+    input  logic [           WORD_W-1:0] buf_reg_rx_rdata,
+
     input  tb_t                   ctl_unit_tb,
     input  logic     [WORD_W-1:0] seq_reg_state,
     input  logic     [WORD_W-1:0] seq_reg_status_set,
@@ -61,7 +70,6 @@ module itc_ctl_regs
   logic     [     TB_HI_W-1:0] tb_hi_q;
   logic     [      WORD_W-1:0] cfg_q        [ CFG_WORDS];
   logic     [      WORD_W-1:0] code_q       [CODE_WORDS];
-  logic     [      WORD_W-1:0] tx_buf_q     [ BUF_WORDS];
   ctl_cmd_t                    cmd_q;
 
   logic     [      WORD_W-1:0] byte_mask;
@@ -157,7 +165,9 @@ module itc_ctl_regs
     end else if (hit.code) begin
       rdata = code_q[code_index];
     end else if (hit.tx_buf) begin
-      rdata = tx_buf_q[buf_index];
+      rdata = buf_reg_tx_rdata;
+    end else if (hit.rx_buf) begin
+      rdata = buf_reg_rx_rdata;
     end else if (hit.res) begin
       rdata = res_reg_rdata;
     end
@@ -266,30 +276,13 @@ module itc_ctl_regs
     end
   end
 
-  for (genvar w = 0; w < BUF_WORDS; w++) begin : g_tx_buf
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tx_buf_q[w] <= '0;
-      end else if (apb_reg_write && hit.tx_buf && 32'(buf_index) == w) begin
-        tx_buf_q[w] <= (tx_buf_q[w] & ~byte_mask) | wdata_masked;
-      end
-    end
-  end
-
-  // key and starting counters are held for the sequence unit, which has no port yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [WORD_W-1:0] key_q[KEY_WORDS];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  for (genvar w = 0; w < KEY_WORDS; w++) begin : g_key
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        key_q[w] <= '0;
-      end else if (apb_reg_write && hit.key && 32'(key_index) == w) begin
-        key_q[w] <= (key_q[w] & ~byte_mask) | wdata_masked;
-      end
-    end
-  end
+  // key and buffer windows live in their own modules
+  assign reg_key_write = apb_reg_write && hit.key;
+  assign reg_buf_write = apb_reg_write && hit.tx_buf;
+  assign reg_key_index = key_index;
+  assign reg_buf_index = buf_index;
+  assign reg_wdata     = wdata_masked;
+  assign reg_wmask     = byte_mask;
 
   // code chips beyond L are passed as zero
   for (genvar k = 0; k < CODE_LEN_MAX; k++) begin : g_chip
@@ -304,52 +297,69 @@ module itc_ctl_regs
 
   // staging copies as seen by the units
   always_comb begin
-    reg_stg_rx_cfg                   = '0;
+    reg_stg_rx_cfg                    = '0;
 
-    reg_stg_rx_cfg.code.len          = cfg_q[CFG_CODE][6:0];
-    reg_stg_rx_cfg.code.pos          = code_pos;
-    reg_stg_rx_cfg.code.neg          = code_neg;
+    reg_stg_rx_cfg.code.len           = cfg_q[CFG_CODE][6:0];
+    reg_stg_rx_cfg.code.pos           = code_pos;
+    reg_stg_rx_cfg.code.neg           = code_neg;
 
-    reg_stg_rx_cfg.sfd.len           = cfg_q[CFG_CODE][28:24];
-    reg_stg_rx_cfg.sfd.pos           = cfg_q[CFG_SFD_PATTERN][15:0];
-    reg_stg_rx_cfg.sfd.neg           = cfg_q[CFG_SFD_PATTERN][31:16];
-    reg_stg_rx_cfg.sfd.match_min     = cfg_q[CFG_SFD_MATCH][4:0];
+    reg_stg_rx_cfg.sfd.len            = cfg_q[CFG_CODE][28:24];
+    reg_stg_rx_cfg.sfd.pos            = cfg_q[CFG_SFD_PATTERN][15:0];
+    reg_stg_rx_cfg.sfd.neg            = cfg_q[CFG_SFD_PATTERN][31:16];
+    reg_stg_rx_cfg.sfd.match_min      = cfg_q[CFG_SFD_MATCH][4:0];
 
-    reg_stg_rx_cfg.rxin.agc_enable   = cfg_q[CFG_AGC][0];
-    reg_stg_rx_cfg.rxin.gain_init    = cfg_q[CFG_AGC][12:8];
-    reg_stg_rx_cfg.rxin.window_log2  = cfg_q[CFG_AGC][19:16];
-    reg_stg_rx_cfg.rxin.dc_shift     = cfg_q[CFG_AGC][27:24];
-    reg_stg_rx_cfg.rxin.power_high   = cfg_q[CFG_AGC_POWER][15:0];
-    reg_stg_rx_cfg.rxin.power_low    = cfg_q[CFG_AGC_POWER][31:16];
-    reg_stg_rx_cfg.rxin.nco_freq     = cfg_q[CFG_NCO_FREQ];
+    reg_stg_rx_cfg.rxin.agc_enable    = cfg_q[CFG_AGC][0];
+    reg_stg_rx_cfg.rxin.gain_init     = cfg_q[CFG_AGC][12:8];
+    reg_stg_rx_cfg.rxin.window_log2   = cfg_q[CFG_AGC][19:16];
+    reg_stg_rx_cfg.rxin.dc_shift      = cfg_q[CFG_AGC][27:24];
+    reg_stg_rx_cfg.rxin.power_high    = cfg_q[CFG_AGC_POWER][15:0];
+    reg_stg_rx_cfg.rxin.power_low     = cfg_q[CFG_AGC_POWER][31:16];
+    reg_stg_rx_cfg.rxin.nco_freq      = cfg_q[CFG_NCO_FREQ];
 
-    reg_stg_rx_cfg.acq.kappa         = cfg_q[CFG_ACQ0][7:0];
-    reg_stg_rx_cfg.acq.rho_shift     = cfg_q[CFG_ACQ0][11:8];
-    reg_stg_rx_cfg.acq.lambda        = cfg_q[CFG_ACQ0][23:16];
-    reg_stg_rx_cfg.acq.warmup        = cfg_q[CFG_ACQ1][7:0];
-    reg_stg_rx_cfg.acq.dwell         = cfg_q[CFG_ACQ1][11:8];
-    reg_stg_rx_cfg.acq.window_ns     = cfg_q[CFG_ACQ1][25:16];
-    reg_stg_rx_cfg.acq.window_enable = cfg_q[CFG_ACQ1][31];
+    reg_stg_rx_cfg.acq.kappa          = cfg_q[CFG_ACQ0][7:0];
+    reg_stg_rx_cfg.acq.rho_shift      = cfg_q[CFG_ACQ0][11:8];
+    reg_stg_rx_cfg.acq.lambda         = cfg_q[CFG_ACQ0][23:16];
+    reg_stg_rx_cfg.acq.warmup         = cfg_q[CFG_ACQ1][7:0];
+    reg_stg_rx_cfg.acq.dwell          = cfg_q[CFG_ACQ1][11:8];
+    reg_stg_rx_cfg.acq.window_ns      = cfg_q[CFG_ACQ1][25:16];
+    reg_stg_rx_cfg.acq.window_enable  = cfg_q[CFG_ACQ1][31];
 
-    reg_stg_rx_cfg.cir.acc_symbols   = cfg_q[CFG_RX_ACC][10:0];
-    reg_stg_rx_cfg.cir.lock_symbols  = cfg_q[CFG_RX_ACC][26:16];
-    reg_stg_rx_cfg.cir.peak_tap      = cfg_q[CFG_RX_PEAK][9:0];
+    reg_stg_rx_cfg.cir.acc_symbols    = cfg_q[CFG_RX_ACC][10:0];
+    reg_stg_rx_cfg.cir.lock_symbols   = cfg_q[CFG_RX_ACC][26:16];
+    reg_stg_rx_cfg.cir.peak_tap       = cfg_q[CFG_RX_PEAK][9:0];
 
-    reg_stg_rx_cfg.fpd.noise_mult    = cfg_q[CFG_FPD0][7:0];
-    reg_stg_rx_cfg.fpd.peak_frac     = cfg_q[CFG_FPD0][15:8];
-    reg_stg_rx_cfg.fpd.noise_log2    = cfg_q[CFG_FPD0][19:16];
-    reg_stg_rx_cfg.fpd.chan_window   = cfg_q[CFG_FPD0][29:24];
-    reg_stg_rx_cfg.fpd.sb_window     = cfg_q[CFG_FPD1][9:0];
+    reg_stg_rx_cfg.fpd.noise_mult     = cfg_q[CFG_FPD0][7:0];
+    reg_stg_rx_cfg.fpd.peak_frac      = cfg_q[CFG_FPD0][15:8];
+    reg_stg_rx_cfg.fpd.noise_log2     = cfg_q[CFG_FPD0][19:16];
+    reg_stg_rx_cfg.fpd.chan_window    = cfg_q[CFG_FPD0][29:24];
+    reg_stg_rx_cfg.fpd.sb_window      = cfg_q[CFG_FPD1][9:0];
 
-    reg_stg_rx_cfg.pre_timeout       = cfg_q[CFG_PRE_TIMEOUT][TIMEOUT_W-1:0];
-    reg_stg_rx_cfg.sfd_timeout       = cfg_q[CFG_SFD_TIMEOUT][TIMEOUT_W-1:0];
-    reg_stg_rx_cfg.frame_timeout     = cfg_q[CFG_FRAME_TIMEOUT][TIMEOUT_W-1:0];
+    reg_stg_rx_cfg.trk.dll_prop_shift = cfg_q[CFG_TRK0][4:0];
+    reg_stg_rx_cfg.trk.dll_rate_shift = cfg_q[CFG_TRK0][12:8];
+    reg_stg_rx_cfg.trk.carrier_shift  = cfg_q[CFG_TRK0][20:16];
+    reg_stg_rx_cfg.trk.rate_ratio     = cfg_q[CFG_TRK1];
+
+    reg_stg_rx_cfg.sts.blocks         = cfg_q[CFG_STS][6:0];
+    reg_stg_rx_cfg.sts.tolerance      = cfg_q[CFG_STS][15:8];
+    reg_stg_rx_cfg.sts.pn_floor       = cfg_q[CFG_STS][31:16];
+
+    reg_stg_rx_cfg.pay.sym_ns         = cfg_q[CFG_PAY0][11:0];
+    reg_stg_rx_cfg.pay.burst          = cfg_q[CFG_PAY0][16:12];
+    reg_stg_rx_cfg.pay.bytes          = cfg_q[CFG_PAY0][23:17];
+    reg_stg_rx_cfg.pay.burst_code     = cfg_q[CFG_PAY1][15:0];
+    reg_stg_rx_cfg.pay.gap_ns         = cfg_q[CFG_PAY1][31:16];
+
+    reg_stg_rx_cfg.pre_timeout        = cfg_q[CFG_PRE_TIMEOUT][TIMEOUT_W-1:0];
+    reg_stg_rx_cfg.sfd_timeout        = cfg_q[CFG_SFD_TIMEOUT][TIMEOUT_W-1:0];
+    reg_stg_rx_cfg.frame_timeout      = cfg_q[CFG_FRAME_TIMEOUT][TIMEOUT_W-1:0];
   end
 
   always_comb begin
     reg_stg_tx_cfg           = '0;
     reg_stg_tx_cfg.code      = reg_stg_rx_cfg.code;
     reg_stg_tx_cfg.sfd       = reg_stg_rx_cfg.sfd;
+    reg_stg_tx_cfg.sts       = reg_stg_rx_cfg.sts;
+    reg_stg_tx_cfg.pay       = reg_stg_rx_cfg.pay;
     reg_stg_tx_cfg.npre      = cfg_q[CFG_CODE][19:8];
     reg_stg_tx_cfg.ant_delay = cfg_q[CFG_TX_ANT_DELAY][ANT_DELAY_W-1:0];
   end

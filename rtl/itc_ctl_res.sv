@@ -16,6 +16,8 @@ module itc_ctl_res
     input logic               seq_res_rx_commit,
     input logic [FRAME_W-1:0] seq_res_rx_frame,
     input logic               seq_res_rx_invalid,
+    input logic               seq_res_sts_commit,
+    input logic               seq_res_pay_commit,
     input logic               seq_res_tx_commit,
     input logic [FRAME_W-1:0] seq_res_tx_frame,
     input logic               seq_res_led_commit,
@@ -25,14 +27,17 @@ module itc_ctl_res
     /* verilator lint_off UNUSEDSIGNAL */
     input fpd_result_t                 fpd_ctl_result,
     input tb_t                         sfd_ctl_timestamp,
-    input logic        [    NCO_W-1:0] sfd_ctl_nco_phase,
-    input logic        [    NCO_W-1:0] sfd_ctl_nco_freq,
+    input tb_t                         sfd_ctl_centre_time,
+    input logic        [    NCO_W-1:0] sfd_ctl_centre_phase,
+    input logic        [    NCO_W-1:0] sfd_ctl_centre_freq,
     input trk_result_t                 trk_ctl_result,
     input logic        [   GAIN_W-1:0] rxin_ctl_gain,
     input logic        [SAT_CNT_W-1:0] rxin_ctl_sat_count,
     input logic        [ACC_SYM_W-1:0] cir_ctl_acc_count,
     input tb_t                         tx_ctl_timestamp,
-    input led_result_t                 led_ctl_result
+    input led_result_t                 led_ctl_result,
+    input sts_result_t                 sts_ctl_result,
+    input dem_result_t                 dem_ctl_result
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -56,10 +61,27 @@ module itc_ctl_res
     logic signed [31:0]   clock_offset;
     logic [NCO_W-1:0]     nco_phase;
     logic [NCO_W-1:0]     nco_freq;
+    tb_t                  nco_time;
     logic [GAIN_W-1:0]    gain;
     logic [SAT_CNT_W-1:0] sat_count;
     logic [ACC_SYM_W-1:0] acc_count;
   } rx_group_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0]         frame;
+    logic                       valid;
+    logic                       consistent;
+    logic signed [OFFSET_W-1:0] fp_offset;
+    logic [MAG_W-1:0]           peak_mag;
+    logic [MAG_W-1:0]           noise;
+  } sts_group_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0]     frame;
+    logic                   valid;
+    logic                   crc_ok;
+    logic [PAY_BYTES_W-1:0] bytes;
+  } pay_group_t;
 
   typedef struct packed {
     logic [FRAME_W-1:0] frame;
@@ -78,16 +100,21 @@ module itc_ctl_res
 
   localparam int unsigned INFO_VALID_BIT = 16;
   localparam int unsigned INFO_INVALID_BIT = 17;
+  localparam int unsigned INFO_FLAG_BIT = 17;
+  localparam int unsigned INFO_BYTES_LSB = 24;
   localparam int unsigned FP_VALUE_WORDS = 6;
 
   fpd_group_t                  fpd_pending_q;
   fpd_group_t                  fpd_live;
   rx_group_t                   rx_q;
+  sts_group_t                  sts_q;
+  pay_group_t                  pay_q;
   tx_group_t                   tx_q;
   led_group_t                  led_q;
   logic       [   TB_HI_W-1:0] rx_ts_hi_q;
   logic       [   TB_HI_W-1:0] tx_ts_hi_q;
   logic       [   TB_HI_W-1:0] led_start_hi_q;
+  logic       [   TB_HI_W-1:0] nco_time_hi_q;
   logic       [APB_ADDR_W-1:0] word_addr;
   logic       [APB_DATA_W-1:0] fp_value_word  [FP_VALUE_WORDS];
 
@@ -117,11 +144,36 @@ module itc_ctl_res
       rx_q.timestamp    <= sfd_ctl_timestamp;
       rx_q.fpd          <= seq_res_fpd_take ? fpd_live : fpd_pending_q;
       rx_q.clock_offset <= trk_ctl_result.clock_offset;
-      rx_q.nco_phase    <= sfd_ctl_nco_phase;
-      rx_q.nco_freq     <= sfd_ctl_nco_freq;
+      rx_q.nco_phase    <= sfd_ctl_centre_phase;
+      rx_q.nco_freq     <= sfd_ctl_centre_freq;
+      rx_q.nco_time     <= sfd_ctl_centre_time;
       rx_q.gain         <= rxin_ctl_gain;
       rx_q.sat_count    <= rxin_ctl_sat_count;
       rx_q.acc_count    <= cir_ctl_acc_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_q <= '0;
+    end else if (seq_res_sts_commit) begin
+      sts_q.frame      <= seq_res_rx_frame;
+      sts_q.valid      <= 1'b1;
+      sts_q.consistent <= sts_ctl_result.consistent;
+      sts_q.fp_offset  <= sts_ctl_result.fp_offset;
+      sts_q.peak_mag   <= sts_ctl_result.peak_mag;
+      sts_q.noise      <= sts_ctl_result.noise;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_q <= '0;
+    end else if (seq_res_pay_commit) begin
+      pay_q.frame  <= seq_res_rx_frame;
+      pay_q.valid  <= 1'b1;
+      pay_q.crc_ok <= dem_ctl_result.crc_ok;
+      pay_q.bytes  <= dem_ctl_result.bytes;
     end
   end
 
@@ -156,6 +208,7 @@ module itc_ctl_res
       rx_ts_hi_q     <= '0;
       tx_ts_hi_q     <= '0;
       led_start_hi_q <= '0;
+      nco_time_hi_q  <= '0;
     end else if (apb_reg_read) begin
       if (word_addr == REG_RX_TS_LO) begin
         rx_ts_hi_q <= rx_q.timestamp[TB_W-1:WORD_W];
@@ -165,6 +218,9 @@ module itc_ctl_res
       end
       if (word_addr == REG_LED_START_LO) begin
         led_start_hi_q <= led_q.sweep_start[TB_W-1:WORD_W];
+      end
+      if (word_addr == REG_NCO_TIME_LO) begin
+        nco_time_hi_q <= rx_q.nco_time[TB_W-1:WORD_W];
       end
     end
   end
@@ -210,6 +266,22 @@ module itc_ctl_res
         res_reg_rdata[16+:SAT_CNT_W] = rx_q.sat_count;
       end
       REG_RX_ACC_COUNT:  res_reg_rdata = WORD_W'(rx_q.acc_count);
+      REG_NCO_TIME_LO:   res_reg_rdata = rx_q.nco_time[WORD_W-1:0];
+      REG_NCO_TIME_HI:   res_reg_rdata = WORD_W'(nco_time_hi_q);
+      REG_STS_INFO: begin
+        res_reg_rdata[FRAME_W-1:0]    = sts_q.frame;
+        res_reg_rdata[INFO_VALID_BIT] = sts_q.valid;
+        res_reg_rdata[INFO_FLAG_BIT]  = sts_q.consistent;
+      end
+      REG_STS_FP:        res_reg_rdata[OFFSET_W-1:0] = sts_q.fp_offset;
+      REG_STS_PEAK:      res_reg_rdata = WORD_W'(sts_q.peak_mag);
+      REG_STS_NOISE:     res_reg_rdata = WORD_W'(sts_q.noise);
+      REG_PAY_INFO: begin
+        res_reg_rdata[FRAME_W-1:0]                 = pay_q.frame;
+        res_reg_rdata[INFO_VALID_BIT]              = pay_q.valid;
+        res_reg_rdata[INFO_FLAG_BIT]               = pay_q.crc_ok;
+        res_reg_rdata[INFO_BYTES_LSB+:PAY_BYTES_W] = pay_q.bytes;
+      end
       REG_TX_INFO: begin
         res_reg_rdata[FRAME_W-1:0] = tx_q.frame;
         res_reg_rdata[INFO_VALID_BIT] = tx_q.valid;

@@ -17,6 +17,9 @@ module itc_ctl_seq
     input logic                  chk_seq_rx_ok,
     input logic                  chk_seq_tx_ok,
     input logic                  chk_seq_led_ok,
+    input logic                  key_seq_rx_ok,
+    input logic                  key_seq_tx_ok,
+    input logic                  key_seq_turn_ok,
 
     input logic                 rxin_ctl_gap,
     input logic                 acq_ctl_detect,
@@ -31,6 +34,12 @@ module itc_ctl_seq
     input logic                 tx_ctl_ts_valid,
     input tb_t                  tx_ctl_marker_time,
     input logic                 led_ctl_valid,
+    input logic                 led_ctl_late,
+    input logic                 sts_ctl_valid,
+    input logic                 sts_ctl_consistent,
+    input logic                 dem_ctl_valid,
+    input logic                 dem_ctl_crc_ok,
+    input logic                 dem_ctl_byte_valid,
 
     output tb_t      ctl_unit_tb,
     output rx_cfg_t  ctl_rx_cfg,
@@ -43,8 +52,14 @@ module itc_ctl_seq
 
     output logic [ WORD_W-1:0] seq_reg_status_set,
     output logic [ WORD_W-1:0] seq_reg_state,
+    output logic               seq_key_load,
+    output logic               seq_key_rx_range,
+    output logic               seq_buf_rx_write,
+    output logic               seq_buf_rx_clear,
     output logic               seq_res_fpd_take,
     output logic               seq_res_rx_commit,
+    output logic               seq_res_sts_commit,
+    output logic               seq_res_pay_commit,
     output logic [FRAME_W-1:0] seq_res_rx_frame,
     output logic               seq_res_rx_invalid,
     output logic               seq_res_tx_commit,
@@ -95,7 +110,12 @@ module itc_ctl_seq
   logic                   matched_q;
   logic                   acc_done_q;
   logic                   fpd_done_q;
+  logic                   ts_done_q;
+  logic                   sts_done_q;
+  logic                   pay_done_q;
   logic                   rx_invalid_q;
+  logic                   need_sts;
+  logic                   need_pay;
   logic   [TIMEOUT_W-1:0] run_count_q;
   logic   [TIMEOUT_W-1:0] sfd_count_q;
 
@@ -113,6 +133,9 @@ module itc_ctl_seq
   logic                   rx_detect;
   logic                   rx_result;
   logic                   rx_commit;
+  logic                   sts_commit;
+  logic                   pay_commit;
+  logic                   rx_finish;
   logic                   rx_short;
   logic                   rx_gap;
   logic                   pre_expire;
@@ -123,6 +146,7 @@ module itc_ctl_seq
   logic                   tx_finish;
   logic                   tx_error;
   logic                   led_finish;
+  logic                   led_error;
   logic                   stop_all;
   logic                   rx_end;
   logic                   tx_end;
@@ -153,8 +177,11 @@ module itc_ctl_seq
 
   always_comb begin
     unique case (reg_seq_cmd.op)
-      OP_RX:     cfg_ok = chk_seq_rx_ok;
-      OP_TX:     cfg_ok = chk_seq_tx_ok && (!reg_seq_cmd.turn || chk_seq_rx_ok);
+      OP_RX:     cfg_ok = chk_seq_rx_ok && key_seq_rx_ok;
+      OP_TX: begin
+        cfg_ok = chk_seq_tx_ok && (reg_seq_cmd.turn ? chk_seq_rx_ok && key_seq_turn_ok
+                                                    : key_seq_tx_ok);
+      end
       OP_LISTEN: cfg_ok = chk_seq_led_ok;
       default:   cfg_ok = 1'b0;
     endcase
@@ -165,12 +192,21 @@ module itc_ctl_seq
   assign refuse_cfg = cmd_start && !busy && !cfg_ok;
   assign load_rx     = accept && (reg_seq_cmd.op == OP_RX
                                || (reg_seq_cmd.op == OP_TX && reg_seq_cmd.turn));
+  assign seq_key_load = accept && reg_seq_cmd.op inside {OP_RX, OP_TX};
+  assign seq_key_rx_range = load_rx;
 
-  // receive events
+  // receive events; each group is taken once, on its first report
+  assign need_sts = ctl_rx_cfg.sts.blocks != '0;
+  assign need_pay = ctl_rx_cfg.pay.sym_ns != '0;
   assign rx_detect = rx_run_q && acq_ctl_detect && !detected_q;
-  assign rx_result = rx_run_q && sfd_ctl_valid;
+  assign rx_result = rx_run_q && sfd_ctl_valid && !ts_done_q;
   assign rx_commit = rx_result && !sfd_ctl_cir_short;
   assign rx_short = rx_result && sfd_ctl_cir_short;
+  assign sts_commit = rx_run_q && need_sts && sts_ctl_valid && !sts_done_q;
+  assign pay_commit = rx_run_q && need_pay && dem_ctl_valid && !pay_done_q;
+  assign rx_finish = rx_run_q && (ts_done_q || rx_commit)
+                  && (!need_sts || sts_done_q || sts_commit)
+                  && (!need_pay || pay_done_q || pay_commit);
   assign rx_gap = rx_run_q && rxin_ctl_gap;
 
   // a timeout loses against its own event in the same cycle
@@ -178,7 +214,7 @@ module itc_ctl_seq
                      && run_count_q == ctl_rx_cfg.pre_timeout;
   assign sfd_expire   = rx_run_q && ctl_rx_cfg.sfd_timeout != '0 && detected_q && !matched_q
                      && !sfd_ctl_match && sfd_count_q == ctl_rx_cfg.sfd_timeout;
-  assign frame_expire = rx_run_q && ctl_rx_cfg.frame_timeout != '0 && !sfd_ctl_valid
+  assign frame_expire = rx_run_q && ctl_rx_cfg.frame_timeout != '0 && !rx_finish && !rx_short
                      && run_count_q == ctl_rx_cfg.frame_timeout;
   assign rx_error = rx_gap || pre_expire || sfd_expire || frame_expire || rx_short;
 
@@ -187,10 +223,11 @@ module itc_ctl_seq
   assign tx_finish = tx_run_q && tx_ctl_done;
   assign tx_error = tx_run_q && tx_ctl_late;
   assign led_finish = led_run_q && led_ctl_valid;
+  assign led_error = led_run_q && led_ctl_late;
 
   // ends
-  assign stop_all = busy && (cmd_abort || tb_jump || rx_error || tx_error);
-  assign rx_end = rx_run_q && (stop_all || rx_commit);
+  assign stop_all = busy && (cmd_abort || tb_jump || rx_error || tx_error || led_error);
+  assign rx_end = rx_run_q && (stop_all || rx_finish);
   assign tx_end = tx_run_q && (stop_all || tx_finish);
   assign led_end = led_run_q && (stop_all || led_finish);
   assign pend_cancel = pend_q && stop_all;
@@ -323,18 +360,27 @@ module itc_ctl_seq
       matched_q    <= 1'b0;
       acc_done_q   <= 1'b0;
       fpd_done_q   <= 1'b0;
+      ts_done_q    <= 1'b0;
+      sts_done_q   <= 1'b0;
+      pay_done_q   <= 1'b0;
       rx_invalid_q <= 1'b0;
     end else if (fire_rx) begin
       detected_q   <= 1'b0;
       matched_q    <= 1'b0;
       acc_done_q   <= 1'b0;
       fpd_done_q   <= 1'b0;
+      ts_done_q    <= 1'b0;
+      sts_done_q   <= 1'b0;
+      pay_done_q   <= 1'b0;
       rx_invalid_q <= 1'b0;
     end else if (rx_run_q) begin
       detected_q   <= detected_q || acq_ctl_detect;
       matched_q    <= matched_q || sfd_ctl_match;
       acc_done_q   <= acc_done_q || cir_ctl_acc_done;
       fpd_done_q   <= fpd_done_q || fpd_ctl_valid;
+      ts_done_q    <= ts_done_q || rx_commit;
+      sts_done_q   <= sts_done_q || sts_commit;
+      pay_done_q   <= pay_done_q || pay_commit;
       rx_invalid_q <= rx_invalid_q || tb_sync;
     end
   end
@@ -352,8 +398,10 @@ module itc_ctl_seq
   // receive phase, frozen where an error or abort stopped it
   always_comb begin
     phase_next = phase_q;
-    if (rx_commit) begin
+    if (rx_finish) begin
       phase_next = PHASE_DONE;
+    end else if (ts_done_q || rx_commit) begin
+      phase_next = PHASE_GROUPS;
     end else if (fpd_done_q || fpd_ctl_valid) begin
       phase_next = PHASE_SOF;
     end else if (acc_done_q || cir_ctl_acc_done) begin
@@ -372,7 +420,7 @@ module itc_ctl_seq
       phase_q <= PHASE_IDLE;
     end else if (fire_rx) begin
       phase_q <= PHASE_SEARCH;
-    end else if (rx_run_q && (rx_commit || !stop_all)) begin
+    end else if (rx_run_q && (rx_commit || rx_finish || !stop_all)) begin
       phase_q <= phase_next;
     end
   end
@@ -407,6 +455,10 @@ module itc_ctl_seq
   always_comb begin
     seq_reg_status_set                   = '0;
     seq_reg_status_set[ST_RX_TS]         = rx_commit;
+    seq_reg_status_set[ST_RX_STS]        = sts_commit;
+    seq_reg_status_set[ST_RX_PAYLOAD]    = pay_commit;
+    seq_reg_status_set[ST_STS_FAIL]      = sts_commit && !sts_ctl_consistent;
+    seq_reg_status_set[ST_CRC_FAIL]      = pay_commit && !dem_ctl_crc_ok;
     seq_reg_status_set[ST_TX_DONE]       = tx_finish;
     seq_reg_status_set[ST_LISTEN_DONE]   = led_finish;
     seq_reg_status_set[ST_OP_END]        = rx_end || tx_end || led_end || pend_cancel;
@@ -421,6 +473,7 @@ module itc_ctl_seq
     seq_reg_status_set[ST_TB_JUMP]       = tb_jump;
     seq_reg_status_set[ST_CFG_ERR]       = refuse_cfg;
     seq_reg_status_set[ST_ABORTED]       = cmd_abort && busy;
+    seq_reg_status_set[ST_LISTEN_LATE]   = led_error;
   end
 
   // state readback
@@ -443,6 +496,10 @@ module itc_ctl_seq
   // result commits
   assign seq_res_fpd_take   = rx_run_q && fpd_ctl_valid;
   assign seq_res_rx_commit  = rx_commit;
+  assign seq_res_sts_commit = sts_commit;
+  assign seq_res_pay_commit = pay_commit;
+  assign seq_buf_rx_write   = rx_run_q && need_pay && dem_ctl_byte_valid;
+  assign seq_buf_rx_clear   = ctl_rx_cmd.start && need_pay;
   assign seq_res_rx_frame   = rx_frame_q;
   assign seq_res_rx_invalid = rx_invalid_q || tb_sync;
   assign seq_res_tx_commit  = tx_marker;

@@ -36,6 +36,7 @@ module itc_led
 
   localparam tb_t LEAD_TIME = tb_t'(LEAD_CYCLES * TB_STEP);
   localparam tb_t START_WINDOW = tb_t'(2 * UNITS_PER_NS);
+  localparam tb_t LATE_LIMIT = tb_t'(0) - tb_t'(UNITS_PER_NS);
   localparam int unsigned NS_PER_CYCLE = LANES;
   localparam int unsigned CAPTURE_DELAY = 3;
 
@@ -80,8 +81,10 @@ module itc_led
   tb_t distance_s2;
   logic valid_s2;
   logic immediate_s2;
-  logic distance_late;
+  logic distance_due;
   logic distance_near;
+  logic distance_missed;
+  logic start_late;
   logic [LANE_W-1:0] start_lane;
   logic [LEAD_COUNT_W-1:0] lead_count;
   tb_t sweep_start;
@@ -145,6 +148,7 @@ module itc_led
 
   // result registers
   logic result_valid;
+  logic result_late;
   logic [LED_IDX_W-1:0] result_found_index;
   logic [LED_IDX_W-1:0] result_max_index;
   logic [LED_ADE_W-1:0] result_max_value;
@@ -162,7 +166,7 @@ module itc_led
       valid_s1     <= 1'b0;
       immediate_s1 <= 1'b0;
     end else begin
-      valid_s1 <= (start_accept || state == STATE_WAIT) && !command_abort && !fire;
+      valid_s1 <= (start_accept || state == STATE_WAIT) && !command_abort && !fire && !start_late;
       if (start_accept) begin
         immediate_s1 <= ctl_led_cmd.when != WHEN_TIME;
       end
@@ -184,7 +188,7 @@ module itc_led
       valid_s2     <= 1'b0;
       immediate_s2 <= 1'b0;
     end else begin
-      valid_s2     <= valid_s1 && !command_abort && !fire;
+      valid_s2     <= valid_s1 && !command_abort && !fire && !start_late;
       immediate_s2 <= immediate_s1;
     end
   end
@@ -196,14 +200,17 @@ module itc_led
     end
   end
 
-  // stage 3: fire and round up to the nanosecond grid
-  assign distance_late = distance_s2[TB_W-1] || distance_s2 == '0;
-  assign distance_near = distance_late || distance_s2 <= START_WINDOW;
+  // stage 3: fire, or give up when the time rounded up to the grid lies before the lead
+  assign distance_due = distance_s2[TB_W-1] || distance_s2 == '0;
+  assign distance_near = distance_due || distance_s2 <= START_WINDOW;
+  assign distance_missed = distance_s2[TB_W-1] && distance_s2 <= LATE_LIMIT;
+  assign start_late = state == STATE_WAIT && valid_s2 && !command_abort && !immediate_s2
+                      && distance_missed;
   assign fire = state == STATE_WAIT && valid_s2 && !command_abort
-                && (immediate_s2 || distance_near);
+                && (immediate_s2 || (distance_near && !distance_missed));
 
   always_comb begin
-    if (immediate_s2 || distance_late) begin
+    if (immediate_s2 || distance_due) begin
       start_lane = '0;
     end else if (distance_s2 <= tb_t'(UNITS_PER_NS)) begin
       start_lane = LANE_W'(1);
@@ -257,6 +264,8 @@ module itc_led
           if (fire) begin
             state      <= STATE_LEAD;
             lead_count <= LEAD_COUNT_W'(LEAD_WAIT);
+          end else if (start_late) begin
+            state <= STATE_IDLE;
           end
         end
         STATE_LEAD: begin
@@ -295,13 +304,21 @@ module itc_led
       gen_phase  <= '0;
       gen_pass   <= '0;
       gen_upward <= 1'b1;
-    end else if (fire) begin
+    end else if (fire && !ctl_led_cfg.pg[0]) begin
       gen_valid  <= 1'b1;
       gen_start  <= NS_W'(start_lane);
       gen_index  <= '0;
       gen_phase  <= '0;
       gen_pass   <= '0;
       gen_upward <= 1'b1;
+    end else if (fire) begin
+      // an odd PG starts downward so that the last pass ends at position 0
+      gen_valid  <= 1'b1;
+      gen_start  <= NS_W'(start_lane) + NS_W'(ctl_led_cfg.last_phase);
+      gen_index  <= ctl_led_cfg.last_index;
+      gen_phase  <= PHI_W'(ctl_led_cfg.last_phase);
+      gen_pass   <= '0;
+      gen_upward <= 1'b0;
     end else if (command_abort) begin
       gen_valid <= 1'b0;
     end else if (take) begin
@@ -490,6 +507,7 @@ module itc_led
       .sweep_abort  (command_abort && state != STATE_IDLE),
       .sweep_busy   (state != STATE_IDLE),
       .tstep_ns     (ctl_led_cfg.tstep_ns),
+      .last_index   (ctl_led_cfg.last_index),
       .sb_window    (ctl_led_cfg.sb_window),
       .de_valid     (capture_valid[CAPTURE_DELAY-1]),
       .de_bit       (de_sync),
@@ -524,9 +542,11 @@ module itc_led
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
+      result_late  <= 1'b0;
       phase_valid  <= 1'b0;
     end else begin
       result_valid <= sweep_end;
+      result_late  <= start_late;
       if (start_accept) begin
         phase_valid <= 1'b0;
       end else if (sweep_end) begin
@@ -547,6 +567,7 @@ module itc_led
   end
 
   assign led_ctl_result.valid       = result_valid;
+  assign led_ctl_result.late        = result_late;
   assign led_ctl_result.found_index = result_found_index;
   assign led_ctl_result.max_index   = result_max_index;
   assign led_ctl_result.max_value   = result_max_value;

@@ -11,6 +11,7 @@ module itc_led_ade
     input logic sweep_busy,
 
     input logic [LED_TSTEP_W-1:0] tstep_ns,
+    input logic [  LED_IDX_W-1:0] last_index,
     input logic [  LED_IDX_W-1:0] sb_window,
 
     input logic                 de_valid,
@@ -56,6 +57,7 @@ module itc_led_ade
   // memory state
   logic memory_valid;
   logic [POSITIONS_W-1:0] positions;
+  logic fill_restart;
 
   // first pass word assembly
   counts_t fill_word;
@@ -147,17 +149,21 @@ module itc_led_ade
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       positions <= '0;
-    end else if (fill_write) begin
-      positions <= POSITIONS_W'(de_index) + POSITIONS_W'(1);
+    end else if (sweep_fire) begin
+      positions <= POSITIONS_W'(last_index) + POSITIONS_W'(1);
     end
   end
 
   // pass 0 writes whole words from the assembly register
-  assign fill_write  = de_valid && de_first_pass && !sweep_abort;
+  assign fill_write = de_valid && de_first_pass && !sweep_abort;
   assign update_read = de_valid && !de_first_pass && !sweep_abort;
 
+  // a downward first pass enters each word at its top slot, or at position N - 1
+  assign fill_restart = de_upward ? de_index[SLOT_W-1:0] == '0
+                                  : de_index[SLOT_W-1:0] == '1 || de_index == last_index;
+
   always_comb begin
-    fill_next = de_index[SLOT_W-1:0] == '0 ? '0 : fill_word;
+    fill_next = fill_restart ? '0 : fill_word;
     fill_next[de_index[SLOT_W-1:0]] = LED_ADE_W'(de_bit);
   end
 

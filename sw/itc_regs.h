@@ -46,8 +46,9 @@
 #define ITC_STATUS_TB_JUMP          (1u << 22)
 #define ITC_STATUS_CFG_ERR          (1u << 23)
 #define ITC_STATUS_ABORTED          (1u << 24)
-#define ITC_STATUS_ERRORS           0x01FF0000u
-#define ITC_STATUS_ALL              0x01FF0F3Fu
+#define ITC_STATUS_LISTEN_LATE      (1u << 25)
+#define ITC_STATUS_ERRORS           0x03FF0000u
+#define ITC_STATUS_ALL              0x03FF0F3Fu
 
 #define ITC_STATE                   0x0010u
 #define ITC_STATE_OP_MASK           0x00000007u
@@ -65,6 +66,7 @@
 #define ITC_PHASE_FIRST_PATH        4u
 #define ITC_PHASE_START_OF_FRAME    5u
 #define ITC_PHASE_DONE              6u
+#define ITC_PHASE_GROUPS            7u
 
 #define ITC_START_TIME_LO           0x0014u
 #define ITC_START_TIME_HI           0x0018u
@@ -183,6 +185,8 @@
 #define ITC_PAY_CFG1_BURST_CODE_SHIFT 0u
 #define ITC_PAY_CFG1_GAP_MASK         0xFFFF0000u
 #define ITC_PAY_CFG1_GAP_SHIFT        16u
+#define ITC_PAY_PIPELINE_NS         24u
+#define ITC_PAY_FIRST_PATH_NS       1200u
 
 #define ITC_LED_CFG0                0x0150u
 #define ITC_LED_CFG0_TS_MASK        0x000003FFu
@@ -207,6 +211,14 @@
 #define ITC_LED_CFG2                0x0158u
 #define ITC_LED_CFG2_SEARCHBACK_MASK  0x000003FFu
 #define ITC_LED_CFG2_SEARCHBACK_SHIFT 0u
+#define ITC_TRK_CFG0                0x0160u
+#define ITC_TRK_CFG0_DLL_PROP_MASK  0x0000001Fu
+#define ITC_TRK_CFG0_DLL_PROP_SHIFT 0u
+#define ITC_TRK_CFG0_DLL_RATE_MASK  0x00001F00u
+#define ITC_TRK_CFG0_DLL_RATE_SHIFT 8u
+#define ITC_TRK_CFG0_CARRIER_MASK   0x001F0000u
+#define ITC_TRK_CFG0_CARRIER_SHIFT  16u
+#define ITC_TRK_CFG1                0x0164u
 
 /* results */
 #define ITC_INFO_FRAME_MASK         0x0000FFFFu
@@ -266,6 +278,7 @@
 #define ITC_STS_FP_OFFSET_MASK      0x000007FFu
 #define ITC_STS_FP_OFFSET_SHIFT     0u
 #define ITC_STS_PEAK                0x0258u
+#define ITC_STS_NOISE               0x025Cu
 
 #define ITC_PAY_INFO                0x0260u
 #define ITC_PAY_INFO_CRC_GOOD_MASK  0x00020000u
@@ -287,6 +300,8 @@
 #define ITC_LED_RESULT_MAX_SHIFT    26u
 #define ITC_LED_START_LO            0x0288u
 #define ITC_LED_START_HI            0x028Cu
+#define ITC_NCO_TIME_LO             0x0290u
+#define ITC_NCO_TIME_HI             0x0294u
 
 /* windows */
 #define ITC_CODE(word)              (0x0400u + 4u * (word))
@@ -300,10 +315,13 @@
 #define ITC_KEY(word)               (0x0500u + 4u * (word))
 #define ITC_KEY_TX_COUNTER(word)    (0x0510u + 4u * (word))
 #define ITC_KEY_RX_COUNTER(word)    (0x0520u + 4u * (word))
+#define ITC_KEY_WORDS               4u
+#define ITC_STS_BLOCKS_MAX          64u
 
 #define ITC_TX_BUF(word)            (0x0800u + 4u * (word))
 #define ITC_RX_BUF(word)            (0x0900u + 4u * (word))
 #define ITC_BUF_WORDS               32u
+#define ITC_BUF_BYTES               128u
 
 #define ITC_ADE(index)              (0x1000u + 4u * (index))
 #define ITC_ADE_MASK                0x0000003Fu

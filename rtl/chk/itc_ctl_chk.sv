@@ -26,6 +26,11 @@ module itc_ctl_chk
     input cmd_t                          ctl_led_cmd,
     input cir_apb_req_t                  ctl_cir_rd,
     input led_rd_req_t                   ctl_led_rd,
+    input sts_key_t                      ctl_sts_key,
+    input tx_buf_req_t                   tx_ctl_buf,
+    input tx_buf_rsp_t                   ctl_tx_buf,
+    input logic         [       AES_W:0] mark_q,
+    input logic                          key_clear,
     input logic         [    WORD_W-1:0] status_q,
     input logic         [    WORD_W-1:0] irq_en_q,
     input logic                          rx_run_q,
@@ -114,6 +119,20 @@ module itc_ctl_chk
   assert property (tx_run_q |=> $stable(ctl_tx_cfg));
   a_led_cfg_run :
   assert property (led_run_q |=> $stable(ctl_led_cfg));
+  a_key_start :
+  assert property (ctl_rx_cmd.start || ctl_tx_cmd.start |-> $stable(ctl_sts_key));
+  a_key_run :
+  assert property (rx_run_q || tx_run_q |=> $stable(ctl_sts_key));
+
+  // counter mark only grows between clears
+  a_mark_grows :
+  assert property (seen_cycle_q && !$past(key_clear) |-> mark_q >= $past(mark_q));
+
+  // transmit buffer port answers every request in the next cycle
+  a_tx_buf_answer :
+  assert property (tx_ctl_buf.req |=> ctl_tx_buf.valid);
+  a_tx_buf_requested :
+  assert property (seen_cycle_q && ctl_tx_buf.valid |-> $past(tx_ctl_buf.req));
 
   // receive enable follows start and end
   a_rx_on_start :
@@ -168,6 +187,11 @@ bind itc_ctl itc_ctl_chk u_ctl_chk (
     .ctl_led_cmd(ctl_led_cmd),
     .ctl_cir_rd (ctl_cir_rd),
     .ctl_led_rd (ctl_led_rd),
+    .ctl_sts_key(ctl_sts_key),
+    .tx_ctl_buf (tx_ctl_buf),
+    .ctl_tx_buf (ctl_tx_buf),
+    .mark_q     (u_key.mark_q),
+    .key_clear  (u_key.key_clear),
     .status_q   (u_regs.status_q),
     .irq_en_q   (u_regs.irq_en_q),
     .rx_run_q   (u_seq.rx_run_q),

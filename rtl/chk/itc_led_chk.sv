@@ -92,6 +92,19 @@ module itc_led_chk
   result_pulse :
   assert property (@(posedge clk) disable iff (!active) led_ctl_result.valid |=> !led_ctl_result.valid);
 
+  late_pulse :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_result.late |-> !led_ctl_result.valid && !rf_listen_on ##1 !led_ctl_result.late);
+
+  // position count from the control unit
+  start_positions :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_cmd.start |-> int'(ctl_led_cfg.last_phase)
+                   == int'(ctl_led_cfg.last_index) * int'(ctl_led_cfg.tstep_ns)
+                   && ctl_led_cfg.last_phase < ctl_led_cfg.ts_ns
+                   && int'(ctl_led_cfg.last_phase) + int'(ctl_led_cfg.tstep_ns)
+                   >= int'(ctl_led_cfg.ts_ns));
+
   // readout handshake
   read_answered :
   assert property (@(posedge clk) disable iff (!active)
