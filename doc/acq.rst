@@ -3,7 +3,7 @@ Correlator and acquisition (itc_acq)
 
 itc_acq correlates the receive stream with the programmed ternary code, three lags per cycle, and passes every lag to the CIR engine, to tracking and to start-of-frame detection. Before the symbol framing runs, it also forms the energy statistic of every lag, tests the Trigg-Leach state that the CIR engine returns, verifies a candidate over a few symbols and hands the peak lag time to tracking.
 
-The unit is split into five modules:
+The unit is split into six modules:
 
 .. list-table::
    :header-rows: 1
@@ -13,6 +13,8 @@ The unit is split into five modules:
      - Contents
    * - itc_acq
      - Values derived from the configuration, coefficient registers, tap and symbol numbers, output stages
+   * - itc_acq_seq
+     - Sequence block codes, block boundaries, coefficient select per lag
    * - itc_acq_corr
      - Lane realignment, sample delay line, span flags, three adder trees
    * - itc_acq_tree
@@ -40,7 +42,7 @@ Ports
    * - ctl_rx_cfg
      - in
      - rx_cfg_t
-     - code (L, pos, neg), acq (κ, λ, W, V, window), rho_shift is used by the CIR engine only
+     - code (L, pos, neg), acq (κ, λ, W, V, window), cir.peak_tap (p), sts.blocks (K). rho_shift is used by the CIR engine only
    * - ctl_rx_cmd
      - in
      - cmd_t
@@ -57,6 +59,18 @@ Ports
      - in
      - led_phase_t
      - Found listen phase and period
+   * - sfd_acq_match
+     - in
+     - logic
+     - One-cycle pulse when the start-of-frame pattern is found
+   * - sts_acq_code
+     - in
+     - sts_code_t
+     - Code of the next sequence block (valid, block, neg)
+   * - acq_sts_take
+     - out
+     - logic
+     - One-cycle pulse when the presented block code is loaded
    * - acq_unit_stream
      - out
      - acq_stream_t
@@ -79,7 +93,7 @@ Coefficients
 
 Chip k of the code (0 ≤ k < L) is c(k) = +1 when pos[k] is set and neg[k] is clear, −1 when neg[k] is set and pos[k] is clear, and 0 otherwise. Chips at k ≥ L are never used. The coefficients are held in one register per tap slot. These registers follow the configuration while the unit is idle and hold it from the start cycle until the operation ends. Slot s holds chip L − 1 − s for s < L and zero for L ≤ s < 127, so the newest sample of a window always meets slot 0. The number of −1 chips, n_minus, is loaded with them.
 
-Every adder tree takes its own copy of the slot vector and of n_minus, and n_minus travels through the tree stages with its lag. All three trees are fed from the one loaded set, so a second set can later be selected per lag without changing the trees.
+Every adder tree takes its own copy of the slot vector and of n_minus, and n_minus travels through the tree stages with its lag. The copy of each tree is selected per lag from the preamble set above or from a sequence block code, as described under Sequence blocks.
 
 Delay line and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -97,6 +111,8 @@ computed separately for I and Q. The delay line holds 337 words of three samples
    D = \frac{8(L-1) + e}{3} = \left\lceil \frac{8(L-1)}{3} \right\rceil
 
 Tap slot s of lane j reads the sample 8s + 2 − j places behind the newest sample of the line.
+
+The delay line, the adder trees and the data registers of the output stages have no load enable. They are clocked by a gated clock (itc_clk_gate, the ASAP7 integrated clock gate in the ASAP7 build) that runs from the start cycle up to and including the abort cycle, so they load in exactly the cycles in which the ungated design would. The use_lag and sym_start flags stay in the line words. They are needed D cycles after the sample enters, and D depends on L, so a separate delay would hold the same number of flops. With the gated clock, make synth UNIT=itc_acq maps the unit to 96,312 cells (16,002 µm²) with 195 ps of slack at the slow corner before placement, against 132,532 cells (18,581 µm²) with load enables.
 
 Each term is x, the bitwise complement ~x, or 0, so no negation or multiplier is needed. The complement equals −x − 1, and n_minus is added once at the end to correct it. The tree is pipelined in three stages, each with at most three levels of adders no wider than 13 bits:
 
@@ -190,6 +206,8 @@ Output cycle c′ carries lags 3c′, 3c′ + 1 and 3c′ + 2 in lanes 0 to 2. I
      - tag of the input cycle c′, reconstructed as tag(c′ + D) − 64 · (8(L − 1) + e) modulo 2^40. It equals the real tag when the timebase advanced by 192 in every cycle of the span
    * - lane[j].use_lag, lane[j].sym_start
      - Flags of sample 3c′ + j, forced to 0 in a cycle without valid
+   * - lane[j].sts, lane[j].sts_first
+     - The lag was correlated with a sequence block code, and with the code of block 0, see Sequence blocks. Forced to 0 in a cycle without valid
    * - lane[j].y
      - y(3c′ + j), I and Q
    * - lane[j].eps
@@ -223,9 +241,38 @@ A lag is measured when its cycle is qualified and the fill was complete before t
 
 .. math::
 
-   \varepsilon = \mathrm{sat}_{24}\left( e - \left\lceil \frac{\kappa \cdot M}{2^{S+6}} \right\rceil \right)
+   \varepsilon = \left\lfloor \frac{2^{S+6} e - \kappa \cdot M}{2^{S+6+G}} \right\rfloor
 
-where κ is the 8-bit register value (u2.6), M is the lane's state before the update with this lag's energy, and sat_24 saturates to the signed range −2^23 to 2^23 − 1. In the RTL this is the floor of ((e · 2^11) − κ · M) / 2^11. Every lag that is not measured has ε = 0.
+where κ is the 8-bit register value (u2.6), M is the lane's state before the update with this lag's energy, and G is a scale shift that depends on the code length:
+
+.. math::
+
+   G = \max\left(0, \left\lceil \log_2 L^2 \right\rceil - 8\right)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - L
+     - G
+   * - 8 to 16
+     - 0
+   * - 17 to 22
+     - 1
+   * - 23 to 32
+     - 2
+   * - 33 to 45
+     - 3
+   * - 46 to 64
+     - 4
+   * - 65 to 90
+     - 5
+   * - 91 to 127
+     - 6
+
+Every lag that is not measured has ε = 0. With G = 0 the statistic is e − ⌈κM / 2^11⌉, as in earlier builds.
+
+ε never saturates. The magnitude of y is at most 64L per component, so e ≤ 8,192 L² and M ≤ 2^S · 8,192 L². The positive bound 8,192 L² / 2^G and the negative bound 255 · 128 · L² / 2^G both lie inside the signed TL_W = 24 bit range for every L and κ, so the peak of a full-scale noiseless input keeps its own value and is not tied with its neighbours. The Trigg-Leach state of the CIR engine keeps its 24-bit format, because e_f and e_a stay between 0 and the range of ε.
 
 Warm-up
 ~~~~~~~
@@ -249,27 +296,65 @@ with λ the 8-bit register value (u4.4), compared exactly. A lane is armed when 
 Listen window
 ~~~~~~~~~~~~~
 
-The window is active when window_enable is set, led_acq_phase.valid is set and period_ns is not 0. With P = 64 · period_ns and H = 64 · window_ns, a lane is inside the window when δ = (τ − phase_time) mod P satisfies δ ≤ H or δ ≥ P − H. Here τ − phase_time is first taken modulo 2^40 as an unsigned value, so the found phase must lie less than 2^40 units before the lag. A lane is always inside when the window is not active.
+The window is active when window_enable is set, led_acq_phase.valid is set and period_ns is not 0. led_acq_phase is taken while the unit is idle and held from the start cycle on, like the configuration, which is no restriction because a listen operation never runs during a receive. With P = 64 · period_ns and H = 64 · window_ns, a lane is inside the window when δ = (τ − phase_time) mod P satisfies δ ≤ H or δ ≥ P − H. Here τ − phase_time is first taken modulo 2^40 as an unsigned value, so the found phase must lie less than 2^40 units before the lag. A lane is always inside when the window is not active.
 
 The unit keeps δ as a running phase that advances by 192 per returned cycle, so no divider is needed. The phase is derived serially from the first returned cycle of an operation and again from any returned cycle whose tag is not 192 above the tag of the previous returned cycle. The derivation takes 18 cycles, and during it no lane is inside the window. The fill before arming lasts at least 32 cycles, so every armed lane of a contiguous return stream sees the exact test.
 
 Search, peak scan and dwell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The Trigg-Leach test is scale-free, so a sidelobe lag whose ε stays positive passes it as readily as the peak. In a clean or strong signal the first lag to pass is often a sidelobe that comes before the peak in stream order. The detector therefore looks at the whole next symbol after the first hit and verifies the lag with the largest e_f.
+The Trigg-Leach test is scale-free, so a sidelobe lag whose ε stays positive passes it as readily as the peak. In a clean or strong signal the first lag to pass is often a sidelobe that comes before the peak in stream order. The detector therefore looks at the whole next symbol after the first hit and verifies the lag with the largest e_f. When that lag is also the largest of the last complete block of N lanes before the first hit, the scanned symbol already counts as the first dwell symbol, which saves one symbol whenever the detector was armed over the signal.
 
-The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order. Returned lanes are counted in stream order over the returned cycles with valid.
+The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order. Returned lanes are counted in stream order over the returned cycles with valid, from 0 at the first returned lane of the operation.
 
-#. Search. The lowest lane that is valid, armed, inside the window and hits is the first hit.
-#. Scan. The scan covers exactly N returned lanes, starting with the lane after the first hit. Every returned lane counts, whether it is inside the window or not. Among the scanned lanes that are inside the window, the lane with the largest e_f becomes the candidate, with candidate time τ_c. A tie goes to the earliest lane. Hit and armed are not tested here. When no scanned lane was inside the window, the search resumes with the next returned cycle. With V = 0 the detection is declared when the scan ends, with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N.
-#. Dwell. For a dwell symbol centred on time T, the lanes with τ − T equal to −64, 0 or +64 form its triple. The symbol closes at the first returned lane with τ − T ≥ 64 (signed), and it passes when any lane of its triple, up to and including the closing lane, hits. Armed and window are not tested here. When the symbol passes and is the V-th, the detection is declared with peak time T. When it passes and is not the last, the next symbol is centred on T + 64N. When it fails, the candidate is dropped and the search resumes with the next returned cycle.
+Block maxima. Returned lane n belongs to block ⌊n/N⌋. In every state the detector keeps, for the block in progress, the lane with the largest e_f among the block's lanes that are inside the window, a tie going to the earliest lane. When a block is complete its maximum becomes the look-back lag. A block without a lane inside the window gives no look-back lag. The look-back lag of a returned cycle is the one of the last block completed before that cycle.
+
+#. Search. The lowest lane that is valid, armed, inside the window and hits is the first hit. The tap of the look-back lag of its cycle is recorded as the look-back tap b (none when there is no look-back lag).
+#. Scan. The scan covers exactly N returned lanes, starting with the lane after the first hit. Every returned lane counts, whether it is inside the window or not. Among the scanned lanes that are inside the window, the lane with the largest e_f becomes the candidate, with candidate time τ_c. A tie goes to the earliest lane. Armed is not tested here. When no scanned lane was inside the window, the search resumes with the next returned cycle. The candidate is confirmed when b exists, the candidate lane carries tap b and the candidate lane hits. With V = 0, or with V = 1 and a confirmed candidate, the detection is declared when the scan ends, with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N, and a confirmed candidate enters it as the second of the V dwell symbols (one dwell symbol already passed).
+#. Dwell. For a dwell symbol centred on time T, the lanes with τ − T equal to −64, 0 or +64 form its triple. The symbol closes at the first returned lane with τ − T ≥ 64 (signed), and it passes when any lane of its triple, up to and including the closing lane, hits. Armed and window are not tested here. When the symbol passes and is the V-th (counting the confirmed scan), the detection is declared with peak time T. When it passes and is not the last, the next symbol is centred on T + 64N. When it fails, the candidate is dropped and the search resumes with the next returned cycle.
 #. A disarm (a held output cycle) during the scan or the dwell drops the first hit or the candidate, and the search waits for the next arm. Held cycles therefore follow the same rule in the scan as in the dwell.
 
 The first dwell symbol takes every lane of the returned cycle that ends the scan and of the cycles after it. Its triple can begin at the last scanned lane (when the candidate is the first scanned lane), so that lane counts for the scan and for the triple. The same returned cycle can therefore end the scan, close the first dwell symbol and, with V = 1, declare the detection.
 
-In hardware the scan is a running maximum. Stage s1 registers the three pairwise orders of the returned e_f values together with the λ products, and the evaluation stage compares the scanned lanes of one cycle against the running maximum and against each other. No RAM is read.
+In hardware the scan and the block maxima are running maxima. Stage s1 registers the three pairwise orders of the returned e_f values together with the λ products, and the evaluation stage compares the lanes of one cycle against the running maximum and against each other. A cycle that completes a block splits its lanes between the completed block and the next one. No RAM is read.
+
+Tap b is taken from the tap field of the returned lanes. Before framing that tap advances by one per lane modulo N, so N consecutive returned lanes carry every tap once, and the scanned lane with tap b is the look-back lag one or two symbols later.
 
 A detection pulses acq_trk_detect.valid for one cycle, two cycles after the returned cycle that caused it, with peak_time as above. The detector then stays done until the operation ends, so there is exactly one pulse or none per operation.
+
+Sequence blocks
+---------------
+
+When K = sts.blocks is above 0 and L is at least 16, the correlator correlates K spans of N lags after the start-of-frame pattern with the block codes of itc_sts instead of the preamble code. Every span is centred on the peak tap p = cir.peak_tap and begins on a CIR word, so the sequence CIR in bank 1 has the same tap addresses as the preamble CIR in bank 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Value
+     - Definition
+   * - h
+     - ⌊(p − N/2) / 8⌋, signed
+   * - s0
+     - 8h mod N, the switch tap
+   * - σ
+     - −1 when h < 0, otherwise 0
+   * - m
+     - Marker symbol, one above the symbol number of the prompt lane (tap p) whose decision completed the start-of-frame match
+
+Taps and symbol numbers are those of the output stream. Block b (0 ≤ b < K) covers the lanes from the first lane of symbol m + σ + b with tap s0 up to, not including, the first lane of symbol m + σ + b + 1 with tap s0. Without slips every block holds N lags and the K blocks hold exactly K·N lags in a row. The first lane of block K (or the end of the receive) ends the sequence, and the lags after it use the preamble code again.
+
+Chip k of block b (0 ≤ k < L) is −1 when neg[k] of its code is set and +1 otherwise. The chips go into the slots as for the preamble (slot s holds chip L − 1 − s), and n_minus is the number of set bits in neg[L − 1 : 0]. Every lag of block b is correlated with these coefficients and carries sts = 1 on acq_unit_stream, and the lags of block 0 also carry sts_first = 1. ε, the tap and symbol numbers and every other field follow the same rules as for a preamble lag.
+
+Code handshake
+~~~~~~~~~~~~~~
+
+acq_sts_take pulses once per block, 7 cycles before the acq_unit_stream cycle that carries the first lane of the block. The code of block b must be presented on sts_acq_code with valid set and block = b from the second cycle before that take on, and held up to and including the take cycle. itc_sts can present block b + 1 from the cycle after the take. The unit takes no code for K = 0 or L < 16 (control refuses a receive with K > 0 and L < 16).
+
+Switch latency
+~~~~~~~~~~~~~~
+
+The unit registers sfd_acq_match and, in the cycle after the pulse, finds the first lane of block 0 among the lags that enter the adder trees in the next cycle. itc_sfd pulses the match 5 cycles after the acq_unit_stream cycle of the prompt lane, which is 12 cycles after that lag entered the trees. The decision therefore reaches the coefficient select 14 cycles (42 lags) after the prompt lag of the last pattern symbol, against a bound of ⌊N/6⌋ cycles (21 at L = 16). The first lag of block 0 comes at least N/2 − 7 lags after that prompt lag, which is 57 lags at L = 16, so every code of 16 chips or more switches on time. At L = 8 the first lag of block 0 can come 25 lags (8 cycles) after the prompt lag, against the 14 cycles above. Meeting that would need the start-of-frame decision taken from the adder-tree output and a match path of about 2 cycles, so the sequence check stays limited to L ≥ 16. A switch on a speculative match is no way out, because the lags of a speculative block 0 include the prompt lag of the next pattern symbol, whose decision the match still needs.
 
 Configuration
 -------------
@@ -311,17 +396,17 @@ Configuration
      - 4
      - Window half-width
 
-The defaults of κ, r, λ, W and V were chosen on the project model against the acquisition target of the specification (acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags). At that SNR the model acquired 500 of 500 preambles within 8 symbols and raised no false alarm in 1.02 · 10^7 noise-only lags. The earlier values (κ = 2.0, r = 3, W = 3) gave 2 to 3 false alarms per 10^7 lags. Note that the fill (32 cycles), W symbols, the scan symbol and V symbols all count against the 8 symbols, and the fill alone is 1.5 symbols at L = 8. S is a design constant, not a register.
+The defaults of κ, r, λ, W and V were chosen on the project model against the acquisition target of the specification (acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags). At that SNR the model acquired 500 of 500 preambles within 8 symbols and raised no false alarm in 1.02 · 10^7 noise-only lags. The earlier values (κ = 2.0, r = 3, W = 3) gave 2 to 3 false alarms per 10^7 lags. Note that the fill (32 cycles), W symbols, the scan symbol and V symbols all count against the 8 symbols, and the fill alone is 1.5 symbols at L = 8. A confirmed scan symbol counts as a dwell symbol, so a receiver that opens on the first preamble symbol needs the fill, W symbols, the rest of the symbol of the first hit, the scan and V − 1 dwell symbols. These figures were measured before the scaled statistic and the confirmed scan were introduced. S is a design constant, not a register.
 
 Start, abort and reset
 ----------------------
 
-The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters and the detector. abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort. Every operation must end with abort before the next start, because the derived values are only taken while the unit is idle. The unit has one clock and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
+The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters, the detector and the sequence state (match, block count, block maxima). abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort. Every operation must end with abort before the next start, because the derived values are only taken while the unit is idle. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
 
 Assertions
 ----------
 
-rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that a dwell always has a candidate, and that the running listen phase stays below the period.
+rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes.
 
 Unit testbench
 --------------
@@ -353,10 +438,14 @@ dv/unit/acq/ drives itc_acq alone from a stream player and records every valid o
    * - sidelobe_first
      - Noiseless L = 127 m-sequence with V = 2 and V = 0, where a sidelobe hits first and the peak must be handed off, then a listen window around that sidelobe, which keeps the scan away from the peak
    * - scan_ties
-     - Paths that saturate e_f to one value, tied within the search cycle and within a scan cycle, so that the earliest scanned lane must be taken
+     - Two equal paths on adjacent lags inside a listen window of 4 ns, met within the search cycle and within a scan cycle. The hand-off must be one of them, and the model decides which
    * - scan_end_dwell
-     - A path that grows every symbol, so that the scan must end after exactly N lanes, with the first dwell symbol served by the cycle that ends the scan (closing in it or after it) and with V = 0 on a maximum in that cycle
+     - A path that grows every symbol, so that the scan must end after exactly N lanes, with the next dwell symbol served by the cycle that ends the scan (closing in it or after it) and with V = 0 on a maximum in that cycle
    * - scan_dropped
      - A hold during the scan with V = 2 and V = 0, and a listen window with no lag in the scanned symbol
+   * - noiseless_l127_peak
+     - Full-scale noiseless L = 127 preamble, whose peak lag must be handed off exactly (the lag of the strongest sample offset, known from the stimulus)
+   * - sequence_blocks
+     - A framed stream with a match pulse and a stand-in for itc_sts at L = 16, 31 and 127, with p below and above N/2 and K = 1 and 3. The sts flags, the block boundaries, the take pulses and y of every sequence lag are checked against a direct correlation with the block codes
 
 Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq/unit under ITC_BUILD_ROOT). The expected position of the handed-off lag in the four scan cases follows from the stimulus and the rules above, and each case also checks it against the model. Because the model reports only the final detection, the intermediate first hits, scan results and dwell symbols are checked through their effect on the detection.

@@ -1,7 +1,7 @@
 CIR banks and engine (itc_cir)
 ==============================
 
-itc_cir holds the two CIR banks and the read-modify-write engine that updates them from the correlator stream. Before the symbol framing runs, the engine keeps the Trigg-Leach state of every lag in bank 1 and returns the updated state to acquisition. After the loops are seeded it accumulates exactly the programmed number of symbols into bank 0. It also serves the word reads of first-path detection and the tap reads of the APB CIR windows.
+itc_cir holds the two CIR banks and the read-modify-write engine that updates them from the correlator stream. Before the symbol framing runs, the engine keeps the Trigg-Leach state of every lag in bank 1 and returns the updated state to acquisition. After the loops are seeded it accumulates exactly the programmed number of symbols into bank 0. After the start-of-frame pattern it accumulates the K sequence blocks into bank 1, which acquisition no longer needs by then. It also serves the word reads of first-path detection and the tap reads of the APB CIR windows.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +34,7 @@ Ports
    * - ctl_rx_cfg
      - in
      - rx_cfg_t
-     - code.len (L, N = 8L), cir (acc_symbols, lock_symbols), acq.rho_shift (r)
+     - code.len (L, N = 8L), cir (acc_symbols, lock_symbols), acq.rho_shift (r), sts.blocks (K)
    * - ctl_rx_cmd
      - in
      - cmd_t
@@ -54,7 +54,7 @@ Ports
    * - cir_unit_status
      - out
      - cir_status_t
-     - acc_done, lock, owned, acc_count, last_sym
+     - acc_done, sts_done, lock, owned, acc_count, last_sym
    * - fpd_cir_rd, cir_fpd_rd
      - in, out
      - cir_rd_req_t, cir_rd_rsp_t
@@ -69,7 +69,7 @@ Banks
 
 Each bank is 128 words of 384 bits, built from six itc_ram_sp instances of 128 x 64 that are always enabled and written together. Word w holds taps 8w to 8w + 7. Tap k of a word (k = tap mod 8) occupies bits [48k + 47 : 48k], with the I value in the upper 24 bits and the Q value in the lower 24 bits, which is the packing of cir_word_t. Macro m holds bits [64m + 63 : 64m]. A word is always read and written whole.
 
-Bank 0 holds the preamble CIR as 24-bit signed I and Q sums. While the Trigg-Leach state is kept, bank 1 holds e_f (24-bit signed) in the I half and e_a (24-bit unsigned) in the Q half of every tap. Taps at and above N are never written by the engine.
+Bank 0 holds the preamble CIR as 24-bit signed I and Q sums. While the Trigg-Leach state is kept, bank 1 holds e_f (24-bit signed) in the I half and e_a (24-bit unsigned) in the Q half of every tap. During the sequence it holds the sequence CIR in the format of bank 0. Taps at and above N are never written by the engine.
 
 RAM contents are undefined after reset. The engine therefore never reads a word before it has written it in the same pass: the first visit of a word in a pass writes without reading, and the taps of that word that the visit does not update are written as zero. The rules below define a pass for each operator.
 
@@ -79,6 +79,8 @@ Lanes and stream order
 The engine takes the lanes of acq_cir_stream in stream order, lane 0 to lane 2 of one cycle and then the next cycle. Each lane carries its tap and its symbol number. The symbol number of lane j is sym, plus one when a lane k with 0 < k ≤ j of the same cycle has sym_start.
 
 A lane is engaged when it belongs to the current pass of the active operator (defined below) and its tap is below N. An engaged lane is updated when its cycle is valid, the lane has use_lag set and, for the Trigg-Leach operator, the cycle is not held. Every engaged lane occupies its tap in the word being visited. An engaged lane that is not updated leaves its tap unchanged (zero on a first visit).
+
+A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, lock).
 
 Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it); only the lane with use_lag set updates the tap.
 
@@ -172,6 +174,8 @@ Status
      - Value
    * - acc_done
      - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen
+   * - sts_done
+     - One-cycle pulse when the sequence pass in bank 1 is complete, see Sequence accumulation
    * - lock
      - Same as cir_rxin_lock
    * - owned
@@ -184,7 +188,18 @@ Status
 Sequence accumulation
 ---------------------
 
-The sequence check is not built yet. When it is, the engine will accumulate the K sequence blocks into bank 1 with the accumulation operator and the same tap addresses as the preamble framing. The pass starts with the coefficient switch of the correlator, at lag (p − N/2) mod N of block 0, and covers exactly K·N lags, so every tap, including the taps of a searchback window that wraps through tap 0, sums exactly K lags taken with the code of one block each. The first visit of each word in the pass writes without reading. The word that holds tap p − N/2 is visited at the start and again N lags later: the first visit writes the taps from p − N/2 on and zeros below them, and the second visit reads the word and adds the remaining taps. This is the visited-flag rule of the Trigg-Leach pass, which also starts at any tap, so the engine needs no new mechanism for it.
+The sequence pass runs on bank 1 with the accumulation operator. Its lanes are those that acquisition marks with sts, which cover the K blocks from tap s0 of the first block (see the acquisition specification) in the tap addresses of the preamble framing. A lane is engaged when the receive runs, its cycle is valid, the lane has sts set and its tap is below N. It is updated when it also has use_lag set. Held cycles are updated like any other, because the gain is frozen at lock.
+
+The pass starts at the first lane with sts set, which acquisition always marks as a lane of block 0 (sts_first). In that cycle the visited flags of bank 1 are cleared, so the first visit of every word in the pass writes without reading and a tap is zero until its first update. s0 is a multiple of 8, so the first N lags write every word that they touch from its first tap, and every later visit reads the word and adds to it. For an updated lane
+
+.. code-block:: text
+
+   acc' = acc + (y >>> s)           (24-bit two's complement, I and Q separately)
+   s    = max(0, ceil(log2(K)) - 10)
+
+which gives s = 0 for every K from 1 to 64, and the sum of 64 blocks of magnitude up to 8,128 stays far below 2^23. Each tap of bank 1 at the end of the pass therefore holds the sum of y over the updated sts lanes that carried that tap, with zero for a tap that no sts lane updated.
+
+The pass ends at the first lane without sts after an sts lane, in stream order and in a valid cycle. sts_done then pulses once, 10 cycles after the acq_cir_stream cycle of that lane, and the last word of bank 1 is written at most 9 cycles after it. A pass that is cut by abort or by a cycle without valid does not pulse sts_done. A second pass in the same receive is not started.
 
 Word schedule
 -------------
@@ -197,7 +212,7 @@ Read ports
 First-path port
 ~~~~~~~~~~~~~~~
 
-A request on fpd_cir_rd (req high for one cycle, bank, word address) in cycle c is answered on cir_fpd_rd in cycle c + CIR_RD_LATENCY = c + 2 with valid high and the whole word. Requests can be issued every cycle. First-path detection reads bank 0 only after acc_done, when the engine no longer uses it. A request to a bank in a cycle in which the engine accesses that bank is an error that the bound checker reports.
+A request on fpd_cir_rd (req high for one cycle, bank, word address) in cycle c is answered on cir_fpd_rd in cycle c + CIR_RD_LATENCY = c + 2 with valid high and the whole word. Requests can be issued every cycle. First-path detection reads bank 0 only after acc_done and bank 1 only after sts_done, when the engine no longer uses them. A request to a bank in a cycle in which the engine accesses that bank is an error that the bound checker reports.
 
 APB port
 ~~~~~~~~
@@ -209,14 +224,14 @@ While a receive runs both banks are owned, so the engine and first-path detectio
 CIR contents seen by software
 -----------------------------
 
-Bank 0 holds a valid preamble CIR after a receive whose timestamp group committed, until the next receive starts. After reset, after an aborted or failed receive and while a receive runs, its contents are undefined. After a receive, bank 1 holds the Trigg-Leach state of acquisition, not a CIR.
+Bank 0 holds a valid preamble CIR after a receive whose timestamp group committed, until the next receive starts. After reset, after an aborted or failed receive and while a receive runs, its contents are undefined. Bank 1 holds the sequence CIR after a receive in which sts_done pulsed. After a receive without a completed sequence pass it holds the Trigg-Leach state of acquisition, or a partial sequence, and no CIR. Both windows read err while the receive owns the banks, as the interface specification states.
 
 Start, abort and reset
 ----------------------
 
-start clears the mode, the accumulation state, the count, lock and the visited flags of both banks, and sets owned. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
+start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, and sets owned. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
 
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.

@@ -4,6 +4,7 @@ module itc_acq_corr
     parameter int unsigned SPAN_W = 10
 ) (
     input  logic                                           clk,
+    input  logic                                           gclk,
     input  logic                                           rst_n,
     input  logic                                           take,
     input  logic                                           pipe_en,
@@ -17,12 +18,18 @@ module itc_acq_corr
     input  logic        [     LANES-1:0][CODE_LEN_MAX-1:0] coef_plus,
     input  logic        [     LANES-1:0][CODE_LEN_MAX-1:0] coef_minus,
     input  logic        [     LANES-1:0][  CODE_LEN_W-1:0] n_minus,
+    input  logic        [     LANES-1:0]                   sts_e0,
+    input  logic        [     LANES-1:0]                   sts_first_e0,
+    output logic        [     LANES-1:0]                   use_lag_e1,
+    output logic        [     LANES-1:0]                   sym_start_e1,
     output acq_stream_t                                    corr_s3
 );
 
   localparam int unsigned LINE_SAMPLES = CHIP_NS * (CODE_LEN_MAX - 1) + LANES;
   localparam int unsigned LINE_WORDS = LINE_SAMPLES / LANES;
   localparam logic [SPAN_W-1:0] RUN_MAX = '1;
+  localparam int unsigned EARLY_WORDS = 2;
+  localparam int unsigned FLAG_SLOT_MIN = CODE_LEN_MIN - 1;
 
   typedef struct packed {
     logic      valid;
@@ -40,8 +47,10 @@ module itc_acq_corr
   in_smp_t    [     LANES-1:0]                   aligned;
 
   line_word_t [LINE_WORDS-1:0]                   line_q;
-  trk_lane_t  [     LANES-1:0][CODE_LEN_MAX-1:0] slot_rec;
+  trk_lane_t  [     LANES-1:0][CODE_LEN_MAX-1:0] early_rec;
   corr_smp_t  [     LANES-1:0][CODE_LEN_MAX-1:0] tap_smp;
+  logic       [     LANES-1:0]                   use_lag_e0;
+  logic       [     LANES-1:0]                   sym_start_e0;
 
   logic       [    SPAN_W-1:0]                   valid_run;
   logic       [    SPAN_W-1:0]                   hold_gap;
@@ -65,6 +74,8 @@ module itc_acq_corr
   tb_t                                           tag_s1;
   logic       [     LANES-1:0]                   use_lag_s1;
   logic       [     LANES-1:0]                   sym_start_s1;
+  logic       [     LANES-1:0]                   sts_s1;
+  logic       [     LANES-1:0]                   sts_first_s1;
 
   logic                                          valid_s2;
   logic                                          hold_s2;
@@ -73,6 +84,8 @@ module itc_acq_corr
   tb_t                                           tag_s2;
   logic       [     LANES-1:0]                   use_lag_s2;
   logic       [     LANES-1:0]                   sym_start_s2;
+  logic       [     LANES-1:0]                   sts_s2;
+  logic       [     LANES-1:0]                   sts_first_s2;
 
   logic                                          valid_s3;
   logic                                          hold_s3;
@@ -81,6 +94,8 @@ module itc_acq_corr
   tb_t                                           tag_s3;
   logic       [     LANES-1:0]                   use_lag_s3;
   logic       [     LANES-1:0]                   sym_start_s3;
+  logic       [     LANES-1:0]                   sts_s3;
+  logic       [     LANES-1:0]                   sts_first_s3;
   corr_t      [     LANES-1:0]                   y_s3;
 
   function automatic logic [SPAN_W-1:0] run_add(input logic [SPAN_W-1:0] run);
@@ -172,32 +187,49 @@ module itc_acq_corr
     end
   end
 
-  // sample delay line
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      line_q[0] <= {aligned[2].lane, aligned[1].lane, aligned[0].lane};
-      for (int m = 1; m < LINE_WORDS; m++) begin
-        line_q[m] <= line_q[m-1];
-      end
-      tag_s0 <= trk_acq_stream.tag - tag_offset;
+  // sample delay line, on the gated clock
+  always_ff @(posedge gclk) begin
+    line_q[0] <= {aligned[2].lane, aligned[1].lane, aligned[0].lane};
+    for (int m = 1; m < LINE_WORDS; m++) begin
+      line_q[m] <= line_q[m-1];
     end
+    tag_s0 <= trk_acq_stream.tag - tag_offset;
   end
 
   // slot s of lag j sits 8s + 2 - j samples behind the newest sample
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       for (int s = 0; s < CODE_LEN_MAX; s++) begin
-        slot_rec[j][s] = line_q[(CHIP_NS*s+LANES-1-j)/LANES][LANES-1-((CHIP_NS*s+LANES-1-j)%LANES)];
-        tap_smp[j][s] = slot_rec[j][s].smp;
+        tap_smp[j][s] = line_q[(CHIP_NS*s+LANES-1-j)/LANES][LANES-1-((CHIP_NS*s+LANES-1-j)%LANES)].smp;
       end
     end
+  end
+
+  // the flags of a window's first sample are read two words early, so that the sequence
+  // select can be registered before the window reaches the trees
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      for (int s = 0; s < CODE_LEN_MAX; s++) begin
+        int unsigned behind;
+        behind = CHIP_NS * (s < FLAG_SLOT_MIN ? FLAG_SLOT_MIN : s) + LANES - 1 - j;
+        early_rec[j][s] = line_q[behind/LANES-EARLY_WORDS][LANES-1-(behind%LANES)];
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    for (int j = 0; j < LANES; j++) begin
+      use_lag_e1[j]   <= early_rec[j][flag_slot].use_lag;
+      sym_start_e1[j] <= early_rec[j][flag_slot].sym_start;
+    end
+    use_lag_e0   <= use_lag_e1;
+    sym_start_e0 <= sym_start_e1;
   end
 
   // adder trees, one per lag
   for (genvar j = 0; j < LANES; j++) begin : g_tree
     itc_acq_tree u_tree (
-        .clk       (clk),
-        .pipe_en   (pipe_en),
+        .gclk      (gclk),
         .coef_plus (coef_plus[j]),
         .coef_minus(coef_minus[j]),
         .n_minus   (n_minus[j]),
@@ -223,31 +255,33 @@ module itc_acq_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      hold_s1   <= hold_s0;
-      framed_s1 <= framed_s0;
-      seeded_s1 <= seeded_s0;
-      tag_s1    <= tag_s0;
-      for (int j = 0; j < LANES; j++) begin
-        use_lag_s1[j]   <= slot_rec[j][flag_slot].use_lag;
-        sym_start_s1[j] <= slot_rec[j][flag_slot].sym_start;
-      end
+  always_ff @(posedge gclk) begin
+    hold_s1      <= hold_s0;
+    framed_s1    <= framed_s0;
+    seeded_s1    <= seeded_s0;
+    tag_s1       <= tag_s0;
+    use_lag_s1   <= use_lag_e0;
+    sym_start_s1 <= sym_start_e0;
+    sts_s1       <= sts_e0;
+    sts_first_s1 <= sts_first_e0;
 
-      hold_s2      <= hold_s1;
-      framed_s2    <= framed_s1;
-      seeded_s2    <= seeded_s1;
-      tag_s2       <= tag_s1;
-      use_lag_s2   <= use_lag_s1;
-      sym_start_s2 <= sym_start_s1;
+    hold_s2      <= hold_s1;
+    framed_s2    <= framed_s1;
+    seeded_s2    <= seeded_s1;
+    tag_s2       <= tag_s1;
+    use_lag_s2   <= use_lag_s1;
+    sym_start_s2 <= sym_start_s1;
+    sts_s2       <= sts_s1;
+    sts_first_s2 <= sts_first_s1;
 
-      hold_s3      <= hold_s2;
-      framed_s3    <= framed_s2;
-      seeded_s3    <= seeded_s2;
-      tag_s3       <= tag_s2;
-      use_lag_s3   <= use_lag_s2;
-      sym_start_s3 <= sym_start_s2;
-    end
+    hold_s3      <= hold_s2;
+    framed_s3    <= framed_s2;
+    seeded_s3    <= seeded_s2;
+    tag_s3       <= tag_s2;
+    use_lag_s3   <= use_lag_s2;
+    sym_start_s3 <= sym_start_s2;
+    sts_s3       <= sts_s2;
+    sts_first_s3 <= sts_first_s2;
   end
 
   always_comb begin
@@ -263,8 +297,8 @@ module itc_acq_corr
       corr_s3.lane[j].tap       = '0;
       corr_s3.lane[j].y         = y_s3[j];
       corr_s3.lane[j].eps       = '0;
-      corr_s3.lane[j].sts       = 1'b0;
-      corr_s3.lane[j].sts_first = 1'b0;
+      corr_s3.lane[j].sts       = sts_s3[j] & valid_s3;
+      corr_s3.lane[j].sts_first = sts_first_s3[j] & valid_s3;
     end
   end
 

@@ -1,22 +1,25 @@
 module itc_acq_stat
   import itc_pkg::*;
 #(
-    parameter int unsigned WARM_W = 18
+    parameter int unsigned WARM_W  = 18,
+    parameter int unsigned SCALE_W = 3
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               pipe_en,
-    input  logic                               flush,
+    input  logic                                clk,
+    input  logic                                gclk,
+    input  logic                                rst_n,
+    input  logic                                pipe_en,
+    input  logic                                flush,
     // verilator lint_off UNUSEDSIGNAL
     // only y of the correlator stage and the flags and tag of stage 5 are read
-    input  acq_cfg_t                           acq_cfg,
-    input  acq_stream_t                        corr_s3,
-    input  acq_stream_t                        stream_s5,
+    input  acq_cfg_t                            acq_cfg,
+    input  acq_stream_t                         corr_s3,
+    input  acq_stream_t                         stream_s5,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [WARM_W-1:0]           warm_lags,
-    output logic signed [ LANES-1:0][TL_W-1:0] eps_s7,
-    output logic                               arm_valid,
-    output tb_t                                arm_time
+    input  logic        [ WARM_W-1:0]           warm_lags,
+    input  logic        [SCALE_W-1:0]           eps_scale,
+    output logic signed [  LANES-1:0][TL_W-1:0] eps_s7,
+    output logic                                arm_valid,
+    output tb_t                                 arm_time
 );
 
   localparam int unsigned SQUARE_W = 2 * CORR_W - 2;
@@ -30,7 +33,7 @@ module itc_acq_stat
   localparam int unsigned PROD_W = MEAN_W + KAPPA_W;
   localparam int unsigned DIFF_W = PROD_W + 1;
   localparam int unsigned EPS_SHIFT = MEAN_SHIFT + KAPPA_FRAC;
-  localparam int unsigned QUOT_W = DIFF_W - EPS_SHIFT;
+  localparam int unsigned SHIFT_W = 5;
 
   typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [ENERGY_W-1:0] energy_t;
@@ -55,21 +58,17 @@ module itc_acq_stat
   logic signed [ LANES-1:0][TL_W-1:0] eps_next;
 
   // stage 4: squares, one multiply per stage
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      for (int k = 0; k < LANES; k++) begin
-        square_i_s4[k] <= SQUARE_W'(corr_s3.lane[k].y.i * corr_s3.lane[k].y.i);
-        square_q_s4[k] <= SQUARE_W'(corr_s3.lane[k].y.q * corr_s3.lane[k].y.q);
-      end
+  always_ff @(posedge gclk) begin
+    for (int k = 0; k < LANES; k++) begin
+      square_i_s4[k] <= SQUARE_W'(corr_s3.lane[k].y.i * corr_s3.lane[k].y.i);
+      square_q_s4[k] <= SQUARE_W'(corr_s3.lane[k].y.q * corr_s3.lane[k].y.q);
     end
   end
 
   // stage 5: lag energy
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      for (int k = 0; k < LANES; k++) begin
-        energy_s5[k] <= ENERGY_W'(square_i_s4[k]) + ENERGY_W'(square_q_s4[k]);
-      end
+  always_ff @(posedge gclk) begin
+    for (int k = 0; k < LANES; k++) begin
+      energy_s5[k] <= ENERGY_W'(square_i_s4[k]) + ENERGY_W'(square_q_s4[k]);
     end
   end
 
@@ -81,12 +80,10 @@ module itc_acq_stat
                  & (WARM_W'(warm_count + WARM_W'(LANES - 1)) >= warm_lags);
   assign arm_lane = 2'(warm_lags - warm_count);
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      for (int k = 0; k < LANES; k++) begin
-        energy_s6[k] <= energy_s5[k];
-        kappa_mean_s6[k] <= acq_cfg.kappa * mean_q[k];
-      end
+  always_ff @(posedge gclk) begin
+    for (int k = 0; k < LANES; k++) begin
+      energy_s6[k] <= energy_s5[k];
+      kappa_mean_s6[k] <= acq_cfg.kappa * mean_q[k];
     end
   end
 
@@ -131,22 +128,13 @@ module itc_acq_stat
     end
   end
 
-  // stage 7: statistic, e - ceil(kappa * M / 2^11), saturated
+  // stage 7: statistic, (2^11 e - kappa M) / 2^(11 + G) rounded down; the scale G keeps it
+  // inside TL_W bits for every code length, so no saturation is needed
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [DIFF_W-1:0] diff;
-      logic signed [QUOT_W-1:0] quot;
       diff = signed'(DIFF_W'({energy_s6[k], EPS_SHIFT'(0)})) - signed'(DIFF_W'(kappa_mean_s6[k]));
-      quot = QUOT_W'(diff >>> EPS_SHIFT);
-      if (!measured_s6) begin
-        eps_next[k] = '0;
-      end else if (quot > QUOT_W'(2 ** (TL_W - 1) - 1)) begin
-        eps_next[k] = {1'b0, {(TL_W - 1) {1'b1}}};
-      end else if (quot < -QUOT_W'(2 ** (TL_W - 1))) begin
-        eps_next[k] = {1'b1, {(TL_W - 1) {1'b0}}};
-      end else begin
-        eps_next[k] = TL_W'(quot);
-      end
+      eps_next[k] = measured_s6 ? TL_W'(diff >>> (SHIFT_W'(EPS_SHIFT) + SHIFT_W'(eps_scale))) : '0;
     end
   end
 

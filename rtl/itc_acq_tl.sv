@@ -54,6 +54,7 @@ module itc_acq_tl
   tb_t                                    tag_s1;
   tb_t                                    tag_ahead_s1;
   ef_t     [        LANES-1:0]            ef_s1;
+  tap_t    [        LANES-1:0]            tap_s1;
   logic    [        LANES-1:0][THR_W-1:0] thr_s1;
   logic    [        LANES-1:0][LANES-1:0] beats;
   logic    [        LANES-1:0][LANES-1:0] beats_s1;
@@ -86,11 +87,40 @@ module itc_acq_tl
   logic                                   best_valid;
   ef_t                                    best_ef;
   tb_t                                    best_time;
+  tap_t                                   best_tap;
+  logic                                   best_hit;
   ef_t                                    win_ef;
   tb_t                                    win_time;
   tb_t                                    win_centre;
+  tap_t                                   win_tap;
+  logic                                   win_hit;
+  logic                                   confirmed;
+  logic    [      DWELL_W-1:0]            dwell_base;
+  logic                                   dwell_last_scan;
+
+  tap_t                                   block_left;
+  logic                                   block_roll;
+  logic    [        LANES-1:0]            block_mask;
+  logic    [        LANES-1:0]            next_mask;
+  logic    [        LANES-1:0]            block_win;
+  logic    [        LANES-1:0]            next_win;
+  logic                                   block_valid;
+  ef_t                                    block_ef;
+  tap_t                                   block_tap;
+  logic                                   block_valid_next;
+  ef_t                                    block_ef_next;
+  tap_t                                   block_tap_next;
+  logic                                   next_valid;
+  ef_t                                    next_ef;
+  tap_t                                   next_tap;
+  logic                                   look_valid;
+  tap_t                                   look_tap;
+  logic                                   hit_look_valid;
+  tap_t                                   hit_look_tap;
 
   logic                                   win_active;
+  logic                                   phase_valid;
+  tb_t                                    phase_time;
   period_t                                period;
   logic    [      PHASE_W-1:0]            period_units;
   logic    [      PHASE_W-1:0]            half_width;
@@ -139,6 +169,7 @@ module itc_acq_tl
       beats_s1 <= beats;
       for (int k = 0; k < LANES; k++) begin
         ef_s1[k]  <= cir_acq_tl.lane[k].ef;
+        tap_s1[k] <= cir_acq_tl.lane[k].tap;
         thr_s1[k] <= acq_cfg.lambda * cir_acq_tl.lane[k].ea;
       end
     end
@@ -173,16 +204,24 @@ module itc_acq_tl
   end
 
   // listen window: running phase of the returned lag times modulo the period
-  assign period = led_acq_phase.period_ns;
+  // the found phase is taken while idle, like the configuration, to keep the input off the window path
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE) begin
+      phase_valid <= led_acq_phase.valid;
+      phase_time  <= led_acq_phase.phase_time;
+      period      <= led_acq_phase.period_ns;
+    end
+  end
+
   assign period_units = {period, UNIT_SHIFT'(0)};
   assign half_width = {acq_cfg.window_ns, UNIT_SHIFT'(0)};
-  assign win_active = acq_cfg.window_enable && led_acq_phase.valid && period != '0;
+  assign win_active = acq_cfg.window_enable && phase_valid && period != '0;
   assign contiguous = have_last && tag_s1 == next_tag;
   assign phase_cur = add_mod(phase_ns, period_t'(LANES), period);
   assign offset_cur = (valid_s1 && contiguous) ? add_mod(
       offset_ns, period_t'(LANES), period
   ) : offset_ns;
-  assign phase_start = tag_s1 - led_acq_phase.phase_time;
+  assign phase_start = tag_s1 - phase_time;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -279,12 +318,80 @@ module itc_acq_tl
     win_ef = best_ef;
     win_time = best_time;
     win_centre = cand_centre;
+    win_tap = best_tap;
+    win_hit = best_hit;
     for (int k = 0; k < LANES; k++) begin
       if (scan_win[k]) begin
         win_ef = ef_s1[k];
         win_time = lane_time[k];
         win_centre = tag_ahead_s1 + tb_t'(k) * LANE_UNITS;
+        win_tap = tap_s1[k];
+        win_hit = hit[k];
       end
+    end
+
+    // a scan winner that was also the look-back lag counts as the first dwell symbol
+    confirmed = hit_look_valid && win_tap == hit_look_tap && win_hit;
+    dwell_base = DWELL_W'(confirmed);
+    dwell_last_scan = dwell_base + 1'b1 == acq_cfg.dwell;
+  end
+
+  // block maxima: lanes below block_left close the block in progress, the rest open the next
+  assign block_roll = valid_s1 && block_left <= tap_t'(LANES);
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      block_mask[k] = valid_s1 && in_window[k] && tap_t'(k) < block_left;
+      next_mask[k]  = valid_s1 && in_window[k] && tap_t'(k) >= block_left;
+    end
+    for (int k = 0; k < LANES; k++) begin
+      block_win[k] = block_mask[k] && (&(beats_s1[k] | ~block_mask))
+                   && (!block_valid || ef_s1[k] > block_ef);
+      next_win[k] = next_mask[k] && (&(beats_s1[k] | ~next_mask));
+    end
+
+    block_valid_next = block_valid || |block_mask;
+    block_ef_next = block_ef;
+    block_tap_next = block_tap;
+    next_valid = |next_mask;
+    next_ef = '0;
+    next_tap = '0;
+    for (int k = 0; k < LANES; k++) begin
+      if (block_win[k]) begin
+        block_ef_next  = ef_s1[k];
+        block_tap_next = tap_s1[k];
+      end
+      if (next_win[k]) begin
+        next_ef  = ef_s1[k];
+        next_tap = tap_s1[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_left  <= '0;
+      block_valid <= 1'b0;
+      block_ef    <= '0;
+      block_tap   <= '0;
+      look_valid  <= 1'b0;
+      look_tap    <= '0;
+    end else if (flush) begin
+      block_left  <= sym_taps;
+      block_valid <= 1'b0;
+      look_valid  <= 1'b0;
+    end else if (block_roll) begin
+      block_left  <= block_left + sym_taps - tap_t'(LANES);
+      look_valid  <= block_valid_next;
+      look_tap    <= block_tap_next;
+      block_valid <= next_valid;
+      block_ef    <= next_ef;
+      block_tap   <= next_tap;
+    end else if (valid_s1) begin
+      block_left  <= block_left - tap_t'(LANES);
+      block_valid <= block_valid_next;
+      block_ef    <= block_ef_next;
+      block_tap   <= block_tap_next;
     end
   end
 
@@ -302,6 +409,10 @@ module itc_acq_tl
       best_valid     <= 1'b0;
       best_ef        <= '0;
       best_time      <= '0;
+      best_tap       <= '0;
+      best_hit       <= 1'b0;
+      hit_look_valid <= 1'b0;
+      hit_look_tap   <= '0;
       cand_centre    <= '0;
       dwell_count    <= '0;
       triple_hit     <= 1'b0;
@@ -316,14 +427,18 @@ module itc_acq_tl
         case (state)
           ST_SEARCH: begin
             if (|qualifies) begin
-              scan_left   <= scan_left_init;
-              best_valid  <= scan_take;
-              best_ef     <= win_ef;
-              best_time   <= win_time;
-              cand_centre <= win_centre;
-              dwell_count <= '0;
-              triple_hit  <= 1'b0;
-              state       <= ST_SCAN;
+              scan_left      <= scan_left_init;
+              best_valid     <= scan_take;
+              best_ef        <= win_ef;
+              best_time      <= win_time;
+              best_tap       <= win_tap;
+              best_hit       <= win_hit;
+              hit_look_valid <= look_valid;
+              hit_look_tap   <= look_tap;
+              cand_centre    <= win_centre;
+              dwell_count    <= '0;
+              triple_hit     <= 1'b0;
+              state          <= ST_SCAN;
             end
           end
 
@@ -336,26 +451,29 @@ module itc_acq_tl
                 best_valid  <= 1'b1;
                 best_ef     <= win_ef;
                 best_time   <= win_time;
+                best_tap    <= win_tap;
+                best_hit    <= win_hit;
                 cand_centre <= win_centre;
               end
 
               // the first dwell symbol already takes the lanes of the closing scan cycle
               if (scan_last) begin
+                dwell_count <= dwell_base;
                 if (!best_valid && !scan_take) begin
                   state <= ST_SEARCH;
-                end else if (acq_cfg.dwell == '0) begin
+                end else if (acq_cfg.dwell == '0 || (confirmed && acq_cfg.dwell == DWELL_W'(1))) begin
                   acq_trk_detect.valid     <= 1'b1;
                   acq_trk_detect.peak_time <= win_time;
                   state                    <= ST_DONE;
                 end else if (scan_take) begin
                   state <= ST_DWELL;
-                end else if (dwell_close && dwell_pass && dwell_last) begin
+                end else if (dwell_close && dwell_pass && dwell_last_scan) begin
                   acq_trk_detect.valid     <= 1'b1;
                   acq_trk_detect.peak_time <= cand_centre;
                   state                    <= ST_DONE;
                 end else if (dwell_close && dwell_pass) begin
                   cand_centre <= cand_centre + tb_t'(sym_units);
-                  dwell_count <= dwell_count + 1'b1;
+                  dwell_count <= dwell_base + 1'b1;
                   state       <= ST_DWELL;
                 end else if (dwell_close) begin
                   state <= ST_SEARCH;

@@ -1,8 +1,7 @@
 module itc_acq_tree
   import itc_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         pipe_en,
+    input  logic                         gclk,
     input  logic      [CODE_LEN_MAX-1:0] coef_plus,
     input  logic      [CODE_LEN_MAX-1:0] coef_minus,
     input  logic      [  CODE_LEN_W-1:0] n_minus,
@@ -65,12 +64,10 @@ module itc_acq_tree
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      group_i_s1 <= group_i;
-      group_q_s1 <= group_q;
-      n_minus_s1 <= n_minus;
-    end
+  always_ff @(posedge gclk) begin
+    group_i_s1 <= group_i;
+    group_q_s1 <= group_q;
+    n_minus_s1 <= n_minus;
   end
 
   // stage 2: groups of eight group sums
@@ -85,12 +82,10 @@ module itc_acq_tree
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      half_i_s2  <= half_i;
-      half_q_s2  <= half_q;
-      n_minus_s2 <= n_minus_s1;
-    end
+  always_ff @(posedge gclk) begin
+    half_i_s2  <= half_i;
+    half_q_s2  <= half_q;
+    n_minus_s2 <= n_minus_s1;
   end
 
   // stage 3: final sum with the complement correction
@@ -103,11 +98,9 @@ module itc_acq_tree
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe_en) begin
-      y_s3.i <= sum_i;
-      y_s3.q <= sum_q;
-    end
+  always_ff @(posedge gclk) begin
+    y_s3.i <= sum_i;
+    y_s3.q <= sum_q;
   end
 
 endmodule

@@ -36,6 +36,12 @@ module itc_cir
     ACC_DONE
   } acc_state_e;
 
+  typedef enum logic [1:0] {
+    SEQ_WAIT,
+    SEQ_RUN,
+    SEQ_DONE
+  } seq_state_e;
+
   typedef struct packed {
     logic engaged;
     logic update;
@@ -80,6 +86,9 @@ module itc_cir
   logic        [     LANES-1:0]                 tap_ok;
   logic        [     LANES-1:0]                 trigg_lane;
   logic        [     LANES-1:0]                 acc_lane;
+  logic        [     LANES-1:0]                 seq_lane;
+  logic        [     LANES-1:0]                 sts_s0;
+  logic                                         seq_cycle;
   logic        [     LANES-1:0]                 engaged;
   logic        [     LANES-1:0]                 start;
   logic        [     LANES-1:0]                 first;
@@ -110,6 +119,13 @@ module itc_cir
   logic                                         acc_symbol_end;
   logic                                         acc_finish;
   logic                                         lock_set;
+
+  // sequence pass control
+  seq_state_e                                   seq_state;
+  logic                                         seq_enter;
+  logic                                         seq_end;
+  logic                                         seq_cut;
+  logic                                         seq_s1;
 
   // pipeline stages s1 to s9
   logic                                         valid_s1;
@@ -142,6 +158,7 @@ module itc_cir
   logic                                         read_bank_s2;
   access_t     [ WRITE_STAGE:2]                 write_pipe;
   logic        [  DONE_STAGE:1]                 done_pipe;
+  logic        [  DONE_STAGE:1]                 seq_done_pipe;
 
   // word buffers
   cir_word_t   [   BUFFERS-1:0]                 word_buffer;
@@ -219,7 +236,37 @@ module itc_cir
     end
   end
 
-  assign sym_next_s0   = stream_s0.sym + sym_t'(sym_lane_s0 != '0);
+  assign sym_next_s0 = stream_s0.sym + sym_t'(sym_lane_s0 != '0);
+
+  // sequence cycles engage only their sts lanes, in bank 1
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      sts_s0[l] = stream_s0.lane[l].sts;
+    end
+  end
+
+  assign seq_cycle = |sts_s0;
+  assign seq_enter = running && valid_s0 && seq_state == SEQ_WAIT && |sts_s0;
+  assign seq_end   = running && valid_s0 && seq_state == SEQ_RUN && !(&sts_s0);
+  assign seq_cut   = running && !valid_s0 && seq_state == SEQ_RUN;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      seq_lane[l] = running && valid_s0 && seq_state != SEQ_DONE && sts_s0[l] && tap_ok[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state <= SEQ_WAIT;
+    end else if (rx_start || rx_abort) begin
+      seq_state <= SEQ_WAIT;
+    end else if (seq_end || seq_cut) begin
+      seq_state <= SEQ_DONE;
+    end else if (seq_enter) begin
+      seq_state <= SEQ_RUN;
+    end
+  end
 
   // accumulation state per cycle
   assign acc_count_inc = acc_count + 1'b1;
@@ -232,11 +279,11 @@ module itc_cir
     acc_state_next = acc_state;
     for (int l = 0; l < LANES; l++) begin
       tap_ok[l]     = stream_s0.lane[l].tap < taps;
-      trigg_lane[l] = running && valid_s0 && !stream_s0.framed && tap_ok[l];
+      trigg_lane[l] = running && valid_s0 && !stream_s0.framed && !seq_cycle && tap_ok[l];
       acc_lane[l]   = 1'b0;
     end
 
-    if (running && valid_s0) begin
+    if (running && valid_s0 && !seq_cycle) begin
       unique case (acc_state)
         ACC_WAIT: begin
           if (stream_s0.framed && stream_s0.seeded && !stream_s0.hold && sym_any_s0) begin
@@ -299,9 +346,10 @@ module itc_cir
   end
 
   // lane decode: engagement, word visits and buffers
-  assign cycle_bank   = stream_s0.framed ? BANK_ACC : BANK_TL;
-  assign engaged      = trigg_lane | acc_lane;
-  assign visited_view = (cycle_bank == BANK_TL) ? visited_tl : (acc_enter ? '0 : visited_acc);
+  assign cycle_bank = (stream_s0.framed && !seq_cycle) ? BANK_ACC : BANK_TL;
+  assign engaged = trigg_lane | acc_lane | seq_lane;
+  assign visited_view = (cycle_bank == BANK_TL) ? (seq_enter ? '0 : visited_tl)
+      : (acc_enter ? '0 : visited_acc);
 
   always_comb begin
     visited_set = '0;
@@ -342,8 +390,8 @@ module itc_cir
         data_next[l].raw_q = stream_s0.lane[l].eps[TL_W-1] ? -(CIR_W + 1)'(stream_s0.lane[l].eps)
             : (CIR_W + 1)'(stream_s0.lane[l].eps);
       end else begin
-        data_next[l].raw_i = (CIR_W + 1)'(stream_s0.lane[l].y.i >>> acc_shift);
-        data_next[l].raw_q = (CIR_W + 1)'(stream_s0.lane[l].y.q >>> acc_shift);
+        data_next[l].raw_i = (CIR_W + 1)'(stream_s0.lane[l].y.i >>> (acc_shift && !seq_cycle));
+        data_next[l].raw_q = (CIR_W + 1)'(stream_s0.lane[l].y.q >>> (acc_shift && !seq_cycle));
       end
     end
   end
@@ -360,7 +408,7 @@ module itc_cir
     end else if (running && valid_s0) begin
       buffer_count <= buffer_base;
       if (cycle_bank == BANK_TL) begin
-        visited_tl <= visited_tl | visited_set;
+        visited_tl <= visited_view | visited_set;
       end else begin
         visited_acc <= visited_view | visited_set;
       end
@@ -381,6 +429,7 @@ module itc_cir
   always_ff @(posedge clk) begin
     if (valid_s0) begin
       bank_s1 <= cycle_bank;
+      seq_s1  <= seq_cycle;
       tag_s1  <= stream_s0.tag;
       sym_s1  <= stream_s0.sym;
       data_s1 <= data_next;
@@ -393,7 +442,7 @@ module itc_cir
       end_s1[l] = ctl_s1[l].engaged && (!ctl_s1[l+1].engaged || ctl_s1[l+1].start);
     end
     end_s1[LANES-1] = ctl_s1[LANES-1].engaged && (!engaged[0] || start[0]) && !(!valid_s0
-        || acc_restart || (bank_s1 == BANK_TL && stream_s0.framed));
+        || acc_restart || (bank_s1 == BANK_TL && !seq_s1 && stream_s0.framed));
   end
 
   // engine read: at most one visit per cycle needs its word
@@ -522,8 +571,9 @@ module itc_cir
   // write schedule: seven cycles after the read stage keeps reads and writes apart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_pipe <= '0;
-      done_pipe  <= '0;
+      write_pipe    <= '0;
+      done_pipe     <= '0;
+      seq_done_pipe <= '0;
     end else begin
       write_pipe[2] <= '0;
       for (int l = 0; l < LANES; l++) begin
@@ -539,8 +589,10 @@ module itc_cir
         write_pipe[s].valid <= write_pipe[s-1].valid && !rx_abort;
       end
       done_pipe[1] <= running && acc_finish && !rx_abort;
+      seq_done_pipe[1] <= seq_end && !rx_abort;
       for (int s = 2; s <= DONE_STAGE; s++) begin
         done_pipe[s] <= done_pipe[s-1] && !rx_abort;
+        seq_done_pipe[s] <= seq_done_pipe[s-1] && !rx_abort;
       end
     end
   end
@@ -637,7 +689,7 @@ module itc_cir
 
   always_comb begin
     cir_unit_status.acc_done  = done_pipe[DONE_STAGE];
-    cir_unit_status.sts_done  = 1'b0;
+    cir_unit_status.sts_done  = seq_done_pipe[DONE_STAGE];
     cir_unit_status.lock      = lock;
     cir_unit_status.owned     = running;
     cir_unit_status.acc_count = acc_count;

@@ -3,30 +3,75 @@
 module itc_acq_chk
   import itc_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
+    input logic                                 clk,
+    input logic                                 rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input cmd_t                           ctl_rx_cmd,
-    input acq_stream_t                    acq_unit_stream,
-    input acq_detect_t                    acq_trk_detect,
+    input cmd_t                                 ctl_rx_cmd,
+    input acq_stream_t                          acq_unit_stream,
+    input acq_detect_t                          acq_trk_detect,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                           active,
-    input tap_t                           sym_taps,
-    input logic        [  CODE_LEN_W-1:0] flag_slot,
-    input logic        [CODE_LEN_MAX-1:0] coef_plus,
-    input logic        [CODE_LEN_MAX-1:0] coef_minus,
-    input logic                           arm_valid,
-    input logic                           fill_done,
-    input logic                           scanning,
-    input logic                           dwelling,
-    input logic                           best_valid,
-    input tap_t                           scan_left,
-    input logic                           phase_ready,
-    input logic        [    LED_TS_W-1:0] phase_ns,
-    input logic        [    LED_TS_W-1:0] period
+    input logic                                 active,
+    input tap_t                                 sym_taps,
+    input logic        [  CODE_LEN_W-1:0]       flag_slot,
+    input logic        [CODE_LEN_MAX-1:0]       coef_plus,
+    input logic        [CODE_LEN_MAX-1:0]       coef_minus,
+    input logic                                 arm_valid,
+    input logic                                 fill_done,
+    input logic                                 scanning,
+    input logic                                 dwelling,
+    input logic                                 best_valid,
+    input tap_t                                 scan_left,
+    input logic                                 phase_ready,
+    input logic        [    LED_TS_W-1:0]       phase_ns,
+    input logic        [    LED_TS_W-1:0]       period,
+    input logic                                 acq_sts_take,
+    input logic                                 staged_valid,
+    input logic        [STS_BLOCKS_W-1:0]       staged_block,
+    input logic        [STS_BLOCKS_W-1:0]       block,
+    input logic        [STS_BLOCKS_W-1:0]       blocks,
+    input logic        [             2:0]       eps_scale,
+    input logic                                 measured_s6,
+    input logic        [       LANES-1:0][26:0] energy_s6,
+    input logic        [       LANES-1:0][39:0] kappa_mean_s6
 );
 
-  logic detected;
+  localparam int unsigned EPS_SHIFT = 11;
+  localparam int unsigned DIFF_W = 41;
+  localparam int unsigned COUNT_W = 18;
+
+  logic               detected;
+  logic [COUNT_W-1:0] sts_lanes;
+  logic [COUNT_W-1:0] sts_lanes_next;
+  logic [  LANES-1:0] eps_fits;
+
+  // sequence lanes since start
+  always_comb begin
+    sts_lanes_next = sts_lanes;
+    for (int k = 0; k < LANES; k++) begin
+      sts_lanes_next = sts_lanes_next + COUNT_W'(acq_unit_stream.lane[k].sts);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_lanes <= '0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      sts_lanes <= '0;
+    end else begin
+      sts_lanes <= sts_lanes_next;
+    end
+  end
+
+  // the scaled statistic must fit TL_W bits before it is truncated
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [DIFF_W-1:0] diff;
+      logic signed [DIFF_W-1:0] scaled;
+      diff = signed'(DIFF_W'({energy_s6[k], EPS_SHIFT'(0)})) - signed'(DIFF_W'(kappa_mean_s6[k]));
+      scaled = diff >>> (EPS_SHIFT + int'(eps_scale));
+      eps_fits[k] = scaled >= -(DIFF_W'(1) <<< (TL_W - 1)) && scaled < (DIFF_W'(1) <<< (TL_W - 1));
+    end
+  end
 
   // detections since start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,6 +99,12 @@ module itc_acq_chk
     assert property (
       acq_unit_stream.lane[k].sym_start || acq_unit_stream.lane[k].use_lag
       |-> acq_unit_stream.valid);
+    a_sts_valid :
+    assert property (acq_unit_stream.lane[k].sts |-> acq_unit_stream.valid);
+    a_sts_first :
+    assert property (acq_unit_stream.lane[k].sts_first |-> acq_unit_stream.lane[k].sts);
+    a_eps_fits :
+    assert property (measured_s6 |-> eps_fits[k]);
     a_eps_measured :
     assert property (
       acq_unit_stream.lane[k].eps != '0
@@ -80,6 +131,14 @@ module itc_acq_chk
   assert property (acq_trk_detect.valid |-> $past(arm_valid));
   a_arm_after_fill :
   assert property (arm_valid |-> fill_done);
+
+  // sequence blocks
+  a_take_code :
+  assert property (acq_sts_take |-> staged_valid && staged_block == block);
+  a_take_blocks :
+  assert property (acq_sts_take |-> block < blocks);
+  a_sts_lanes :
+  assert property (sts_lanes <= COUNT_W'(blocks) * (COUNT_W'(sym_taps) + 1'b1));
 
   // peak scan
   a_scan_length :
@@ -119,5 +178,14 @@ bind itc_acq itc_acq_chk u_acq_chk (
     .scan_left      (u_tl.scan_left),
     .phase_ready    (u_tl.phase_ready),
     .phase_ns       (u_tl.phase_ns),
-    .period         (u_tl.period)
+    .period         (u_tl.period),
+    .acq_sts_take   (acq_sts_take),
+    .staged_valid   (u_seq.staged_valid),
+    .staged_block   (u_seq.staged_block),
+    .block          (u_seq.block),
+    .blocks         (blocks),
+    .eps_scale      (eps_scale),
+    .measured_s6    (u_stat.measured_s6),
+    .energy_s6      (u_stat.energy_s6),
+    .kappa_mean_s6  (u_stat.kappa_mean_s6)
 );

@@ -17,6 +17,7 @@ module itc_cir_chk
     input logic                                          running,
     input logic                                          lock,
     input logic                                          acc_enter,
+    input logic                                          seq_enter,
     input logic         [ ACC_SYM_W-1:0]                 acc_target,
     input logic         [ CIR_BANKS-1:0]                 bank_en,
     input logic         [ CIR_BANKS-1:0]                 bank_we,
@@ -34,6 +35,8 @@ module itc_cir_chk
 
   logic [CIR_BANKS-1:0][CIR_WORDS-1:0] written;
   logic                                done_seen;
+  logic                                seq_seen;
+  logic                                seq_done_seen;
   logic [CIR_BANKS-1:0][          3:0] users;
 
   // words written since the pass began
@@ -42,7 +45,7 @@ module itc_cir_chk
       written <= '0;
     end else begin
       for (int b = 0; b < CIR_BANKS; b++) begin
-        if (ctl_rx_cmd.start || (b == 0 && acc_enter)) begin
+        if (ctl_rx_cmd.start || (b == 0 && acc_enter) || (b == 1 && seq_enter)) begin
           written[b] <= '0;
         end else if (bank_en[b] && bank_we[b]) begin
           written[b][bank_addr[b]] <= 1'b1;
@@ -58,6 +61,19 @@ module itc_cir_chk
       done_seen <= 1'b0;
     end else if (cir_unit_status.acc_done) begin
       done_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_seen      <= 1'b0;
+      seq_done_seen <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      seq_seen      <= 1'b0;
+      seq_done_seen <= 1'b0;
+    end else begin
+      if (seq_enter) seq_seen <= 1'b1;
+      if (cir_unit_status.sts_done) seq_done_seen <= 1'b1;
     end
   end
 
@@ -111,6 +127,8 @@ module itc_cir_chk
   assert property (cir_unit_status.acc_done |-> !done_seen && running);
   a_done_count :
   assert property (cir_unit_status.acc_done |-> cir_unit_status.acc_count == acc_target);
+  a_sts_done_once :
+  assert property (cir_unit_status.sts_done |-> !seq_done_seen && seq_seen && running);
   a_lock_kept :
   assert property (lock && !ctl_rx_cmd.abort && !ctl_rx_cmd.start |=> lock);
   a_owned :
@@ -144,6 +162,7 @@ bind itc_cir itc_cir_chk u_cir_chk (
     .running             (running),
     .lock                (lock),
     .acc_enter           (acc_enter),
+    .seq_enter           (seq_enter),
     .acc_target          (acc_target),
     .bank_en             (bank_en),
     .bank_we             (bank_we),

@@ -13,7 +13,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from model.acq import CHIP_SAMPLES, Detection, ItcAcq, chips_from_code, latency, line_delay
+from model.acq import CHIP_SAMPLES, Detection, ItcAcq, chips_from_code, correlate, latency, line_delay
 from model.cir import Returned, tl_update
 from model.timebase import LANES, TB_STEP, TIME_MASK, UNITS_PER_NS as UNITS
 from model.trk import TrkStream
@@ -40,6 +40,10 @@ class Config:
     tag_start: int = 0
     abort_at: int = 0
     tl_latency: int = 3
+    peak_tap: int = 0
+    blocks: int = 0
+    match_at: int = 0
+    codes: list = field(default_factory=list)
 
 
 @dataclass
@@ -311,12 +315,17 @@ def apply_config(dut, cfg: Config) -> None:
     dut.period_ns.value = cfg.period_ns
     dut.tag_start.value = cfg.tag_start
     dut.abort_at.value = cfg.abort_at
+    dut.peak_tap.value = cfg.peak_tap
+    dut.sts_blocks.value = cfg.blocks
+    dut.match_at.value = cfg.match_at
 
 
 async def run_stream(dut, cfg: Config, stream: Stream, slots: int):
     """Play one operation and return the recorded lags and detections."""
     words = to_words(stream)
     Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
+    codes = list(cfg.codes) + [0] * (64 - len(cfg.codes))
+    Path("acq_codes.hex").write_text("".join(f"{code:032x}\n" for code in codes))
     apply_config(dut, cfg)
     dut.length.value = len(words)
     dut.load_request.value = 1 - int(dut.load_request.value)
@@ -354,6 +363,20 @@ def read_record(split: bool = False):
         elif fields[0] == "D":
             detections.append((cycle, int(fields[2])))
     return runs if split else runs[0]
+
+
+def read_sequence() -> tuple[dict, list]:
+    """Sequence flags (sts, sts_first) per lane of every cycle with an sts lane, and the takes."""
+    flags = {}
+    takes = []
+    for line in Path("acq_out.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "Q":
+            values = [int(v) for v in fields[2:]]
+            flags[int(fields[1])] = [(values[2 * k], values[2 * k + 1]) for k in range(3)]
+        elif fields[0] == "T":
+            takes.append((int(fields[1]), int(fields[2])))
+    return flags, takes
 
 
 def compare(dut, expected: Expected, lanes: dict, detections: list, slots: int) -> None:
@@ -469,6 +492,8 @@ async def reset_mid_stream(dut):
     stream = preamble_stream(rng, cfg, cycles, 30, 8.0, 6.0)
     words = to_words(stream)
     Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
+    codes = list(cfg.codes) + [0] * (64 - len(cfg.codes))
+    Path("acq_codes.hex").write_text("".join(f"{code:032x}\n" for code in codes))
     apply_config(dut, cfg)
     dut.length.value = len(words)
     dut.load_request.value = 1 - int(dut.load_request.value)
@@ -712,23 +737,30 @@ async def sidelobe_first(dut):
 
 @cocotb.test()
 async def scan_ties(dut):
-    """Paths that saturate e_f to one value: the earliest scanned lane wins every tie."""
+    """Equal paths on adjacent lags inside a listen window: the hand-off is one of them, as the model picks it."""
     await start_clock(dut)
     rng = np.random.default_rng(seed_of("ties"))
     pos, neg = m_sequence()
     taps = CHIP_SAMPLES * 127
-    # (paths as offset and amplitude, offset of the first hit, offset handed off)
+    # (paths as offset and amplitude, offset of the first hit); the unsaturated statistic no longer
+    # makes the two equal paths tie exactly, so the model decides which of them is handed off
     setups = (
-        # first hit on offset 0, so offsets 1 and 2 tie in the search cycle
-        (((0, 40.0), (1, 40.0), (2, 40.0), (5, 40.0)), 0, 1),
-        # first hit on the weak early path, so offsets 0 and 1 tie in a scan cycle
-        (((-300, 6.0), (0, 40.0), (1, 40.0), (5, 40.0)), -300, 0),
+        # first hit on offset 0, with offset 1 in the search cycle and offset 0 again a symbol later
+        (((0, 40.0), (1, 40.0)), 0),
+        # first hit on the weak early path in lane 2, so offsets 0 and 1 meet in one scan cycle
+        (((-4, 6.0), (0, 40.0), (1, 40.0)), -4),
     )
-    for paths, first_offset, peak_offset in setups:
+    for paths, first_offset in setups:
         # lane 0 of a cycle carries offset 0
         first_lag = 3 * int(rng.integers(150, 233))
         cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=0, lam=0x0C,
                      warmup=3, dwell=1, tag_start=int(rng.integers(0, 1 << 40)))
+        # a window of 4 ns around offset 0 keeps out the chip-aligned sidelobes, which also hit
+        cfg.window_enable = 1
+        cfg.window_ns = 4
+        cfg.phase_valid = 1
+        cfg.phase_time = (cfg.tag_start + UNITS * (first_lag - 5 * taps)) & TIME_MASK
+        cfg.period_ns = taps
         cycles = 2900
         stream = multipath_stream(cfg, cycles, [(first_lag + offset, amplitude)
                                                 for offset, amplitude in paths],
@@ -746,7 +778,7 @@ async def scan_ties(dut):
 
         assert len(expected.detections) == 1 and expected.found.first_hits == 1
         assert offset_of(expected.found.first_hit_time) == first_offset
-        assert offset_of(expected.detections[0][1]) == peak_offset
+        assert offset_of(expected.detections[0][1]) in (0, 1)
 
 
 @cocotb.test()
@@ -760,7 +792,7 @@ async def scan_end_dwell(dut):
     slots = cycles + latency(127) + 4
     # a path that grows every symbol, alone or one lag after a weak path that hits first
     growing = [6.0, 8.0, 10.0, 12.0, 14.0, 16.0, 18.0, 20.0]
-    for end_lane, dwell in ((0, 1), (1, 1), (2, 0)):
+    for end_lane, dwell in ((0, 2), (1, 2), (2, 0)):
         cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=0, lam=0x0C,
                      warmup=2, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
         quiet = multipath_stream(cfg, cycles, [], 0.0)
@@ -785,7 +817,7 @@ async def scan_end_dwell(dut):
         assert hit_lag == first_hit
         assert (first_hit + taps) % 3 == end_lane
         lag = ((expected.detections[0][1] - cfg.tag_start) & TIME_MASK) // UNITS
-        assert lag == peak_lag, "the growing path must be taken from the scanned symbol"
+        assert (lag - peak_lag) % taps == 0, "the growing path must be taken from the scanned symbol"
 
 
 @cocotb.test()
@@ -842,3 +874,156 @@ async def scan_dropped(dut):
     compare(dut, expected, lanes, detections, slots)
     dut._log.info("empty window in the scan: %s", outcome(expected))
     assert expected.found is None or expected.found.first_hits > 1
+
+
+def pulse_stream(cfg: Config, cycles: int, first_lag: int, level: float, angle: float) -> Stream:
+    """Noiseless preamble with a three-sample pulse (0.7, 1, 0.7), peak sample at full scale."""
+    code = chips(cfg)
+    taps = CHIP_SAMPLES * cfg.length
+    samples = 3 * cycles
+    clean = np.zeros(samples)
+    start = first_lag
+    while start + taps + 1 < samples:
+        for shift, weight in ((-1, 0.7), (0, 1.0), (1, 0.7)):
+            clean[start + shift + CHIP_SAMPLES * np.arange(cfg.length)] += weight * level * code
+        start += taps
+    xi = np.clip(np.rint(clean * np.cos(angle)), -64, 63).astype(np.int64)
+    xq = np.clip(np.rint(clean * np.sin(angle)), -64, 63).astype(np.int64)
+    zeros = np.zeros(cycles, dtype=np.int64)
+    return Stream(np.ones(cycles, dtype=np.int64), zeros.copy(), zeros.copy(), zeros.copy(),
+                  np.ones((cycles, 3), dtype=np.int64), np.zeros((cycles, 3), dtype=np.int64),
+                  xi.reshape(cycles, 3), xq.reshape(cycles, 3))
+
+
+@cocotb.test()
+async def noiseless_l127_peak(dut):
+    """Full-scale noiseless L = 127 preamble: the hand-off is the peak lag itself, not a neighbour."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("noiseless_l127"))
+    pos, neg = m_sequence()
+    taps = CHIP_SAMPLES * 127
+    cycles = 3300
+    slots = cycles + latency(127) + 4
+    for dwell, angle in ((2, 0.0), (1, np.pi / 4), (0, 0.0)):
+        first_lag = int(rng.integers(400, 800))
+        cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=2, lam=0x0C,
+                     warmup=4, dwell=dwell, tag_start=int(rng.integers(0, 1 << 40)))
+        stream = pulse_stream(cfg, cycles, first_lag, 63.0, angle)
+        assert np.abs(stream.xi).max() == 63 or np.abs(stream.xq).max() >= 44
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        dut._log.info("dwell %d, peak at lag %d: detections %s", dwell, first_lag, detections)
+        assert len(detections) == 1, "the preamble must be acquired"
+        lag = ((detections[0][1] - cfg.tag_start) & TIME_MASK) // UNITS
+        assert lag % taps == first_lag % taps, f"hand-off at lag {lag}, peak at {first_lag} modulo {taps}"
+        compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
+
+
+def framed_stream(rng, length: int, cycles: int, frame_at: int, peak_tap: int) -> Stream:
+    """Random samples, framed from frame_at, with symbols of N - 1, N or N + 1 samples whose
+    slip lies at tap p as the tracking loop places it."""
+    taps = CHIP_SAMPLES * length
+    ones = np.ones(cycles, dtype=np.int64)
+    framed = np.zeros(cycles, dtype=np.int64)
+    framed[frame_at:] = 1
+    seeded = np.zeros(cycles, dtype=np.int64)
+    seeded[frame_at + 40:] = 1
+    use_lag = np.ones(3 * cycles, dtype=np.int64)
+    sym_start = np.zeros(3 * cycles, dtype=np.int64)
+    sample = 3 * frame_at + int(rng.integers(0, 3))
+    while sample < 3 * cycles:
+        sym_start[sample] = 1
+        slip = int(rng.choice([-1, 0, 0, 1]))
+        if slip > 0 and sample + peak_tap < 3 * cycles:
+            use_lag[sample + peak_tap] = 0
+        sample += taps + slip
+    xi = rng.integers(-64, 64, size=(cycles, 3))
+    xq = rng.integers(-64, 64, size=(cycles, 3))
+    return Stream(ones, np.zeros(cycles, dtype=np.int64), framed, seeded, use_lag.reshape(cycles, 3),
+                  sym_start.reshape(cycles, 3), xi, xq)
+
+
+def sequence_lanes(expected: Expected, length: int, peak_tap: int, match_sym: int, blocks: int):
+    """Lanes (cycle, lane) of every block, by the rule of the specification."""
+    taps = CHIP_SAMPLES * length
+    step = (peak_tap - taps // 2) // 8
+    switch_tap = (8 * step) % taps
+    first_sym = match_sym + 1 + (-1 if step < 0 else 0)
+    order = [(cycle, k, rec["lanes"][k]["tap"], lane_symbol(rec, k))
+             for cycle, rec in sorted(expected.lanes.items()) for k in range(3)]
+    bounds = []
+    for block in range(blocks + 1):
+        want = (first_sym + block) & 0xFFFF
+        index = next(i for i, (_, _, tap, sym) in enumerate(order) if sym == want and tap == switch_tap)
+        bounds.append(index)
+    return [[(cycle, k) for cycle, k, _, _ in order[bounds[b]:bounds[b + 1]]] for b in range(blocks)]
+
+
+def lane_symbol(record: dict, lane: int) -> int:
+    starts = any(record["lanes"][k]["sym_start"] for k in range(1, lane + 1))
+    return (record["sym"] + int(starts)) & 0xFFFF
+
+
+@cocotb.test()
+async def sequence_blocks(dut):
+    """Coefficient switch to the block codes after the match, checked against a direct correlation."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("sequence_blocks"))
+    # p = 63 and 71 at L = 16 put block 0 the fewest lags (N/2 - 7) after the prompt lag
+    for length, peak_tap, blocks in ((16, 32, 3), (16, 63, 1), (16, 71, 2), (16, 127, 1), (31, 148, 3),
+                                     (127, 0, 1), (127, 600, 3)):
+        taps = CHIP_SAMPLES * length
+        pos, neg = random_code(rng, length)
+        codes = [sum(int(bit) << k for k, bit in enumerate(rng.integers(0, 2, size=127)))
+                 for _ in range(blocks)]
+        frame_at = 3 * latency(length)
+        cycles = frame_at + (12 + blocks) * taps // 3 + 2 * latency(length)
+        stream = framed_stream(rng, length, cycles, frame_at, peak_tap)
+        cfg = Config(length=length, pos=pos, neg=neg, lam=0xFF, warmup=8, dwell=7,
+                     tag_start=int(rng.integers(0, 1 << 40)), peak_tap=peak_tap, blocks=blocks,
+                     codes=codes)
+        slots = cycles + latency(length) + 4
+        expected = model_expected(cfg, stream, slots)
+
+        # the prompt lane of a symbol in the middle, and the match 5 cycles after its output cycle
+        prompt_sym = None
+        for cycle, rec in sorted(expected.lanes.items()):
+            for k in range(3):
+                lane = rec["lanes"][k]
+                sym = lane_symbol(rec, k)
+                if rec["framed"] and lane["tap"] == peak_tap and lane["use_lag"] and sym != 0xFFFF \
+                        and sym >= 4 and prompt_sym is None:
+                    prompt_sym, cfg.match_at = sym, cycle + 5
+                    break
+            if prompt_sym is not None:
+                break
+        assert prompt_sym is not None
+
+        block_lanes = sequence_lanes(expected, length, peak_tap, prompt_sym, blocks)
+        offset = latency(length)
+        x_i = stream.xi.reshape(-1)
+        x_q = stream.xq.reshape(-1)
+        want_flags = {}
+        for block, members in enumerate(block_lanes):
+            chip = np.array([-1 if (codes[block] >> k) & 1 else 1 for k in range(length)])
+            y_i = correlate(chip, x_i)
+            y_q = correlate(chip, x_q)
+            for cycle, k in members:
+                t = 3 * (cycle - offset) + k
+                expected.lanes[cycle]["lanes"][k]["yi"] = int(y_i[t])
+                expected.lanes[cycle]["lanes"][k]["yq"] = int(y_q[t])
+                want_flags.setdefault(cycle, [(0, 0)] * 3)
+                want_flags[cycle][k] = (1, int(block == 0))
+        want_takes = [(members[0][0] - 7, block) for block, members in enumerate(block_lanes)]
+
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        flags, takes = read_sequence()
+        dut._log.info("L %d, p %d, K %d: %d sequence lanes, takes %s", length, peak_tap, blocks,
+                      sum(len(m) for m in block_lanes), takes)
+        assert takes == want_takes, f"takes {takes}, expected {want_takes}"
+        assert flags == want_flags, "sequence flags differ"
+        assert all(taps - 1 <= len(members) <= taps + 1 for members in block_lanes)
+        # eps of the unframed part is covered by the other cases
+        for rec in list(lanes.values()) + list(expected.lanes.values()):
+            for lane in rec["lanes"]:
+                lane["eps"] = 0
+        compare(dut, expected, lanes, detections, slots)

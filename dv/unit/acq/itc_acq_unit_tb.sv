@@ -26,7 +26,10 @@ module itc_acq_unit_tb
     input logic [    LED_TS_W-1:0] window_ns,
     input logic                    phase_valid,
     input tb_t                     phase_time,
-    input logic [    LED_TS_W-1:0] period_ns
+    input logic [    LED_TS_W-1:0] period_ns,
+    input tap_t                    peak_tap,
+    input logic [STS_BLOCKS_W-1:0] sts_blocks,
+    input logic [    DEPTH_LOG2:0] match_at
 );
 
   typedef struct packed {
@@ -56,6 +59,11 @@ module itc_acq_unit_tb
   led_phase_t                    led_acq_phase;
   acq_stream_t                   acq_unit_stream;
   acq_detect_t                   acq_trk_detect;
+  logic                          sfd_acq_match;
+  sts_code_t                     sts_acq_code;
+  logic                          acq_sts_take;
+  logic           [CODE_LEN_MAX-1:0] block_codes  [STS_BLOCKS_MAX];
+  logic           [STS_BLOCKS_W-1:0] sts_block;
 
   logic signed    [    TL_W-1:0] ef_mem           [     CIR_TAPS];
   logic           [    TL_W-1:0] ea_mem           [     CIR_TAPS];
@@ -71,6 +79,7 @@ module itc_acq_unit_tb
     tag              = '0;
     out_file         = 0;
     ctl_rx_cmd       = '0;
+    sts_block        = '0;
     for (int n = 0; n < TL_LATENCY; n++) tl_pipe[n] = '0;
   end
 
@@ -87,6 +96,8 @@ module itc_acq_unit_tb
     ctl_rx_cfg.acq.dwell         = dwell;
     ctl_rx_cfg.acq.window_enable = window_enable;
     ctl_rx_cfg.acq.window_ns     = window_ns;
+    ctl_rx_cfg.cir.peak_tap      = peak_tap;
+    ctl_rx_cfg.sts.blocks        = sts_blocks;
     led_acq_phase.valid          = phase_valid;
     led_acq_phase.phase_time     = phase_time;
     led_acq_phase.period_ns      = period_ns;
@@ -99,6 +110,7 @@ module itc_acq_unit_tb
     if (load_request != load_acknowledge) begin
       load_acknowledge <= load_request;
       $readmemh("acq_in.hex", memory);
+      $readmemh("acq_codes.hex", block_codes);
       if (out_file != 0) $fclose(out_file);
       out_file = $fopen("acq_out.txt", "w");
     end
@@ -177,6 +189,23 @@ module itc_acq_unit_tb
 
   assign cir_acq_tl = tl_pipe[TL_LATENCY-1];
 
+  // start-of-frame match and a sequence stand-in that presents the next block after every take
+  assign sfd_acq_match = playing && match_at != '0 && cycle == 32'(match_at);
+
+  always @(posedge clk) begin
+    if (ctl_rx_cmd.start) begin
+      sts_block <= '0;
+    end else if (acq_sts_take) begin
+      sts_block <= sts_block + 1'b1;
+    end
+  end
+
+  always_comb begin
+    sts_acq_code.valid = playing && sts_block < sts_blocks;
+    sts_acq_code.block = sts_block;
+    sts_acq_code.neg   = block_codes[sts_block[STS_BLOCKS_W-2:0]];
+  end
+
   // recorder: output lags and detections, stamped with the cycle since start
   always @(posedge clk) begin
     if (out_file != 0 && playing) begin
@@ -200,6 +229,17 @@ module itc_acq_unit_tb
       if (acq_trk_detect.valid) begin
         $fwrite(out_file, "D %0d %0d\n", cycle, acq_trk_detect.peak_time);
       end
+      if (acq_unit_stream.valid && (acq_unit_stream.lane[0].sts || acq_unit_stream.lane[1].sts
+                                    || acq_unit_stream.lane[2].sts)) begin
+        $fwrite(out_file, "Q %0d", cycle);
+        for (int k = 0; k < LANES; k++) begin
+          $fwrite(out_file, " %0d %0d", acq_unit_stream.lane[k].sts, acq_unit_stream.lane[k].sts_first);
+        end
+        $fwrite(out_file, "\n");
+      end
+      if (acq_sts_take) begin
+        $fwrite(out_file, "T %0d %0d\n", cycle, sts_acq_code.block);
+      end
     end
   end
 
@@ -211,6 +251,9 @@ module itc_acq_unit_tb
       .trk_acq_stream (trk_acq_stream),
       .cir_acq_tl     (cir_acq_tl),
       .led_acq_phase  (led_acq_phase),
+      .sfd_acq_match  (sfd_acq_match),
+      .sts_acq_code   (sts_acq_code),
+      .acq_sts_take   (acq_sts_take),
       .acq_unit_stream(acq_unit_stream),
       .acq_trk_detect (acq_trk_detect)
   );

@@ -43,6 +43,8 @@ class Stream:
     y_i: np.ndarray
     y_q: np.ndarray
     eps: np.ndarray
+    sts: np.ndarray | None = None
+    sts_first: np.ndarray | None = None
 
     @property
     def cycles(self) -> int:
@@ -215,6 +217,10 @@ def write_hex(stream: Stream, path: str) -> None:
             push(stream.hold[c], 1)
             push(stream.framed[c], 1)
             push(stream.seeded[c], 1)
+            for k in (2, 1, 0):
+                push(0 if stream.sts is None else stream.sts[c, k], 1)
+            for k in (2, 1, 0):
+                push(0 if stream.sts_first is None else stream.sts_first[c, k], 1)
             push(stream.sym[c], 16)
             for k in (2, 1, 0):
                 push(stream.use_lag[c, k], 1)
@@ -252,6 +258,11 @@ def read_record(path: str):
             elif parts[0] == "C":
                 counts.append((int(parts[1]), int(parts[2])))
     return tl, lock, done, first, counts
+
+
+def read_sts_done(path: str) -> list[int]:
+    with open(path) as source:
+        return [int(line.split()[1]) for line in source if line.startswith("S ")]
 
 
 class Bench:
@@ -385,10 +396,11 @@ def check_tl(expected: Expected, seen: dict, stream: Stream) -> int:
     return checked
 
 
-async def run_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, check_apb: bool = True) -> Expected:
+async def run_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, check_apb: bool = True,
+                      stream: Stream | None = None, before_abort=None) -> Expected:
     dut = bench.dut
     cir = ItcCir()
-    stream = generate(rng, cfg, plan)
+    stream = generate(rng, cfg, plan) if stream is None else stream
     tag_start = int(rng.integers(0, 1 << 40))
     expected = expect(cfg, stream, tag_start)
     accumulation = expected.accumulation
@@ -413,6 +425,8 @@ async def run_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, check_apb: b
                 tap = TAPS_PER_WORD * w + k
                 want = tap_fields(expected, 0, tap)
                 assert got[k] == want, f"bank 0 tap {tap}: expected {want}, seen {got[k]}"
+    if before_abort is not None:
+        await before_abort()
     await bench.abort()
 
     tl, lock, done, first, counts = read_record("cir_out.txt")
@@ -740,3 +754,67 @@ async def first_path(dut):
                  peak_tap=100, noise_mult=0xFF, peak_frac=0xFF, sb_window=247, noise_log2=7)
     plan = Plan(tl_cycles=40, symbols=9, y_scale=3000)
     await run_receive(bench, rng, cfg, plan)
+
+
+def mark_sequence(stream: Stream, period: int, first_sym: int, switch_tap: int, blocks: int) -> tuple[list, int]:
+    """Set sts on the lanes of `blocks` blocks from tap switch_tap of symbol first_sym, as acquisition
+    marks them, and return the marked (cycle, lane) pairs and the cycle of the lane that ends them."""
+    cycles = stream.cycles
+    starts = stream.sym_start.astype(bool)
+    later = np.zeros((cycles, LANES), dtype=np.int64)
+    later[:, 1:] = np.cumsum(starts[:, 1:], axis=1)
+    sym = (stream.sym[:, None] + later) & SYM_MASK
+    order = [(c, k) for c in range(cycles) for k in range(LANES)]
+    bounds = []
+    for block in range(blocks + 1):
+        bounds.append(next(i for i, (c, k) in enumerate(order)
+                           if stream.framed[c] and sym[c, k] == first_sym + block and stream.tap[c, k] == switch_tap))
+    stream.sts = np.zeros((cycles, LANES), dtype=np.int64)
+    stream.sts_first = np.zeros((cycles, LANES), dtype=np.int64)
+    for index in range(bounds[0], bounds[blocks]):
+        c, k = order[index]
+        stream.sts[c, k] = 1
+        stream.sts_first[c, k] = int(index < bounds[1])
+    return [order[i] for i in range(bounds[0], bounds[blocks])], order[bounds[blocks]][0]
+
+
+@cocotb.test()
+async def sequence_bank(dut):
+    """Sequence lanes accumulate into bank 1 from a mid-symbol switch tap, with slips, then sts_done."""
+    rng = np.random.default_rng(seed() + 7)
+    bench = await start_bench(dut)
+    for length, acc, blocks, switch_tap in ((16, 4, 3, 40), (31, 6, 1, 0), (127, 3, 2, 1000)):
+        cfg = config(length, acc_symbols=acc, lock_symbols=2, rho_shift=2)
+        period = cfg.period
+        plan = Plan(tl_cycles=120, first_tap=5, symbols=acc + blocks + 8, slip_rate=0.4,
+                    slip_tap=(switch_tap + period // 2) % period)
+        stream = generate(rng, cfg, plan)
+        marked, end_cycle = mark_sequence(stream, period, acc + 4, switch_tap, blocks)
+        want_i = [0] * period
+        want_q = [0] * period
+        for c, k in marked:
+            if stream.use_lag[c, k]:
+                want_i[stream.tap[c, k]] += int(stream.y_i[c, k])
+                want_q[stream.tap[c, k]] += int(stream.y_q[c, k])
+        seen = {}
+
+        async def read_bank1():
+            await ClockCycles(dut.clk, 20)
+            seen["words"] = await bench.read_words(1, length)
+
+        await run_receive(bench, rng, cfg, plan, check_apb=False, stream=stream, before_abort=read_bank1)
+        done = read_sts_done("cir_out.txt")
+        assert done == [end_cycle + 10], f"sts_done at {done}, expected cycle {end_cycle + 10}"
+        errors = 0
+        for w, value in enumerate(seen["words"]):
+            got = unpack_word(value)
+            for k in range(TAPS_PER_WORD):
+                tap = TAPS_PER_WORD * w + k
+                want = (want_i[tap] & CIR_MASK, want_q[tap] & CIR_MASK)
+                if got[k] != want:
+                    errors += 1
+                    if errors <= 4:
+                        dut._log.error("bank 1 tap %d: expected %s, seen %s", tap, want, got[k])
+        assert errors == 0, f"{errors} taps of bank 1 differ"
+        dut._log.info("L=%d K=%d from tap %d: %d sequence lanes, sts_done at %d", length, blocks, switch_tap,
+                      len(marked), done[0])

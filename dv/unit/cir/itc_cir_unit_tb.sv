@@ -39,6 +39,8 @@ module itc_cir_unit_tb
     logic hold;
     logic framed;
     logic seeded;
+    logic [LANES-1:0] sts;
+    logic [LANES-1:0] sts_first;
     sym_t sym;
     logic [LANES-1:0] use_lag;
     logic [LANES-1:0] sym_start;
@@ -142,6 +144,8 @@ module itc_cir_unit_tb
       acq_cir_stream.sym    = word.sym;
       for (int k = 0; k < LANES; k++) begin
         acq_cir_stream.lane[k].use_lag   = word.use_lag[k];
+        acq_cir_stream.lane[k].sts       = word.sts[k];
+        acq_cir_stream.lane[k].sts_first = word.sts_first[k];
         acq_cir_stream.lane[k].sym_start = word.sym_start[k];
         acq_cir_stream.lane[k].tap       = word.tap[k][TAP_W-1:0];
         acq_cir_stream.lane[k].y.i       = word.y_i[k][CORR_W-1:0];
@@ -185,6 +189,9 @@ module itc_cir_unit_tb
           $fwrite(out_file, " %0d %0d", int'(v_i), int'(v_q));
         end
         $fwrite(out_file, " %0d\n", int'(fpd_unit_result.fp_frac));
+      end
+      if (cir_unit_status.sts_done) begin
+        $fwrite(out_file, "S %0d\n", cycle);
       end
       if (cir_unit_status.acc_done) begin
         $fwrite(out_file, "D %0d %0d %0d\n", cycle, cir_unit_status.acc_count,

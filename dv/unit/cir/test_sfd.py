@@ -11,7 +11,7 @@ from unit.unit_runner import UnitBench
 BENCH = UnitBench(
     here=Path(__file__).resolve().parent,
     name="sfd",
-    rtl=["itc_pkg.sv", "itc_sfd.sv"],
+    rtl=["itc_pkg.sv", "itc_sfd_div.sv", "itc_sfd_avg.sv", "itc_sfd.sv"],
     checkers=["itc_sfd_chk.sv"],
     toplevel="itc_sfd_unit_tb",
     cases_module="sfd_cases",
