@@ -58,56 +58,62 @@ module itc_rxin
     logic signed [PRODUCT_W-1:0] is;
   } product_t;
 
-  logic                                    rx_start;
-  logic                                    rx_abort;
-  logic                                    running;
-  logic                                    frame_s0;
-  logic                                    gap_s0;
-  logic                                    gap_seen;
-  logic                                    hold_s0;
+  logic                                     rx_start;
+  logic                                     rx_abort;
+  logic                                     running;
+  logic                                     frame_s0;
+  logic                                     gap_s0;
+  logic                                     gap_seen;
+  logic                                     hold_s0;
 
   // flags of stages 1 to 5, indexed by stage
-  logic        [ LAST_STAGE:1]             run;
-  logic        [ LAST_STAGE:1]             valid;
-  logic        [ LAST_STAGE:1]             hold;
+  logic        [  LAST_STAGE:1]             run;
+  logic        [  LAST_STAGE:1]             valid;
+  logic        [  LAST_STAGE:1]             hold;
 
-  logic                                    adc_valid_s0;
-  logic        [    LANES-1:0][ ADC_W-1:0] adc_i_s0;
-  logic        [    LANES-1:0][ ADC_W-1:0] adc_q_s0;
+  logic                                     adc_valid_s0;
+  logic        [     LANES-1:0][ ADC_W-1:0] adc_i_s0;
+  logic        [     LANES-1:0][ ADC_W-1:0] adc_q_s0;
 
-  tb_t                                     tag_s1;
-  tb_t                                     tag_s2;
-  tb_t                                     tag_s3;
-  tb_t                                     tag_s4;
-  tb_t                                     tag_s5;
-  logic        [    LANES-1:0][ ADC_W-1:0] adc_i_s1;
-  logic        [    LANES-1:0][ ADC_W-1:0] adc_q_s1;
-  logic signed [    SUM_W-1:0]             sum_i_s1;
-  logic signed [    SUM_W-1:0]             sum_q_s1;
-  logic        [    LANES-1:0]             saturated_s1;
+  tb_t                                      tag_s1;
+  tb_t                                      tag_s2;
+  tb_t                                      tag_s3;
+  tb_t                                      tag_s4;
+  tb_t                                      tag_s5;
+  logic        [     LANES-1:0][ ADC_W-1:0] adc_i_s1;
+  logic        [     LANES-1:0][ ADC_W-1:0] adc_q_s1;
+  logic signed [     SUM_W-1:0]             sum_i_s1;
+  logic signed [     SUM_W-1:0]             sum_q_s1;
+  logic        [     LANES-1:0]             saturated_s1;
 
-  logic signed [     DC_W-1:0]             dc_i;
-  logic signed [     DC_W-1:0]             dc_q;
-  logic                                    dc_update;
-  logic        [          3:0]             dc_shift;
+  logic signed [      DC_W-1:0]             dc_i;
+  logic signed [      DC_W-1:0]             dc_q;
+  logic                                     dc_update;
+  logic        [           3:0]             dc_shift;
 
-  xd_t         [    LANES-1:0]             xd_s2;
-  xd_t         [    LANES-1:0]             xd_s3;
-  xd_t         [    LANES-1:0]             xd_s4;
-  product_t    [    LANES-1:0]             product_s5;
-  logic        [    NCO_W-1:0]             phase_s4;
-  logic        [    NCO_W-1:0]             phase_s5;
-  logic signed [    LANES-1:0][TRIG_W-1:0] cos_s4;
-  logic signed [    LANES-1:0][TRIG_W-1:0] sin_s4;
-  rxs_smp_t    [    LANES-1:0]             rotated;
-  logic                                    valid_s6;
-  logic                                    hold_s6;
-  tb_t                                     tag_s6;
-  logic        [    NCO_W-1:0]             phase_s6;
-  rxs_smp_t    [    LANES-1:0]             smp_s6;
+  xd_t         [     LANES-1:0]             xd_s2;
+  xd_t         [     LANES-1:0]             xd_s3;
+  xd_t         [     LANES-1:0]             xd_s4;
+  product_t    [     LANES-1:0]             product_s5;
+  logic        [     NCO_W-1:0]             phase_s4;
+  logic        [NCO_TURN_W-1:0]             turns_s4;
+  logic        [     NCO_W-1:0]             freq_s4;
+  logic        [NCO_TURN_W-1:0]             turns_s5;
+  logic        [     NCO_W-1:0]             freq_s5;
+  logic        [NCO_TURN_W-1:0]             turns_s6;
+  logic        [     NCO_W-1:0]             freq_s6;
+  logic        [     NCO_W-1:0]             phase_s5;
+  logic signed [     LANES-1:0][TRIG_W-1:0] cos_s4;
+  logic signed [     LANES-1:0][TRIG_W-1:0] sin_s4;
+  rxs_smp_t    [     LANES-1:0]             rotated;
+  logic                                     valid_s6;
+  logic                                     hold_s6;
+  tb_t                                      tag_s6;
+  logic        [     NCO_W-1:0]             phase_s6;
+  rxs_smp_t    [     LANES-1:0]             smp_s6;
 
-  logic        [SAT_CNT_W-1:0]             sat_count;
-  logic        [          1:0]             sat_lanes;
+  logic        [ SAT_CNT_W-1:0]             sat_count;
+  logic        [           1:0]             sat_lanes;
 
   assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort = ctl_rx_cmd.abort;
@@ -297,6 +303,8 @@ module itc_rxin
       .run_s2      (run[2]),
       .run_s3      (run[3]),
       .phase_s4    (phase_s4),
+      .turns_s4    (turns_s4),
+      .freq_s4     (freq_s4),
       .cos_s4      (cos_s4),
       .sin_s4      (sin_s4)
   );
@@ -320,6 +328,8 @@ module itc_rxin
     if (run[4]) begin
       tag_s5   <= tag_s4;
       phase_s5 <= phase_s4;
+      turns_s5 <= turns_s4;
+      freq_s5  <= freq_s4;
       for (int k = 0; k < LANES; k++) begin
         product_s5[k].ii <= xd_s4[k].i * $signed(cos_s4[k]);
         product_s5[k].qs <= xd_s4[k].q * $signed(sin_s4[k]);
@@ -362,6 +372,8 @@ module itc_rxin
     if (run[LAST_STAGE]) begin
       tag_s6   <= tag_s5;
       phase_s6 <= phase_s5;
+      turns_s6 <= turns_s5;
+      freq_s6  <= freq_s5;
       smp_s6   <= rotated;
     end
   end
@@ -370,6 +382,8 @@ module itc_rxin
   assign rxin_trk_stream.hold      = hold_s6;
   assign rxin_trk_stream.tag       = tag_s6;
   assign rxin_trk_stream.nco_phase = phase_s6;
+  assign rxin_trk_stream.nco_turns = turns_s6;
+  assign rxin_trk_stream.nco_freq  = freq_s6;
   assign rxin_trk_stream.smp       = smp_s6;
 
   // status

@@ -17,9 +17,11 @@ module itc_rxin_nco
     input logic                        run_s2,
     input logic                        run_s3,
 
-    output logic        [NCO_W-1:0]             phase_s4,
-    output logic signed [LANES-1:0][TRIG_W-1:0] cos_s4,
-    output logic signed [LANES-1:0][TRIG_W-1:0] sin_s4
+    output logic        [     NCO_W-1:0]             phase_s4,
+    output logic        [NCO_TURN_W-1:0]             turns_s4,
+    output logic        [     NCO_W-1:0]             freq_s4,
+    output logic signed [     LANES-1:0][TRIG_W-1:0] cos_s4,
+    output logic signed [     LANES-1:0][TRIG_W-1:0] sin_s4
 );
 
   localparam int unsigned PART_W = 16;
@@ -30,30 +32,39 @@ module itc_rxin_nco
   localparam int unsigned TABLE_OFFSET_W = SIN_INDEX_W - QUADRANT_W;
   localparam logic [NCO_W-1:0] INDEX_ROUND = NCO_W'(1) << (NCO_W - SIN_INDEX_W - 1);
 
-  logic [            NCO_W-1:0]                  freq_s0;
-  logic [            NCO_W-1:0]                  freq_s1;
-  logic [            NCO_W-1:0]                  step3_s2;
-  logic [            LANES-1:0][      NCO_W-1:0] lane_offset_s2;
-  logic [            NCO_W-1:0]                  phase_s2;
-  logic [            NCO_W-1:0]                  phase_s3;
-  logic [            LANES-1:0][SIN_INDEX_W-1:0] index_s3;
+  logic        [            NCO_W-1:0]                  freq_s0;
+  logic        [            NCO_W-1:0]                  freq_s1;
+  logic        [            NCO_W-1:0]                  freq_s2;
+  logic        [            NCO_W-1:0]                  freq_s3;
+  logic        [            NCO_W-1:0]                  step3_s2;
+  logic signed [            NCO_W+1:0]                  step3_wide_s2;
+  logic        [       NCO_TURN_W-1:0]                  turns_s2;
+  logic        [       NCO_TURN_W-1:0]                  turns_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the low word repeats the wrapped phase
+  logic        [ NCO_TURN_W+NCO_W-1:0]                  unwrapped_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [            LANES-1:0][      NCO_W-1:0] lane_offset_s2;
+  logic        [            NCO_W-1:0]                  phase_s2;
+  logic        [            NCO_W-1:0]                  phase_s3;
+  logic        [            LANES-1:0][SIN_INDEX_W-1:0] index_s3;
 
-  logic [        PRODUCT_W-1:0]                  time_part;
-  logic [        PRODUCT_W-1:0]                  freq_part;
-  logic [2*PART_W-1:UNIT_SHIFT]                  start_low_s1;
-  logic [            MID_W-1:0]                  start_cross_a_s1;
-  logic [            MID_W-1:0]                  start_cross_b_s1;
-  logic [            TOP_W-1:0]                  start_top_s1;
-  logic [            TOP_W-1:0]                  start_top;
+  logic        [        PRODUCT_W-1:0]                  time_part;
+  logic        [        PRODUCT_W-1:0]                  freq_part;
+  logic        [2*PART_W-1:UNIT_SHIFT]                  start_low_s1;
+  logic        [            MID_W-1:0]                  start_cross_a_s1;
+  logic        [            MID_W-1:0]                  start_cross_b_s1;
+  logic        [            TOP_W-1:0]                  start_top_s1;
+  logic        [            TOP_W-1:0]                  start_top;
   /* verilator lint_off UNUSEDSIGNAL */
   // the six bits below the sample step do not reach the phase
-  logic [         2*PART_W-1:0]                  start_low;
+  logic        [         2*PART_W-1:0]                  start_low;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            MID_W-1:0]                  start_mid;
-  logic                                          first_s1;
-  logic [            NCO_W-1:0]                  start_phase;
+  logic        [            MID_W-1:0]                  start_mid;
+  logic                                                 first_s1;
+  logic        [            NCO_W-1:0]                  start_phase;
 
-  logic [            LANES-1:0][      NCO_W-1:0] lane_phase;
+  logic        [            LANES-1:0][      NCO_W-1:0] lane_phase;
 
   // frequency of the stage-0 samples
   assign freq_s0 = trk_rxin_nco.valid ? trk_rxin_nco.freq : cfg_freq;
@@ -66,7 +77,9 @@ module itc_rxin_nco
 
   always_ff @(posedge clk) begin
     if (run_s1) begin
+      freq_s2           <= freq_s1;
       step3_s2          <= freq_s1 + (freq_s1 << 1);
+      step3_wide_s2     <= (NCO_W + 2)'($signed(freq_s1)) * 3;
       lane_offset_s2[0] <= INDEX_ROUND;
       lane_offset_s2[1] <= freq_s1 + INDEX_ROUND;
       lane_offset_s2[2] <= (freq_s1 << 1) + INDEX_ROUND;
@@ -117,6 +130,17 @@ module itc_rxin_nco
     end
   end
 
+  // whole turns of the unwrapped phase, every word taken as signed
+  assign unwrapped_next = {turns_s2, phase_s2} + (NCO_TURN_W + NCO_W)'(step3_wide_s2);
+
+  always_ff @(posedge clk) begin
+    if (first_s1) begin
+      turns_s2 <= '0;
+    end else if (run_s2) begin
+      turns_s2 <= unwrapped_next[NCO_TURN_W+NCO_W-1:NCO_W];
+    end
+  end
+
   // rounded table index per lane
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -127,6 +151,8 @@ module itc_rxin_nco
   always_ff @(posedge clk) begin
     if (run_s2) begin
       phase_s3 <= phase_s2;
+      turns_s3 <= turns_s2;
+      freq_s3  <= freq_s2;
       for (int k = 0; k < LANES; k++) begin
         index_s3[k] <= lane_phase[k][NCO_W-1-:SIN_INDEX_W];
       end
@@ -137,6 +163,8 @@ module itc_rxin_nco
   always_ff @(posedge clk) begin
     if (run_s3) begin
       phase_s4 <= phase_s3;
+      turns_s4 <= turns_s3;
+      freq_s4  <= freq_s3;
       for (int k = 0; k < LANES; k++) begin
         cos_s4[k] <= lane_cos(index_s3[k]);
         sin_s4[k] <= lane_sin(index_s3[k]);

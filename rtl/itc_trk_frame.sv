@@ -17,11 +17,16 @@ module itc_trk_frame
     input acq_stream_t acq_trk_stream,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic signed [1:0] update_slip,
+
     output logic              frame_start,
     output logic [LANE_W-1:0] frame_lane,
-    output sym_t              frame_sym,
+    output sym_t              frame_update_sym,
+    output logic              frame_update_new,
     output logic              frame_framed,
-    output logic              frame_seeded
+    output logic              frame_update,
+    output logic [LANE_W-1:0] frame_update_lane,
+    output logic              frame_prompts_ready
 );
 
   localparam int unsigned ALIGN_STEPS = 12;
@@ -61,11 +66,16 @@ module itc_trk_frame
   logic         [   REMAINDER_W-1:0] remainder_next;
   logic         [        STEP_W-1:0] step;
   logic         [    TO_START_W-1:0] to_start;
+  logic         [    TO_START_W-1:0] to_update;
+  logic         [    TO_START_W-1:0] to_start_slipped;
+  logic         [    TO_START_W-1:0] to_start_next;
+  logic         [    TO_START_W-1:0] to_update_next;
+  logic                              update_sample;
+  logic                              update_before_start;
   logic                              symbol_start;
 
   sym_t                              sym_count;
   logic                              framed;
-  logic                              seeded;
   logic                              seed_ready;
 
   logic                              acq_in_frame;
@@ -147,16 +157,47 @@ module itc_trk_frame
     end
   end
 
-  // symbol-start counter, samples from lane 0 to the next start
-  assign symbol_start = state == FRAME_RUN && to_start < TO_START_W'(LANES);
+  // symbol-start and update-sample counters, samples from lane 0 to the next one
+  assign update_sample       = state == FRAME_RUN && to_update < TO_START_W'(LANES);
+  assign update_before_start = update_sample && to_update < to_start;
+
+  // a slip before the start moves the start, one at or after it lengthens the new symbol
+  always_comb begin
+    to_start_slipped = to_start;
+    if (update_before_start) begin
+      to_start_slipped = to_start - TO_START_W'(update_slip);
+    end
+  end
+
+  assign symbol_start = state == FRAME_RUN && to_start_slipped < TO_START_W'(LANES);
+
+  always_comb begin
+    to_start_next = to_start_slipped - TO_START_W'(LANES);
+    if (symbol_start) begin
+      to_start_next = to_start_next + TO_START_W'(symbol_len);
+      if (update_sample && !update_before_start) begin
+        to_start_next = to_start_next - TO_START_W'(update_slip);
+      end
+    end
+  end
+
+  always_comb begin
+    to_update_next = to_update - TO_START_W'(LANES);
+    if (update_sample) begin
+      to_update_next = to_update_next + TO_START_W'(symbol_len) - TO_START_W'(update_slip);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      to_start <= '0;
+      to_start  <= '0;
+      to_update <= '0;
     end else if (state == FRAME_DIVIDE && step == '0) begin
-      to_start <= TO_START_W'(remainder_next);
+      to_start  <= TO_START_W'(remainder_next);
+      to_update <= TO_START_W'(remainder_next) + TO_START_W'(peak_tap);
     end else if (state == FRAME_RUN) begin
-      to_start <= to_start - TO_START_W'(LANES) + (symbol_start ? TO_START_W'(symbol_len) : '0);
+      to_start  <= to_start_next;
+      to_update <= to_update_next;
     end
   end
 
@@ -170,12 +211,15 @@ module itc_trk_frame
     end
   end
 
-  assign frame_start  = symbol_start;
-  assign frame_lane   = LANE_W'(to_start);
-  assign frame_sym    = sym_count;
-  assign frame_framed = framed || symbol_start;
+  assign frame_start       = symbol_start;
+  assign frame_lane        = LANE_W'(to_start_slipped);
+  assign frame_framed      = framed || symbol_start;
+  assign frame_update      = update_sample;
+  assign frame_update_lane = LANE_W'(to_update);
+  assign frame_update_new  = update_sample && !update_before_start && to_start < TO_START_W'(LANES);
+  assign frame_update_sym  = frame_update_new ? sym_count : sym_count - 1'b1;
 
-  // prompt lags of symbols 0 and 1 leaving the correlator
+  // prompt lags of symbols 0 and 1 leaving the correlator, for the seeded rule without the carrier loop
   always_comb begin
     logic seen;
     seen = acq_in_frame;
@@ -204,15 +248,6 @@ module itc_trk_frame
     end
   end
 
-  // seeded rises only in a cycle without a symbol start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seeded <= 1'b0;
-    end else if (start || abort || frame_seeded) begin
-      seeded <= frame_seeded && !start && !abort;
-    end
-  end
-
-  assign frame_seeded = seeded || (seed_ready && !symbol_start);
+  assign frame_prompts_ready = seed_ready;
 
 endmodule

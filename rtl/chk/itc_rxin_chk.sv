@@ -114,6 +114,22 @@ module itc_rxin_chk
       rxin_trk_stream.nco_phase
   ) + 3 * ctl_rx_cfg.rxin.nco_freq);
 
+  a_unwrapped_step :
+  assert property (rxin_trk_stream.valid && $past(
+      rxin_trk_stream.valid
+  ) |-> {rxin_trk_stream.nco_turns, rxin_trk_stream.nco_phase} == {$past(
+      rxin_trk_stream.nco_turns
+  ), $past(
+      rxin_trk_stream.nco_phase
+  )} + (NCO_TURN_W + NCO_W)'(3 * $signed(
+      {{2{$past(rxin_trk_stream.nco_freq[NCO_W-1])}}, $past(rxin_trk_stream.nco_freq)}
+  )));
+
+  a_word_in_stream :
+  assert property (rxin_trk_stream.valid && !$past(
+      trk_rxin_nco.valid, OUTPUT_LATENCY
+  ) |-> rxin_trk_stream.nco_freq == ctl_rx_cfg.rxin.nco_freq);
+
   // dc estimates
   a_dc_range :
   assert property (dc_i >= DC_LOW && dc_i <= DC_HIGH && dc_q >= DC_LOW && dc_q <= DC_HIGH);

@@ -1,0 +1,33 @@
+"""Build the testbench of the itc_trk filter and CORDIC on Verilator and run each case on its own."""
+
+from __future__ import annotations
+
+from pathlib import Path
+
+import pytest
+
+from unit.unit_runner import UnitBench
+
+BENCH = UnitBench(
+    here=Path(__file__).resolve().parent,
+    name="trk",
+    rtl=["itc_pkg.sv", "itc_trk_table_pkg.sv", "itc_trk_farrow.sv", "itc_trk_cordic.sv"],
+    checkers=[],
+    toplevel="itc_trk_unit_tb",
+    cases_module="trk_cases",
+    seed_variable="TRK_SEED",
+    cases_variable="TRK_CASES",
+)
+
+# cases that the model or the RTL fails, each with its reason
+KNOWN: dict[str, str] = {}
+
+
+@pytest.fixture(scope="module")
+def simulator():
+    return BENCH.simulator()
+
+
+@pytest.mark.parametrize("case", BENCH.selected(KNOWN))
+def test_trk_unit(simulator, case):
+    BENCH.run(simulator, case)

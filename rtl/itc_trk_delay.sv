@@ -1,0 +1,155 @@
+module itc_trk_delay
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic restart,
+    input logic clear,
+    input logic advance,
+
+    input logic              frame_update,
+    input logic [LANE_W-1:0] frame_update_lane,
+
+    input logic                     loop_load,
+    input logic                     loop_load_seed,
+    input logic signed [RATE_W-1:0] loop_rate,
+    input logic signed [RATE_W-1:0] loop_step,
+
+    output logic signed [       1:0] update_slip,
+    output mu_t         [ LANES-1:0] lane_mu,
+    output mu_t                      update_mu,
+    output logic signed [RATE_W-1:0] delay_rate,
+    output logic                     seed_taken
+);
+
+  localparam int unsigned DELAY_W = RATE_W + 2;
+  localparam int unsigned MU_DROP = RATE_W - MU_FRAC_W;
+
+  typedef logic signed [DELAY_W-1:0] delay_t;
+
+  delay_t                   delay;
+  delay_t                   delay_now;
+  delay_t                   delay_next;
+  delay_t      [   LANES:0] rate_multiple;
+  delay_t      [   LANES:0] rate_multiple_now;
+  delay_t      [   LANES:0] pend_multiple;
+  delay_t      [   LANES:0] base;
+  delay_t      [   LANES:0] stepped;
+  delay_t      [ LANES-1:0] theta;
+  delay_t                   update_value;
+  delay_t                   slip_value;
+  logic signed [RATE_W-1:0] rate;
+  logic signed [RATE_W-1:0] pend_step;
+  logic signed [RATE_W-1:0] pend_step_kept;
+  logic signed [  RATE_W:0] pend_step_sum;
+  logic signed [RATE_W-1:0] pend_rate;
+  logic                     pend_rate_valid;
+  logic                     pend_seed;
+  logic                     take;
+
+  // ramp of the three lanes and of the next cycle, from zero in the start cycle
+  assign delay_now = restart ? '0 : delay;
+
+  always_comb begin
+    for (int k = 0; k <= LANES; k++) begin
+      rate_multiple_now[k] = restart ? '0 : rate_multiple[k];
+      base[k]              = delay_now - rate_multiple_now[k];
+      stepped[k]           = base[k] + delay_t'(pend_step);
+    end
+  end
+
+  // slip on the update sample, which leaves it in [0, 1)
+  assign update_value = stepped[frame_update_lane];
+
+  always_comb begin
+    update_slip = 2'sd0;
+    if (frame_update) begin
+      if (update_value[DELAY_W-1]) begin
+        update_slip = 2'sd1;
+      end else if (update_value[RATE_W]) begin
+        update_slip = -2'sd1;
+      end
+    end
+  end
+
+  assign slip_value = delay_t'(update_slip) <<< RATE_W;
+  assign update_mu  = mu_t'(update_value >>> MU_DROP);
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      theta[k] = base[k];
+      if (frame_update && LANE_W'(k) >= frame_update_lane) begin
+        theta[k] = stepped[k] + slip_value;
+      end
+      lane_mu[k] = mu_t'(theta[k] >>> MU_DROP);
+    end
+  end
+
+  assign delay_next = frame_update ? stepped[LANES] + slip_value : base[LANES];
+  assign take       = advance && frame_update;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay         <= '0;
+      rate          <= '0;
+      rate_multiple <= '0;
+    end else if (clear) begin
+      delay         <= '0;
+      rate          <= '0;
+      rate_multiple <= '0;
+    end else if (advance) begin
+      delay <= delay_next;
+      if (take && pend_rate_valid) begin
+        rate          <= pend_rate;
+        rate_multiple <= pend_multiple;
+      end
+    end
+  end
+
+  // pending update, the step summed and the rate replaced by a newer one
+  assign pend_step_kept = take ? '0 : pend_step;
+  assign pend_step_sum  = (RATE_W + 1)'(pend_step_kept) + (RATE_W + 1)'(loop_step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_step       <= '0;
+      pend_rate       <= '0;
+      pend_rate_valid <= 1'b0;
+      pend_seed       <= 1'b0;
+    end else if (clear) begin
+      pend_step       <= '0;
+      pend_rate       <= '0;
+      pend_rate_valid <= 1'b0;
+      pend_seed       <= 1'b0;
+    end else if (loop_load) begin
+      pend_step       <= saturate_step(pend_step_sum);
+      pend_rate       <= loop_rate;
+      pend_rate_valid <= 1'b1;
+      pend_seed       <= loop_load_seed || (pend_seed && !take);
+    end else if (take) begin
+      pend_step       <= '0;
+      pend_rate_valid <= 1'b0;
+      pend_seed       <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loop_load) begin
+      for (int k = 0; k <= LANES; k++) begin
+        pend_multiple[k] <= delay_t'(loop_rate) * delay_t'(k);
+      end
+    end
+  end
+
+  function automatic logic signed [RATE_W-1:0] saturate_step(input logic signed [RATE_W:0] x);
+    if (x[RATE_W] != x[RATE_W-1]) begin
+      return x[RATE_W] ? {1'b1, (RATE_W - 1)'(1)} : {1'b0, {(RATE_W - 1) {1'b1}}};
+    end
+    return x[RATE_W-1:0];
+  endfunction
+
+  assign delay_rate = restart ? '0 : rate;
+  assign seed_taken = take && pend_rate_valid && pend_seed;
+
+endmodule
