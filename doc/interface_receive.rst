@@ -37,11 +37,11 @@ The timestamp and first-path group commits as one. The CIR taps and magnitudes b
    * - Register
      - Meaning
    * - RX_TS
-     - start time of the marker symbol + 64·(p + d) + fraction, modulo 2^40. The start time is the time of the sample that the framing places at tap 0 of the marker symbol
+     - Marker reference + 64·(p + d) + fraction, modulo 2^40. The marker reference is the mean start time (start of tap 0 plus μ) of the accumulated symbols, carried to the marker symbol at the tracked symbol period
    * - FP_INDEX
-     - d, the first-path tap relative to p, from −N/2 to N/2 − 1, and the fraction (0 in this release, because interpolation is not built)
+     - d, the first-path tap relative to p, from −N/2 to N/2 − 1, and the fraction from −32 to 31 in 1/64 ns. The first path lies at p + d + fraction/64 taps
    * - FP_TAP
-     - The first-path tap and the peak tap, 0 to N − 1
+     - The first-path tap (the tap nearest the interpolated first path) and the peak tap, 0 to N − 1
    * - FP_VALUE
      - I and Q of the taps before, at and after the first path, modulo N, as accumulated
    * - PEAK_MAG
@@ -52,10 +52,10 @@ The timestamp and first-path group commits as one. The CIR taps and magnitudes b
      - max(a·NOISE, b·PEAK_MAG), with a = FPD_CFG0[7:0] (u4.4) and b = FPD_CFG0[15:8] (u0.8)
    * - RX_ACC_COUNT
      - Number of accumulated symbols, equal to RX_ACC[10:0] for every committed group
-   * - NCO_PHASE, NCO_FREQ_RX
-     - NCO phase and frequency word of the tap-0 sample of the marker symbol
+   * - NCO_PHASE, NCO_FREQ_RX, NCO_TIME
+     - Unwrapped NCO phase and frequency word averaged over the accumulated symbols, and the mean start time of those symbols to which they refer
 
-The first path is the oldest tap in the searchback window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], at most N − 1) whose magnitude is strictly above THRESHOLD. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
+The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], at most N − 1) whose magnitude is strictly above THRESHOLD. An 8x upsampling FIR around that tap and a parabola through the peak of the first-path lobe then place the first path to 1/64 ns. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
 
 CIR short
 ~~~~~~~~~
@@ -67,4 +67,4 @@ CIR windows
 
 CIR0 (0x4000) holds the preamble CIR: tap t at 0x4000 + 8·t (I) and 0x4004 + 8·t (Q), 24-bit signed and sign-extended. CIR1 (0x6000) has the same layout. While a receive runs, both banks belong to the receive pipeline, and a read of either window completes with PSLVERR and zero data. The read is answered in the same way when the receive starts in the cycle of the request. Once the receive has ended, reads return the bank contents.
 
-The banks are RAMs whose contents are undefined after reset, so a window reads meaningful data only after a receive has written it. CIR0 holds the CIR of a frame from the commit of that frame's timestamp group until the next receive starts. Software therefore knows that CIR0 is valid when RX_INFO[16] is set and no receive has been started since the frame in RX_INFO[15:0]. After reset, and after a receive that ended without a group (error or abort), CIR0 is undefined. Taps at and above N read old contents. CIR1 holds the acquisition state of the last receive, not a CIR, until the sequence check is built.
+The banks are RAMs whose contents are undefined after reset, so a window reads meaningful data only after a receive has written it. CIR0 holds the CIR of a frame from the commit of that frame's timestamp group until the next receive starts. Software therefore knows that CIR0 is valid when RX_INFO[16] is set and no receive has been started since the frame in RX_INFO[15:0]. After reset, and after a receive that ended without a group (error or abort), CIR0 is undefined. Taps at and above N read old contents. CIR1 holds the acquisition state of the last receive, or the sequence CIR when the frame had one.

@@ -1,7 +1,7 @@
 Start of frame and timestamp (itc_sfd)
 ======================================
 
-itc_sfd decides every framed symbol as +1, 0 or −1 from its prompt value, matches the last M decisions against the programmed start-of-frame pattern and, once the pattern is found and the first path is known, assembles the RX timestamp of the ranging marker. The decisions also go to tracking, which weights its loop updates with them.
+itc_sfd decides every framed symbol as +1, 0 or −1 from its prompt value, matches the last M decisions against the programmed start-of-frame pattern and, once the pattern is found and the first path is known, assembles the RX timestamp of the ranging marker from the mean symbol timing of the accumulation. It also reports the NCO phase averaged over the accumulation with its centre time. The decisions also go to tracking, which weights its loop updates with them.
 
 Ports
 -----
@@ -33,7 +33,7 @@ Ports
    * - trk_sfd_sym
      - in
      - trk_sym_t
-     - One record per symbol start
+     - One record per symbol start (start_time, mu, rate, nco_phase, nco_freq)
    * - fpd_sfd_result
      - in
      - fpd_result_t
@@ -41,7 +41,7 @@ Ports
    * - cir_sfd_status
      - in
      - cir_status_t
-     - acc_done and last_sym for the CIR-short rule
+     - acc_done, acc_count and last_sym for the CIR-short rule and the accumulation sums
    * - sfd_trk_decision
      - out
      - sfd_decision_t
@@ -93,25 +93,96 @@ For the prompt value y of a symbol:
 
 All products are exact. The test places the threshold at half the expected projection of a ±1 symbol on the reference, because S has about n times the prompt amplitude. S, n and P are those left by the previous decision. The first prompt of a reference is taken as +1, because it lies in the preamble: acquisition, seeding and accumulation all need preamble symbols after it.
 
-sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 5 cycles after the acq_sfd_stream cycle of the prompt lane.
+sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 3 cycles after the acq_sfd_stream cycle of the prompt lane. The reference enters the product already scaled by 2n, so the prompt value is multiplied in the first cycle and the projection is summed in the second.
 
 Pattern match
 -------------
 
-Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 5 cycles after the prompt lane, which is well inside the N/6 cycles that the sequence check will allow for the coefficient switch. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, which leaves N/6 − 3 cycles of the sequence check's budget (7 at L = 8) to the correlator's coefficient switch. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
 
 Timestamp
 ---------
 
-The timestamp needs three inputs: the match, the record of the marker symbol on trk_sfd_sym and the first-path result. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match. With the marker record (start_time, mu) and the first-path result (d, fraction):
+The CIR position found by first-path detection is an average over the accumulated symbols, so the timestamp does not use the marker's own start time and μ. It uses the mean of start_time + 64·μ over the accumulated symbols, carried to the marker at the tracked symbol period. The same averages give the time, NCO phase and frequency at the centre of the accumulation.
+
+Symbol values
+~~~~~~~~~~~~~
+
+Every record on trk_sfd_sym (symbol j, in symbol order from j = 0) gives three values. The first record of the receive sets t_0 = start_time and φ_0 = nco_phase. With Δ(a, b) = (a − b) mod 2^40 read as a signed 40-bit value:
 
 .. code-block:: text
 
-   timestamp = start_time + 64*(p + d) + ((mu + 2^7) >>> 8) + fraction    (mod 2^40)
+   x(j) = Δ(start_time(j), t_0) * 2^8 + mu(j)             units, 8 fraction bits
+   f(j) = nco_freq(j)                                     signed 32 bits
+   u(0) = 0
+   u(j) = u(j-1) + g(j)                                   modulo 2^64
+   g(j) = E + wrap32(nco_phase(j) - nco_phase(j-1) - E)
+   E    = f(j-1) * n(j)
+   n(j) = (Δ(start_time(j), start_time(j-1)) >> 6) mod 2^12
 
-mu has 14 fraction bits in samples, so (mu + 2^7) >>> 8 is μ in 1/64 ns rounded to the nearest unit, halves upwards. d is fp_offset and fraction is fp_frac (0 until interpolation is built).
+wrap32(v) is v modulo 2^32 read as a signed 32-bit value, and n(j) is the number of samples in symbol j − 1 (N − 1 to N + 1). A timebase jump inside the frame breaks n(j), but it also invalidates the timestamp, which control reports. u is the NCO phase unwrapped from symbol 0 (2^32 per turn). E is the advance expected from the previous frequency word over the samples of the symbol, so the unwrapping is exact while the frequency changes by less than half a turn per symbol. The values of the last eight symbols are kept.
 
-The timestamp uses the marker's own start time and μ. When the DLL moves the framing during accumulation, this reference will be replaced by the mean of start_time + 64·μ over the accumulated symbols, extrapolated to the marker at the tracked symbol period, as the tracking specification states. In the current build μ is 0 and every symbol lasts exactly N samples, so both references are equal and the formula above is exact.
+Accumulation sums
+~~~~~~~~~~~~~~~~~
+
+cir_sfd_status is watched for changes of acc_count. A change to 0 clears the sums. A change to 1 starts them with the symbol j_f = last_sym:
+
+.. code-block:: text
+
+   Sx = x(j_f)        Su = 0        Sf = f(j_f)        u_f = u(j_f)
+
+Every further change adds the symbol j = last_sym:
+
+.. code-block:: text
+
+   Sx = Sx + x(j)     Su = Su + (u(j) - u_f)     Sf = Sf + f(j)
+
+At acc_done, with A = acc_count and j_l = last_sym, the means are taken with rounding half up, from the cycle after acc_done by a restoring division of one quotient bit per cycle:
+
+.. code-block:: text
+
+   mean(S) = floor((2*S + A) / (2*A))         floor of the exact quotient, also for S < 0
+
+   mx = mean(Sx)      mu_avg = mean(Su)      mf = mean(Sf)
+
+The three means are ready 72 cycles after acc_done, before any first-path result can arrive (at least 92 cycles).
+
+Centre of the accumulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - centre_time
+     - (t_0 + ((mx + 2^7) >>> 8)) mod 2^40, the mean start time of the accumulated symbols in 1/64 ns
+   * - centre_phase
+     - (φ_0 + u_f + mu_avg) mod 2^32, the unwrapped NCO phase averaged over the accumulated symbols
+   * - centre_freq
+     - mf mod 2^32, the mean NCO frequency word of the accumulated symbols
+
+With a constant frequency word the NCO phase is linear in time, so centre_phase is the phase at centre_time to within the rounding of the means.
+
+Marker reference
+~~~~~~~~~~~~~~~~
+
+The marker record (symbol M = marker_sym) gives the tracked rate r (trk_sym_t.rate, signed, 2^−32, positive when the transmitter's clock runs fast). The symbol period in units with 12 fraction bits and the marker reference are
+
+.. code-block:: text
+
+   T12 = 2^18 * N - ((64 * N * r + 2^19) >>> 20)
+   K   = ((M - j_f) mod 2^16) + ((M - j_l) mod 2^16)
+   a8  = mx + ((K * T12 + 2^4) >>> 5)
+
+K/2 is the distance from the mean accumulated symbol to the marker, so a8 is the mean of start_time + 64·μ over the accumulated symbols, carried to the marker, in units with 8 fraction bits relative to t_0. The timestamp is
+
+.. code-block:: text
+
+   timestamp = t_0 + ((a8 + 2^7) >>> 8) + 64*(p + d) + fraction    (mod 2^40)
+
+with d = fp_offset and fraction = fp_frac of the preamble first-path result. With μ = 0, r = 0 and symbols of exactly N samples, a8 is 2^8 times the marker's start time less t_0, and the timestamp is start_time(M) + 64·(p + d) + fraction.
 
 CIR short
 ~~~~~~~~~
@@ -127,7 +198,7 @@ An accumulation that runs into the pattern cannot have ended before the match, s
 Result
 ~~~~~~
 
-sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3), and in cycle max(m + 3, r + 4) for a short frame, which does not wait for the first path.
+sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
 
 .. list-table::
    :header-rows: 1
@@ -139,6 +210,8 @@ sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match,
      - As above
    * - timestamp
      - As above, 0 when cir_short is set
+   * - centre_time, centre_phase, centre_freq
+     - As above, 0 when cir_short is set
    * - marker_sym
      - k + 1
    * - marker
@@ -147,20 +220,14 @@ sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match,
 Latency
 ~~~~~~~
 
-The result waits for the prompt lag of the last pattern symbol to leave the correlator. Tracking issues the marker record in the cycle in which the marker's tap-0 sample leaves it, which is where the start-of-frame pattern ends. With D the correlator delay of the acquisition specification and the first-path result already in, the result follows the marker record by at most
-
-.. code-block:: text
-
-   max(4, floor((p + 2 - N)/3) + D + 16)
-
-cycles. For L = 127 and p = N − 1 this is 352 cycles, and the unit testbench measures 352 cycles for that case. The ingest and framing stages ahead of tracking add a few cycles, so the timestamp target of the specification (600 cycles after the end of the start-of-frame pattern) is met for every p and L. The top-level tests measure the figure at the ports.
+With the first-path result and the means in, the result pulses max(m + 8, r + 9), as above. The match m comes 3 cycles after the prompt lag of the last pattern symbol leaves the correlator, and tracking issues the marker record r as its own specification states. For L = 127 and every p both terms lie about 350 cycles after the end of the start-of-frame pattern, inside the 600 cycles of the specification. The top-level tests measure the figure at the ports.
 
 Start, abort and reset
 ----------------------
 
-start clears the reference, the decision history, the record store, the match and the result state. abort returns the unit to idle, and no decision, match or result is issued until the next start. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
+start clears the reference, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state. abort returns the unit to idle, and no decision, match or result is issued until the next start. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
 
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64, and that the result without cir_short comes only after a first-path result.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.

@@ -1,5 +1,6 @@
 module itc_fpd
   import itc_pkg::*;
+  import itc_fpd_fir_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -24,7 +25,11 @@ module itc_fpd
   localparam int unsigned SUM_W = MAG_W + 3;
   localparam int unsigned NOISE_W = MAG_W + 8;
   localparam int unsigned FLIGHT = CIR_RD_LATENCY + 4;
+  localparam int unsigned WINDOW_LEAD = 4;
+  localparam int unsigned INTERP_WAIT = 47;
+  localparam int unsigned WAIT_W = $clog2(INTERP_WAIT + 1);
   localparam logic BANK_PREAMBLE = 1'b0;
+  localparam logic BANK_SEQUENCE = 1'b1;
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
   typedef enum logic [3:0] {
@@ -37,15 +42,21 @@ module itc_fpd
     FPD_SEARCH,
     FPD_VALUE_SETUP,
     FPD_VALUE,
+    FPD_INTERP,
     FPD_OFFSET,
+    FPD_CHAN,
+    FPD_STS_WAIT,
     FPD_DONE
   } fpd_state_e;
 
   fpd_state_e                                     state;
   logic                                           rx_start;
   logic                                           rx_abort;
+  logic                                           pass_begin;
   logic                                           pass_issue;
   logic                                           pass_drained;
+  logic                                           bank;
+  logic                                           sts_seen;
   logic        [     INDEX_W-1:0]                 issue_index;
   logic        [     INDEX_W-1:0]                 issue_count;
   logic        [  CIR_ADDR_W-1:0]                 issue_addr;
@@ -53,8 +64,9 @@ module itc_fpd
   logic        [  CIR_ADDR_W-1:0]                 word_last;
   logic        [      FLIGHT-1:0]                 flight;
   logic        [CIR_RD_LATENCY:1]                 tag_valid;
-  logic        [CIR_RD_LATENCY:1][CIR_ADDR_W-1:0] tag_addr;
   logic        [CIR_RD_LATENCY:1][CODE_LEN_W-1:0] tag_index;
+  logic        [CIR_RD_LATENCY:1][CIR_ADDR_W-1:0] tag_addr;
+  logic        [      WAIT_W-1:0]                 interp_count;
 
   // configuration
   tap_t                                           taps;
@@ -63,6 +75,7 @@ module itc_fpd
   logic        [             3:0]                 noise_shift;
   logic        [             3:0]                 len_msb;
   tap_t                                           sb_window;
+  logic        [  CHAN_LEN_W-1:0]                 chan_length;
 
   // pass parameters
   logic        [             2:0]                 offset;
@@ -79,25 +92,48 @@ module itc_fpd
   logic        [       MAG_W-1:0]                 half_mag;
   logic        [             2:0]                 half_slot;
 
-  // results
+  // pass results
   logic        [       MAG_W-1:0]                 peak_mag;
   tap_t                                           peak_tap;
   logic        [     NOISE_W-1:0]                 noise_sum;
   logic        [       MAG_W-1:0]                 noise;
   logic        [       MAG_W-1:0]                 threshold;
   logic                                           found;
+  tap_t                                           sb_tap;
+  cir_val_t    [  FIR_WINDOW-1:0]                 around;
+
+  // interpolation
+  logic                                           interp_start;
+  logic                                           interp_done;
+  logic signed [ FIR_CARRY_W-1:0]                 interp_carry;
+  logic signed [      FRAC_W-1:0]                 interp_frac;
   tap_t                                           fp_tap;
-  cir_val_t    [             2:0]                 fp_val;
-  logic signed [    OFFSET_W-1:0]                 fp_offset;
-  logic                                           result_valid;
+  logic signed [      FRAC_W-1:0]                 fp_frac;
+  logic        [ FIR_CARRY_W-1:0]                 fp_base;
+  logic signed [    OFFSET_W-1:0]                 offset_raw;
+  fpd_result_t                                    result_next;
+  fpd_result_t                                    unit_result;
+  fpd_result_t                                    sts_result;
+  logic                                           unit_valid;
+  logic                                           sts_valid;
+
+  // channel window
+  logic        [  CHAN_LEN_W-1:0]                 chan_index;
+  logic                                           chan_issue;
+  logic                                           chan_done;
+  tap_t                                           chan_tap;
+  logic        [CIR_RD_LATENCY:1]                 chan_tag_valid;
+  logic        [CIR_RD_LATENCY:1]                 chan_tag_last;
+  logic        [CIR_RD_LATENCY:1][    SLOT_W-1:0] chan_tag_slot;
+  logic                                           chan_valid;
+  logic                                           chan_last;
+  cir_val_t                                       chan_val;
 
   // setup arithmetic
   logic        [         TAP_W:0]                 noise_block;
   tap_t                                           noise_start;
   tap_t                                           search_start;
-  tap_t                                           value_before;
-  tap_t                                           value_after;
-  logic signed [    OFFSET_W-1:0]                 offset_raw;
+  tap_t                                           around_start;
   logic        [     MAG_W+8-1:0]                 noise_scaled;
   logic        [     MAG_W+8-1:0]                 peak_scaled;
 
@@ -109,6 +145,7 @@ module itc_fpd
   assign peak_tap_cfg = ctl_rx_cfg.cir.peak_tap;
   assign word_last    = ctl_rx_cfg.code.len - 1'b1;
   assign sb_window    = (ctl_rx_cfg.fpd.sb_window >= taps) ? taps - 1'b1 : ctl_rx_cfg.fpd.sb_window;
+  assign chan_length  = ctl_rx_cfg.fpd.chan_window;
 
   // noise block length 2^k, never above N/2
   always_comb begin
@@ -128,33 +165,52 @@ module itc_fpd
   always_comb begin
     logic [TAP_W+1:0] sum;
     logic signed [TAP_W+1:0] diff;
+    logic signed [TAP_W+1:0] lead;
     sum = (TAP_W + 2)'(peak_tap) + (TAP_W + 2)'(taps_half) - (TAP_W + 2)'(noise_block >> 1);
     noise_start = (sum >= (TAP_W + 2)'(taps)) ? TAP_W'(sum - (TAP_W + 2)'(taps)) : TAP_W'(sum);
     diff = $signed((TAP_W + 2)'(peak_tap)) - $signed((TAP_W + 2)'(sb_window));
     search_start = diff[TAP_W+1] ? TAP_W'(diff + $signed((TAP_W + 2)'(taps))) : TAP_W'(diff);
-    value_before = (fp_tap == '0) ? taps - 1'b1 : fp_tap - 1'b1;
-    value_after = (fp_tap == taps - 1'b1) ? '0 : fp_tap + 1'b1;
+    lead = $signed((TAP_W + 2)'(sb_tap)) - $signed((TAP_W + 2)'(WINDOW_LEAD));
+    around_start = lead[TAP_W+1] ? TAP_W'(lead + $signed((TAP_W + 2)'(taps))) : TAP_W'(lead);
   end
 
-  // reads of the current pass
-  assign pass_issue      = state inside {FPD_PEAK, FPD_NOISE, FPD_SEARCH, FPD_VALUE}
+  // reads of the passes and of the channel window
+  assign pass_issue = state inside {FPD_PEAK, FPD_NOISE, FPD_SEARCH, FPD_VALUE}
       && issue_index < issue_count;
   assign issue_addr_next = (issue_addr == word_last) ? '0 : issue_addr + 1'b1;
   assign pass_drained = !pass_issue && flight == '0;
 
-  assign fpd_cir_rd.req = pass_issue;
-  assign fpd_cir_rd.bank = BANK_PREAMBLE;
-  assign fpd_cir_rd.addr = issue_addr;
+  // a start loads a new window length, so no read may follow it
+  assign chan_issue = state == FPD_CHAN && chan_index < chan_length && !rx_start && !rx_abort;
+  assign chan_done = (state == FPD_CHAN && chan_index >= chan_length) || state == FPD_STS_WAIT;
+  assign pass_begin = (state == FPD_WAIT && cir_fpd_status.acc_done)
+      || (chan_done && (sts_seen || cir_fpd_status.sts_done));
+
+  always_comb begin
+    fpd_cir_rd = '0;
+    if (chan_issue) begin
+      fpd_cir_rd.req  = 1'b1;
+      fpd_cir_rd.bank = BANK_PREAMBLE;
+      fpd_cir_rd.addr = chan_tap[TAP_W-1:SLOT_W];
+    end else begin
+      fpd_cir_rd.req  = pass_issue;
+      fpd_cir_rd.bank = bank;
+      fpd_cir_rd.addr = issue_addr;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight    <= '0;
-      tag_valid <= '0;
+      flight         <= '0;
+      tag_valid      <= '0;
+      chan_tag_valid <= '0;
     end else begin
-      flight       <= rx_abort ? '0 : {flight[FLIGHT-2:0], pass_issue};
-      tag_valid[1] <= pass_issue && !rx_abort;
+      flight            <= rx_abort ? '0 : {flight[FLIGHT-2:0], pass_issue};
+      tag_valid[1]      <= pass_issue && !rx_abort;
+      chan_tag_valid[1] <= chan_issue;
       for (int s = 2; s <= CIR_RD_LATENCY; s++) begin
-        tag_valid[s] <= tag_valid[s-1] && !rx_abort;
+        tag_valid[s]      <= tag_valid[s-1] && !rx_abort;
+        chan_tag_valid[s] <= chan_tag_valid[s-1] && !rx_abort && !rx_start;
       end
     end
   end
@@ -164,11 +220,30 @@ module itc_fpd
       tag_addr[1]  <= issue_addr;
       tag_index[1] <= issue_index[CODE_LEN_W-1:0];
     end
+    if (chan_issue) begin
+      chan_tag_slot[1] <= chan_tap[SLOT_W-1:0];
+      chan_tag_last[1] <= chan_index == chan_length - 1'b1;
+    end
     for (int s = 2; s <= CIR_RD_LATENCY; s++) begin
       if (tag_valid[s-1]) begin
         tag_addr[s]  <= tag_addr[s-1];
         tag_index[s] <= tag_index[s-1];
       end
+      if (chan_tag_valid[s-1]) begin
+        chan_tag_slot[s] <= chan_tag_slot[s-1];
+        chan_tag_last[s] <= chan_tag_last[s-1];
+      end
+    end
+  end
+
+  // sequence done may come while the preamble work still runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_seen <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      sts_seen <= 1'b0;
+    end else if (state != FPD_IDLE && cir_fpd_status.sts_done) begin
+      sts_seen <= 1'b1;
     end
   end
 
@@ -176,89 +251,118 @@ module itc_fpd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= FPD_IDLE;
+      bank         <= BANK_PREAMBLE;
       issue_index  <= '0;
       issue_count  <= '0;
       issue_addr   <= '0;
       offset       <= '0;
       window_last  <= '0;
-      result_valid <= 1'b0;
+      interp_count <= '0;
+      chan_index   <= '0;
+      unit_valid   <= 1'b0;
+      sts_valid    <= 1'b0;
     end else if (rx_abort) begin
-      state        <= FPD_IDLE;
-      result_valid <= 1'b0;
+      state      <= FPD_IDLE;
+      unit_valid <= 1'b0;
+      sts_valid  <= 1'b0;
     end else if (rx_start) begin
-      state        <= FPD_WAIT;
-      result_valid <= 1'b0;
+      state      <= FPD_WAIT;
+      bank       <= BANK_PREAMBLE;
+      unit_valid <= 1'b0;
+      sts_valid  <= 1'b0;
     end else begin
-      result_valid <= 1'b0;
+      unit_valid <= 1'b0;
+      sts_valid  <= 1'b0;
       if (pass_issue) begin
         issue_index <= issue_index + 1'b1;
         issue_addr  <= issue_addr_next;
       end
-      unique case (state)
-        FPD_WAIT: begin
-          if (cir_fpd_status.acc_done) begin
-            state       <= FPD_PEAK;
+      if (pass_begin) begin
+        state       <= FPD_PEAK;
+        bank        <= chan_done ? BANK_SEQUENCE : BANK_PREAMBLE;
+        issue_index <= '0;
+        issue_count <= INDEX_W'(ctl_rx_cfg.code.len);
+        issue_addr  <= '0;
+        offset      <= '0;
+        window_last <= taps - 1'b1;
+      end else begin
+        unique case (state)
+          FPD_PEAK: begin
+            if (pass_drained) begin
+              state <= FPD_NOISE_SETUP;
+            end
+          end
+          FPD_NOISE_SETUP: begin
+            state <= FPD_NOISE;
             issue_index <= '0;
-            issue_count <= INDEX_W'(ctl_rx_cfg.code.len);
-            issue_addr  <= '0;
-            offset      <= '0;
-            window_last <= taps - 1'b1;
+            issue_count <= INDEX_W'((TAP_W + 1)'(noise_start[SLOT_W-1:0]) + noise_block
+                + (TAP_W + 1)'(CIR_TAPS_PER_WORD - 1) >> SLOT_W);
+            issue_addr <= noise_start[TAP_W-1:SLOT_W];
+            offset <= noise_start[SLOT_W-1:0];
+            window_last <= TAP_W'(noise_block - 1'b1);
           end
-        end
-        FPD_PEAK: begin
-          if (pass_drained) begin
-            state <= FPD_NOISE_SETUP;
+          FPD_NOISE: begin
+            if (pass_drained) begin
+              state <= FPD_THRESHOLD;
+            end
           end
-        end
-        FPD_NOISE_SETUP: begin
-          state <= FPD_NOISE;
-          issue_index <= '0;
-          issue_count <= INDEX_W'((TAP_W + 1)'(noise_start[SLOT_W-1:0]) + noise_block
-              + (TAP_W + 1)'(CIR_TAPS_PER_WORD - 1) >> SLOT_W);
-          issue_addr <= noise_start[TAP_W-1:SLOT_W];
-          offset <= noise_start[SLOT_W-1:0];
-          window_last <= TAP_W'(noise_block - 1'b1);
-        end
-        FPD_NOISE: begin
-          if (pass_drained) begin
-            state <= FPD_THRESHOLD;
+          FPD_THRESHOLD: begin
+            state <= FPD_SEARCH;
+            issue_index <= '0;
+            issue_count <= INDEX_W'(((TAP_W + 1)'(search_start[SLOT_W-1:0])
+                + (TAP_W + 1)'(sb_window)) >> SLOT_W) + 1'b1;
+            issue_addr <= search_start[TAP_W-1:SLOT_W];
+            offset <= search_start[SLOT_W-1:0];
+            window_last <= sb_window;
           end
-        end
-        FPD_THRESHOLD: begin
-          state <= FPD_SEARCH;
-          issue_index <= '0;
-          issue_count <= INDEX_W'(((TAP_W + 1)'(search_start[SLOT_W-1:0]) + (TAP_W + 1)'(sb_window))
-              >> SLOT_W) + 1'b1;
-          issue_addr <= search_start[TAP_W-1:SLOT_W];
-          offset <= search_start[SLOT_W-1:0];
-          window_last <= sb_window;
-        end
-        FPD_SEARCH: begin
-          if (pass_drained) begin
-            state <= FPD_VALUE_SETUP;
+          FPD_SEARCH: begin
+            if (pass_drained) begin
+              state <= FPD_VALUE_SETUP;
+            end
           end
-        end
-        FPD_VALUE_SETUP: begin
-          state       <= FPD_VALUE;
-          issue_index <= '0;
-          issue_count <= INDEX_W'(2);
-          issue_addr  <= value_before[TAP_W-1:SLOT_W];
-        end
-        FPD_VALUE: begin
-          if (pass_issue) begin
-            issue_addr <= value_after[TAP_W-1:SLOT_W];
+          FPD_VALUE_SETUP: begin
+            state <= FPD_VALUE;
+            issue_index <= '0;
+            issue_count <= INDEX_W'(((TAP_W + 1)'(around_start[SLOT_W-1:0])
+                + (TAP_W + 1)'(FIR_WINDOW - 1)) >> SLOT_W) + 1'b1;
+            issue_addr <= around_start[TAP_W-1:SLOT_W];
+            offset <= around_start[SLOT_W-1:0];
+            window_last <= TAP_W'(FIR_WINDOW - 1);
           end
-          if (pass_drained) begin
-            state <= FPD_OFFSET;
+          FPD_VALUE: begin
+            if (pass_drained) begin
+              state        <= FPD_INTERP;
+              interp_count <= '0;
+            end
           end
-        end
-        FPD_OFFSET: begin
-          state        <= FPD_DONE;
-          result_valid <= 1'b1;
-        end
-        default: begin
-        end
-      endcase
+          FPD_INTERP: begin
+            interp_count <= interp_count + 1'b1;
+            if (interp_count == WAIT_W'(INTERP_WAIT - 1)) begin
+              state <= FPD_OFFSET;
+            end
+          end
+          FPD_OFFSET: begin
+            if (bank == BANK_PREAMBLE) begin
+              state      <= FPD_CHAN;
+              chan_index <= '0;
+              unit_valid <= 1'b1;
+            end else begin
+              state     <= FPD_DONE;
+              sts_valid <= 1'b1;
+            end
+          end
+          FPD_CHAN: begin
+            if (chan_issue) begin
+              chan_index <= chan_index + 1'b1;
+            end
+            if (chan_done) begin
+              state <= FPD_STS_WAIT;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
@@ -290,7 +394,7 @@ module itc_fpd
 
   // pass results
   always_ff @(posedge clk) begin
-    if (state == FPD_WAIT) begin
+    if (state inside {FPD_WAIT, FPD_CHAN, FPD_STS_WAIT}) begin
       peak_mag  <= '0;
       peak_tap  <= '0;
       noise_sum <= '0;
@@ -305,11 +409,11 @@ module itc_fpd
     end
     if (state == FPD_THRESHOLD) begin
       found  <= 1'b0;
-      fp_tap <= peak_tap;
+      sb_tap <= peak_tap;
     end
     if (word_valid && state == FPD_SEARCH && word_above && !found) begin
       found  <= 1'b1;
-      fp_tap <= {word_addr, word_above_slot};
+      sb_tap <= {word_addr, word_above_slot};
     end
   end
 
@@ -332,20 +436,47 @@ module itc_fpd
     end
   end
 
-  // neighbourhood of the first path
+  // eleven taps from four before the searchback tap
   always_ff @(posedge clk) begin
     if (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY] && state == FPD_VALUE) begin
-      if (tag_index[CIR_RD_LATENCY] == '0) begin
-        fp_val[0] <= cir_fpd_rd.data[value_before[SLOT_W-1:0]];
-        if (fp_tap[SLOT_W-1:0] != '0) begin
-          fp_val[1] <= cir_fpd_rd.data[fp_tap[SLOT_W-1:0]];
-        end
-      end else begin
-        fp_val[2] <= cir_fpd_rd.data[value_after[SLOT_W-1:0]];
-        if (fp_tap[SLOT_W-1:0] == '0) begin
-          fp_val[1] <= cir_fpd_rd.data[0];
+      for (int k = 0; k < CIR_TAPS_PER_WORD; k++) begin
+        int position;
+        position = CIR_TAPS_PER_WORD * int'(tag_index[CIR_RD_LATENCY]) + k - int'(offset);
+        if (position >= 0 && position < FIR_WINDOW) begin
+          around[position] <= cir_fpd_rd.data[k];
         end
       end
+    end
+  end
+
+  // upsampling and peak interpolation
+  assign interp_start = state == FPD_INTERP && interp_count == '0;
+
+  itc_fpd_interp u_interp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(rx_abort),
+      .start(interp_start),
+      .taps (around),
+      .done (interp_done),
+      .carry(interp_carry),
+      .frac (interp_frac)
+  );
+
+  // refined first path, the tap nearest the interpolated peak
+  always_ff @(posedge clk) begin
+    if (interp_done) begin
+      logic signed [TAP_W+1:0] moved;
+      moved = $signed((TAP_W + 2)'(sb_tap)) + (TAP_W + 2)'(interp_carry);
+      if (moved < 0) begin
+        fp_tap <= TAP_W'(moved + $signed((TAP_W + 2)'(taps)));
+      end else if (moved >= $signed((TAP_W + 2)'(taps))) begin
+        fp_tap <= TAP_W'(moved - $signed((TAP_W + 2)'(taps)));
+      end else begin
+        fp_tap <= TAP_W'(moved);
+      end
+      fp_frac <= interp_frac;
+      fp_base <= FIR_CARRY_W'(interp_carry + FIR_CARRY_W'(3));
     end
   end
 
@@ -362,26 +493,68 @@ module itc_fpd
     offset_raw = OFFSET_W'(wrapped - $signed((TAP_W + 2)'(taps_half)));
   end
 
+  always_comb begin
+    result_next           = '0;
+    result_next.peak_tap  = peak_tap;
+    result_next.peak_mag  = peak_mag;
+    result_next.noise     = noise;
+    result_next.threshold = threshold;
+    result_next.fp_tap    = fp_tap;
+    result_next.fp_offset = offset_raw;
+    result_next.fp_frac   = fp_frac;
+    for (int k = 0; k < 3; k++) begin
+      result_next.fp_val[k] = around[32'(fp_base)+k];
+    end
+  end
+
+  // results hold until the next start because the sequence check reads the preamble one later
   always_ff @(posedge clk) begin
-    if (state == FPD_VALUE && pass_drained) begin
-      fp_offset <= offset_raw;
+    if (state == FPD_OFFSET && bank == BANK_PREAMBLE) begin
+      unit_result <= result_next;
+    end
+    if (state == FPD_OFFSET && bank == BANK_SEQUENCE) begin
+      sts_result <= result_next;
     end
   end
 
   always_comb begin
-    fpd_unit_result           = '0;
-    fpd_unit_result.valid     = result_valid;
-    fpd_unit_result.peak_tap  = peak_tap;
-    fpd_unit_result.peak_mag  = peak_mag;
-    fpd_unit_result.noise     = noise;
-    fpd_unit_result.threshold = threshold;
-    fpd_unit_result.fp_tap    = fp_tap;
-    fpd_unit_result.fp_offset = fp_offset;
-    fpd_unit_result.fp_frac   = '0;
-    fpd_unit_result.fp_val    = fp_val;
+    fpd_unit_result       = unit_result;
+    fpd_unit_result.valid = unit_valid;
+    fpd_sts_result        = sts_result;
+    fpd_sts_result.valid  = sts_valid;
   end
 
-  assign fpd_sts_result = '0;
-  assign fpd_dem_chan   = '0;
+  // channel window from one tap before the first path
+  always_ff @(posedge clk) begin
+    if (state == FPD_OFFSET) begin
+      chan_tap <= (fp_tap == '0) ? taps - 1'b1 : fp_tap - 1'b1;
+    end else if (chan_issue) begin
+      chan_tap <= (chan_tap == taps - 1'b1) ? '0 : chan_tap + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_valid <= 1'b0;
+      chan_last  <= 1'b0;
+    end else begin
+      chan_valid <= cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY] && !rx_abort && !rx_start;
+      chan_last  <= cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY] && !rx_abort && !rx_start
+          && chan_tag_last[CIR_RD_LATENCY];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY]) begin
+      chan_val <= cir_fpd_rd.data[chan_tag_slot[CIR_RD_LATENCY]];
+    end
+  end
+
+  always_comb begin
+    fpd_dem_chan       = '0;
+    fpd_dem_chan.valid = chan_valid;
+    fpd_dem_chan.last  = chan_last;
+    fpd_dem_chan.val   = chan_val;
+  end
 
 endmodule

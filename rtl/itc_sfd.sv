@@ -22,105 +22,126 @@ module itc_sfd
   localparam int unsigned REF_W = 21;
   localparam int unsigned REF_LOG2 = 6;
   localparam int unsigned COUNT_W = REF_LOG2 + 1;
-  localparam int unsigned PROD_W = CORR_W + REF_W;
+  localparam int unsigned SCALED_REF_W = REF_W + COUNT_W + 1;
+  localparam int unsigned PROD_W = CORR_W + SCALED_REF_W;
   localparam int unsigned DOT_W = PROD_W + 1;
-  localparam int unsigned SCALED_W = DOT_W + COUNT_W + 1;
   localparam int unsigned POWER_W = 2 * REF_W;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
   localparam int unsigned HISTORY = SFD_LEN_MAX;
   localparam int unsigned MATCH_W = $clog2(SFD_LEN_MAX + 1);
-  localparam int unsigned MU_ROUND = MU_FRAC_W - UNIT_SHIFT;
-  localparam int unsigned SMALL_W = 20;
+  localparam int unsigned X_W = TB_W + 8;
+  localparam int unsigned RESULT_STAGES = 7;
+  localparam int unsigned DIST_W = SYM_W + 1;
+  localparam int unsigned RATE_PROD_W = RATE_W + 17;
+  localparam int unsigned PERIOD_W = 30;
+  localparam int unsigned HALF_W = PERIOD_W / 2;
+  localparam int unsigned EXTRA_W = X_W;
   localparam logic [COUNT_W-1:0] REF_FULL = COUNT_W'(1 << REF_LOG2);
 
-  logic                            rx_start;
-  logic                            rx_abort;
-  logic                            running;
+  logic                              rx_start;
+  logic                              rx_abort;
+  logic                              running;
 
   // prompt lane
-  logic                            prompt_any;
-  logic          [     LANE_W-1:0] prompt_lane;
-  logic                            prompt_next;
-  logic                            sym_start_any;
-  logic                            sym_seen;
-  logic                            prompt_take;
-  logic                            clear_in;
-  logic                            prompt_s1;
-  logic                            held_s1;
-  logic                            clear_s1;
-  sym_t                            sym_s1;
-  corr_t                           y_s1;
+  logic                              prompt_any;
+  logic          [       LANE_W-1:0] prompt_lane;
+  logic                              prompt_next;
+  logic                              sym_start_any;
+  logic                              sym_seen;
+  logic                              prompt_take;
+  logic                              clear_in;
+  logic                              prompt_s1;
+  logic                              held_s1;
+  logic                              clear_s1;
+  sym_t                              sym_s1;
+  corr_t                             y_s1;
 
   // decision pipeline
-  logic                            prompt_s2;
-  logic                            held_s2;
-  logic                            clear_s2;
-  sym_t                            sym_s2;
-  corr_t                           y_s2;
-  logic signed   [     PROD_W-1:0] prod_i_s2;
-  logic signed   [     PROD_W-1:0] prod_q_s2;
-  logic                            prompt_s3;
-  logic                            held_s3;
-  logic                            clear_s3;
-  sym_t                            sym_s3;
-  corr_t                           y_s3;
-  logic signed   [      DOT_W-1:0] dot_s3;
-  logic                            prompt_s4;
-  logic                            held_s4;
-  logic                            clear_s4;
-  sym_t                            sym_s4;
-  corr_t                           y_s4;
-  logic signed   [   SCALED_W-1:0] scaled_s4;
-  tern_t                           decision;
+  logic signed   [       PROD_W-1:0] lane_prod_i      [LANES];
+  logic signed   [       PROD_W-1:0] lane_prod_q      [LANES];
+  logic signed   [       PROD_W-1:0] prod_i_s1;
+  logic signed   [       PROD_W-1:0] prod_q_s1;
+  logic                              prompt_s2;
+  logic                              held_s2;
+  logic                              clear_s2;
+  sym_t                              sym_s2;
+  corr_t                             y_s2;
+  logic signed   [        DOT_W-1:0] dot_s2;
+  tern_t                             decision;
 
   // reference
-  logic signed   [      REF_W-1:0] ref_i;
-  logic signed   [      REF_W-1:0] ref_q;
-  logic          [    COUNT_W-1:0] ref_count;
-  logic          [    POWER_W-1:0] power_i;
-  logic          [    POWER_W-1:0] power_q;
-  logic          [    POWER_W-1:0] power;
-  logic signed   [      REF_W-1:0] base_i;
-  logic signed   [      REF_W-1:0] base_q;
-  logic signed   [      REF_W-1:0] plus_i;
-  logic signed   [      REF_W-1:0] plus_q;
-  logic signed   [      REF_W-1:0] minus_i;
-  logic signed   [      REF_W-1:0] minus_q;
+  logic signed   [        REF_W-1:0] ref_i;
+  logic signed   [        REF_W-1:0] ref_q;
+  logic          [      COUNT_W-1:0] ref_count;
+  logic          [      POWER_W-1:0] power_i;
+  logic          [      POWER_W-1:0] power_q;
+  logic          [      POWER_W-1:0] power;
+  logic signed   [ SCALED_REF_W-1:0] scaled_ref_i;
+  logic signed   [ SCALED_REF_W-1:0] scaled_ref_q;
+  logic signed   [        REF_W-1:0] base_i;
+  logic signed   [        REF_W-1:0] base_q;
+  logic signed   [        REF_W-1:0] plus_i;
+  logic signed   [        REF_W-1:0] plus_q;
+  logic signed   [        REF_W-1:0] minus_i;
+  logic signed   [        REF_W-1:0] minus_q;
 
   // decisions and match
-  sfd_decision_t                   decision_out;
-  tern_t         [    HISTORY-1:0] history;
-  logic          [    MATCH_W-1:0] history_count;
-  tern_t         [SFD_LEN_MAX-1:0] pattern;
-  logic          [    MATCH_W-1:0] agree_next;
-  logic          [    MATCH_W-1:0] agree_old;
-  logic          [    MATCH_W-1:0] count_next;
-  logic                            match_now;
-  logic                            matched;
-  logic                            match_pulse;
-  sym_t                            marker_sym;
-  logic                            cir_short;
-  sym_t                            short_distance;
+  sfd_decision_t                     decision_out;
+  tern_t         [      HISTORY-1:0] history;
+  logic          [      MATCH_W-1:0] history_count;
+  tern_t         [  SFD_LEN_MAX-1:0] pattern;
+  logic          [      MATCH_W-1:0] agree_next;
+  logic          [      MATCH_W-1:0] agree_old;
+  logic          [      MATCH_W-1:0] count_next;
+  logic                              match_now;
+  logic                              matched;
+  logic                              match_pulse;
+  sym_t                              marker_sym;
+  logic                              cir_short;
+  sym_t                              short_distance;
 
   // timestamp inputs
-  trk_sym_t      [    RECORDS-1:0] records;
-  trk_sym_t                        marker_record;
-  logic                            marker_seen;
-  logic                            acc_done_seen;
-  logic                            fp_seen;
-  logic signed   [   OFFSET_W-1:0] fp_offset;
-  logic signed   [     FRAC_W-1:0] fp_frac;
-  logic                            result_ready;
-  logic                            result_done;
-  logic                            sum_valid;
-  logic signed   [    SMALL_W-1:0] small_sum;
-  logic signed   [         MU_W:0] mu_rounded;
-  logic signed   [         MU_W:0] mu_units;
-  logic                            result_valid;
-  tb_t                             timestamp;
+  trk_sym_t      [      RECORDS-1:0] records;
+  trk_sym_t                          marker_record;
+  logic                              marker_seen;
+  logic                              acc_done_seen;
+  logic                              fp_seen;
+  logic signed   [     OFFSET_W-1:0] fp_offset;
+  logic signed   [       FRAC_W-1:0] fp_frac;
+  logic                              result_ready;
+  logic                              result_done;
+  logic          [RESULT_STAGES-1:0] stage_valid;
+  tb_t                               timestamp;
+
+  // accumulation averages and marker reference
+  logic                              avg_ready;
+  tb_t                               avg_base_time;
+  logic signed   [          X_W-1:0] avg_mean_x;
+  sym_t                              avg_first_sym;
+  sym_t                              avg_last_sym;
+  tb_t                               avg_centre_time;
+  logic          [        NCO_W-1:0] avg_centre_phase;
+  logic          [        NCO_W-1:0] avg_centre_freq;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              avg_missing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [        TAP_W+5:0] taps_64;
+  tap_t                              taps;
+  logic signed   [  RATE_PROD_W-1:0] rate_product_s1;
+  logic          [       DIST_W-1:0] distance_s1;
+  logic          [       DIST_W-1:0] distance_s2;
+  logic signed   [     PERIOD_W-1:0] period_s2;
+  logic signed   [  DIST_W+HALF_W:0] extra_low_s3;
+  logic signed   [  DIST_W+HALF_W:0] extra_high_s3;
+  logic signed   [      EXTRA_W-1:0] extra_s4;
+  logic signed   [          X_W-1:0] reference_s5;
+  tb_t                               small_s6;
 
   assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
+  assign taps     = {ctl_rx_cfg.code.len, 3'd0};
+  assign taps_64  = {ctl_rx_cfg.code.len, 9'd0};
   assign rx_abort = ctl_rx_cmd.abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,64 +203,53 @@ module itc_sfd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (acq_sfd_stream.valid && prompt_any) begin
-      held_s1 <= acq_sfd_stream.hold;
-      sym_s1  <= acq_sfd_stream.sym + sym_t'(prompt_next);
-      y_s1    <= acq_sfd_stream.lane[prompt_lane].y;
+  // s1: products with the reference scaled by 2n on every lane, so the lane select follows the multiply
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_prod_i[l] = PROD_W'(acq_sfd_stream.lane[l].y.i) * PROD_W'(scaled_ref_i);
+      lane_prod_q[l] = PROD_W'(acq_sfd_stream.lane[l].y.q) * PROD_W'(scaled_ref_q);
     end
   end
 
-  // s2: products with the reference
+  always_ff @(posedge clk) begin
+    if (acq_sfd_stream.valid && prompt_any) begin
+      held_s1   <= acq_sfd_stream.hold;
+      sym_s1    <= acq_sfd_stream.sym + sym_t'(prompt_next);
+      y_s1      <= acq_sfd_stream.lane[prompt_lane].y;
+      prod_i_s1 <= lane_prod_i[prompt_lane];
+      prod_q_s1 <= lane_prod_q[prompt_lane];
+    end
+  end
+
+  // s2: projection on the reference
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prompt_s2 <= 1'b0;
       clear_s2  <= 1'b0;
-      prompt_s3 <= 1'b0;
-      clear_s3  <= 1'b0;
-      prompt_s4 <= 1'b0;
-      clear_s4  <= 1'b0;
     end else begin
       prompt_s2 <= prompt_s1 && !rx_abort;
       clear_s2  <= clear_s1 && !rx_abort;
-      prompt_s3 <= prompt_s2 && !rx_abort;
-      clear_s3  <= clear_s2 && !rx_abort;
-      prompt_s4 <= prompt_s3 && !rx_abort;
-      clear_s4  <= clear_s3 && !rx_abort;
     end
   end
 
   always_ff @(posedge clk) begin
     if (prompt_s1) begin
-      held_s2   <= held_s1;
-      sym_s2    <= sym_s1;
-      y_s2      <= y_s1;
-      prod_i_s2 <= PROD_W'(y_s1.i) * PROD_W'(ref_i);
-      prod_q_s2 <= PROD_W'(y_s1.q) * PROD_W'(ref_q);
-    end
-    if (prompt_s2) begin
-      held_s3 <= held_s2;
-      sym_s3  <= sym_s2;
-      y_s3    <= y_s2;
-      dot_s3  <= DOT_W'(prod_i_s2) + DOT_W'(prod_q_s2);
-    end
-    if (prompt_s3) begin
-      held_s4   <= held_s3;
-      sym_s4    <= sym_s3;
-      y_s4      <= y_s3;
-      scaled_s4 <= (SCALED_W'(dot_s3) * SCALED_W'($signed({1'b0, ref_count}))) <<< 1;
+      held_s2 <= held_s1;
+      sym_s2  <= sym_s1;
+      y_s2    <= y_s1;
+      dot_s2  <= DOT_W'(prod_i_s1) + DOT_W'(prod_q_s1);
     end
   end
 
-  // s5: decision against the reference power, then the ordered updates
+  // decision against the reference power, then the ordered updates
   always_comb begin
-    if (held_s4) begin
+    if (held_s2) begin
       decision = TERN_ZERO;
     end else if (ref_count == '0) begin
       decision = TERN_PLUS;
-    end else if (scaled_s4 > SCALED_W'($signed({1'b0, power}))) begin
+    end else if (dot_s2 > DOT_W'($signed({1'b0, power}))) begin
       decision = TERN_PLUS;
-    end else if (scaled_s4 < -SCALED_W'($signed({1'b0, power}))) begin
+    end else if (dot_s2 < -DOT_W'($signed({1'b0, power}))) begin
       decision = TERN_MINUS;
     end else begin
       decision = TERN_ZERO;
@@ -249,10 +259,10 @@ module itc_sfd
   // both update candidates are formed beside the decision compare, which only selects
   assign base_i  = (ref_count == REF_FULL) ? ref_i - (ref_i >>> REF_LOG2) : ref_i;
   assign base_q  = (ref_count == REF_FULL) ? ref_q - (ref_q >>> REF_LOG2) : ref_q;
-  assign plus_i  = base_i + REF_W'(y_s4.i);
-  assign plus_q  = base_q + REF_W'(y_s4.q);
-  assign minus_i = base_i - REF_W'(y_s4.i);
-  assign minus_q = base_q - REF_W'(y_s4.q);
+  assign plus_i  = base_i + REF_W'(y_s2.i);
+  assign plus_q  = base_q + REF_W'(y_s2.q);
+  assign minus_i = base_i - REF_W'(y_s2.i);
+  assign minus_q = base_q - REF_W'(y_s2.q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,10 +270,10 @@ module itc_sfd
     end else if (rx_start) begin
       ref_count <= '0;
     end else if (running) begin
-      if (prompt_s4 && !matched && decision != TERN_ZERO && ref_count != REF_FULL) begin
+      if (prompt_s2 && !matched && decision != TERN_ZERO && ref_count != REF_FULL) begin
         ref_count <= ref_count + 1'b1;
       end
-      if (clear_s4 && !matched && !match_now) begin
+      if (clear_s2 && !matched && !match_now) begin
         ref_count <= '0;
       end
     end
@@ -274,26 +284,28 @@ module itc_sfd
       ref_i <= '0;
       ref_q <= '0;
     end else if (running) begin
-      if (prompt_s4 && !matched && decision == TERN_PLUS) begin
+      if (prompt_s2 && !matched && decision == TERN_PLUS) begin
         ref_i <= plus_i;
         ref_q <= plus_q;
-      end else if (prompt_s4 && !matched && decision == TERN_MINUS) begin
+      end else if (prompt_s2 && !matched && decision == TERN_MINUS) begin
         ref_i <= minus_i;
         ref_q <= minus_q;
       end
-      if (clear_s4 && !matched && !match_now) begin
+      if (clear_s2 && !matched && !match_now) begin
         ref_i <= '0;
         ref_q <= '0;
       end
     end
   end
 
-  // reference power, settled three cycles after an update
+  // reference power and 2n times the reference, settled three cycles after an update
   always_ff @(posedge clk) begin
     if (running) begin
-      power_i <= POWER_W'(ref_i * ref_i);
-      power_q <= POWER_W'(ref_q * ref_q);
-      power   <= power_i + power_q;
+      power_i      <= POWER_W'(ref_i * ref_i);
+      power_q      <= POWER_W'(ref_q * ref_q);
+      power        <= power_i + power_q;
+      scaled_ref_i <= SCALED_REF_W'(ref_i) * SCALED_REF_W'($signed({1'b0, ref_count, 1'b0}));
+      scaled_ref_q <= SCALED_REF_W'(ref_q) * SCALED_REF_W'($signed({1'b0, ref_count, 1'b0}));
     end
   end
 
@@ -302,9 +314,9 @@ module itc_sfd
     if (!rst_n) begin
       decision_out <= '0;
     end else begin
-      decision_out.valid <= running && !rx_abort && prompt_s4;
-      if (prompt_s4) begin
-        decision_out.sym      <= sym_s4;
+      decision_out.valid <= running && !rx_abort && prompt_s2;
+      if (prompt_s2) begin
+        decision_out.sym      <= sym_s2;
         decision_out.decision <= decision;
       end
     end
@@ -343,7 +355,7 @@ module itc_sfd
   end
 
   assign count_next = (history_count == MATCH_W'(HISTORY)) ? history_count : history_count + 1'b1;
-  assign match_now  = running && prompt_s4 && !matched
+  assign match_now  = running && prompt_s2 && !matched
       && count_next >= MATCH_W'(ctl_rx_cfg.sfd.len)
       && agree_old + MATCH_W'(decision == pattern[ctl_rx_cfg.sfd.len - 1'b1])
       >= MATCH_W'(ctl_rx_cfg.sfd.match_min);
@@ -362,13 +374,13 @@ module itc_sfd
       match_pulse   <= 1'b0;
     end else begin
       match_pulse <= match_now;
-      if (running && prompt_s4) begin
+      if (running && prompt_s2) begin
         history       <= {history[HISTORY-2:0], decision};
         history_count <= count_next;
       end
       if (match_now) begin
         matched    <= 1'b1;
-        marker_sym <= sym_s4 + 1'b1;
+        marker_sym <= sym_s2 + 1'b1;
       end
     end
   end
@@ -420,48 +432,88 @@ module itc_sfd
     end
   end
 
-  // timestamp; mu in 1/64 ns rounded to the nearest unit, halves upwards
-  assign mu_rounded = (MU_W + 1)'(marker_record.mu) + (MU_W + 1)'(1 << (MU_ROUND - 1));
-  assign mu_units = mu_rounded >>> MU_ROUND;
+  // accumulation averages
+  itc_sfd_avg #(
+      .X_W(X_W)
+  ) u_avg (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_start        (rx_start),
+      .rx_abort        (rx_abort),
+      .running         (running),
+      .trk_sfd_sym     (trk_sfd_sym),
+      .cir_sfd_status  (cir_sfd_status),
+      .avg_ready       (avg_ready),
+      .avg_base_time   (avg_base_time),
+      .avg_mean_x      (avg_mean_x),
+      .avg_first_sym   (avg_first_sym),
+      .avg_last_sym    (avg_last_sym),
+      .avg_centre_time (avg_centre_time),
+      .avg_centre_phase(avg_centre_phase),
+      .avg_centre_freq (avg_centre_freq),
+      .avg_missing     (avg_missing)
+  );
 
-  assign result_ready = running && marker_seen && !result_done && !sum_valid
-      && (cir_short || fp_seen);
+  assign result_ready = running && marker_seen && !result_done && (cir_short || (fp_seen && avg_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_done  <= 1'b0;
-      sum_valid    <= 1'b0;
-      result_valid <= 1'b0;
+      result_done <= 1'b0;
+      stage_valid <= '0;
     end else if (rx_start || rx_abort) begin
-      result_done  <= 1'b0;
-      sum_valid    <= 1'b0;
-      result_valid <= 1'b0;
+      result_done <= 1'b0;
+      stage_valid <= '0;
     end else begin
-      sum_valid    <= result_ready;
-      result_valid <= sum_valid;
-      if (sum_valid) begin
+      stage_valid <= {stage_valid[RESULT_STAGES-2:0], result_ready};
+      if (result_ready) begin
         result_done <= 1'b1;
       end
     end
   end
 
+  // marker reference: the mean accumulated start carried to the marker at the tracked period
   always_ff @(posedge clk) begin
     if (result_ready) begin
-      small_sum <= ((SMALL_W'($signed({1'b0, ctl_rx_cfg.cir.peak_tap})) + SMALL_W'(fp_offset)) <<<
-                    UNIT_SHIFT) + SMALL_W'(mu_units) + SMALL_W'(fp_frac);
+      rate_product_s1 <= $signed({1'b0, taps_64}) * marker_record.rate;
+      distance_s1 <= DIST_W'(sym_t'(marker_sym - avg_first_sym))
+          + DIST_W'(sym_t'(marker_sym - avg_last_sym));
     end
-    if (sum_valid) begin
-      timestamp <= cir_short ? '0 : marker_record.start_time + TB_W'(small_sum);
+    if (stage_valid[0]) begin
+      period_s2 <= $signed(
+          {1'b0, taps, 18'd0}
+      ) - PERIOD_W'((rate_product_s1 + RATE_PROD_W'(1 << 19)) >>> 20);
+      distance_s2 <= distance_s1;
+    end
+    if (stage_valid[1]) begin
+      extra_low_s3  <= $signed({1'b0, distance_s2}) * $signed({1'b0, period_s2[HALF_W-1:0]});
+      extra_high_s3 <= $signed({1'b0, distance_s2}) * $signed(period_s2[PERIOD_W-1:HALF_W]);
+    end
+    if (stage_valid[2]) begin
+      extra_s4 <= (EXTRA_W'(extra_high_s3) <<< HALF_W) + EXTRA_W'(extra_low_s3);
+    end
+    if (stage_valid[3]) begin
+      reference_s5 <= avg_mean_x + X_W'((extra_s4 + EXTRA_W'(1 << 4)) >>> 5);
+    end
+    if (stage_valid[4]) begin
+      small_s6 <= TB_W'((reference_s5 + X_W'(1 << 7)) >>> 8) +
+          ((TB_W'($signed({1'b0, ctl_rx_cfg.cir.peak_tap})) + TB_W'(fp_offset)) << UNIT_SHIFT) +
+          TB_W'(fp_frac);
+    end
+    if (stage_valid[5]) begin
+      timestamp <= cir_short ? '0 : avg_base_time + small_s6;
     end
   end
 
   always_comb begin
-    sfd_ctl_result            = '0;
-    sfd_ctl_result.valid      = result_valid;
-    sfd_ctl_result.cir_short  = cir_short;
-    sfd_ctl_result.timestamp  = timestamp;
-    sfd_ctl_result.marker_sym = marker_sym;
-    sfd_ctl_result.marker     = marker_record;
+    sfd_ctl_result              = '0;
+    sfd_ctl_result.valid        = stage_valid[RESULT_STAGES-1];
+    sfd_ctl_result.cir_short    = cir_short;
+    sfd_ctl_result.timestamp    = timestamp;
+    sfd_ctl_result.marker_sym   = marker_sym;
+    sfd_ctl_result.marker       = marker_record;
+    sfd_ctl_result.centre_time  = cir_short ? '0 : avg_centre_time;
+    sfd_ctl_result.centre_phase = cir_short ? '0 : avg_centre_phase;
+    sfd_ctl_result.centre_freq  = cir_short ? '0 : avg_centre_freq;
   end
 
 endmodule

@@ -13,7 +13,10 @@ module itc_sfd_chk
     input sfd_result_t         sfd_ctl_result,
     // verilator lint_on UNUSEDSIGNAL
     input logic                running,
-    input logic          [6:0] ref_count
+    input logic          [6:0] ref_count,
+    input logic                sum_event,
+    input logic                avg_missing,
+    input logic                avg_ready
 );
 
   logic matched;
@@ -74,6 +77,10 @@ module itc_sfd_chk
   assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> first_path);
   a_reference_count :
   assert property (ref_count <= 7'd64);
+  a_sum_found :
+  assert property (sum_event |-> !avg_missing);
+  a_averages_first :
+  assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> avg_ready);
 
 endmodule
 
@@ -86,5 +93,8 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .sfd_ctl_match   (sfd_ctl_match),
     .sfd_ctl_result  (sfd_ctl_result),
     .running         (running),
-    .ref_count       (ref_count)
+    .ref_count       (ref_count),
+    .sum_event       (u_avg.event_s1),
+    .avg_missing     (avg_missing),
+    .avg_ready       (avg_ready)
 );

@@ -1,0 +1,115 @@
+"""First-path detection of one CIR bank, written from the itc_fpd specification: the four passes,
+the 8x upsampling FIR, the lobe peak, the parabola and the refined first path."""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+
+import numpy as np
+
+MAG_MAX = (1 << 25) - 1
+RESULT_CYCLES = 80
+WINDOW_LEAD = 4
+WINDOW_TAPS = 11
+POSITIONS = range(-5, 21)
+
+# h[phase][k] weights tap s + n - 3 + k
+FIR = np.array([
+    [0, 0, 0, 2048, 0, 0, 0, 0],
+    [-5, 38, -164, 1988, 238, -56, 9, 0],
+    [-7, 57, -254, 1817, 538, -124, 22, -1],
+    [-6, 59, -278, 1554, 879, -195, 37, -3],
+    [-4, 51, -252, 1229, 1229, -252, 51, -4],
+    [-3, 37, -195, 879, 1554, -278, 59, -6],
+    [-1, 22, -124, 538, 1817, -254, 57, -7],
+    [0, 9, -56, 238, 1988, -164, 38, -5],
+], dtype=np.int64)
+
+
+def magnitude(i, q):
+    a = np.abs(np.asarray(i, dtype=np.int64))
+    b = np.abs(np.asarray(q, dtype=np.int64))
+    return np.maximum(a, b) + (np.minimum(a, b) >> 2)
+
+
+def words(start: int, positions: int) -> int:
+    """Words read for window positions 0 to positions - 1 from start."""
+    return (start % 8 + positions - 1 >> 3) + 1
+
+
+@dataclass
+class Result:
+    peak_tap: int
+    peak_mag: int
+    noise: int
+    threshold: int
+    searchback: int
+    fp_tap: int
+    fp_offset: int
+    fp_frac: int
+    fp_val: list
+    cycles: int
+
+
+def upsample(taps_i, taps_q):
+    """Values v(j), j = -5 .. 20, and their magnitudes."""
+    values = []
+    for j in POSITIONS:
+        n, phase = j >> 3, j & 7
+        window = slice(n + 1, n + 9)
+        acc_i = int(np.dot(FIR[phase], taps_i[window]))
+        acc_q = int(np.dot(FIR[phase], taps_q[window]))
+        values.append(((acc_i + 1024) >> 11, (acc_q + 1024) >> 11))
+    values = np.array(values, dtype=np.int64)
+    return values, magnitude(values[:, 0], values[:, 1])
+
+
+def lobe(mags) -> tuple[int, int]:
+    """(j*, delta) of the parabola through the lobe peak."""
+    index = {j: position for position, j in enumerate(POSITIONS)}
+    peak = next((j for j in range(-4, 20) if mags[index[j]] >= mags[index[j + 1]]), 19)
+    minus, centre, plus = (int(mags[index[peak + k]]) for k in (-1, 0, 1))
+    slope = plus - minus
+    curve = 2 * centre - minus - plus
+    delta = 0
+    if minus <= centre and curve > 0:
+        quotient = min(8 * abs(slope) // curve, 15)
+        rounded = (quotient + 1) >> 1
+        delta = rounded if slope >= 0 else -rounded
+    return peak, delta
+
+
+def run(cfg: dict, bank_i, bank_q) -> Result:
+    length = cfg["code_len"]
+    period = 8 * length
+    taps_i = np.asarray(bank_i[:period], dtype=np.int64)
+    taps_q = np.asarray(bank_q[:period], dtype=np.int64)
+    mags = magnitude(taps_i, taps_q)
+
+    # passes
+    peak_tap = int(np.argmax(mags))
+    peak_mag = int(mags[peak_tap])
+    k = min(cfg["noise_log2"], length.bit_length() - 1 + 2)
+    block = 1 << k
+    noise_start = (peak_tap + period // 2 - block // 2) % period
+    noise = int(mags[(noise_start + np.arange(block)) % period].sum()) >> k
+    threshold = max(min((noise * cfg["noise_mult"]) >> 4, MAG_MAX), (peak_mag * cfg["peak_frac"]) >> 8)
+    window = min(cfg["sb_window"], period - 1)
+    sb_start = (peak_tap - window) % period
+    sb_taps = (sb_start + np.arange(window + 1)) % period
+    above = np.flatnonzero(mags[sb_taps] > threshold)
+    searchback = int(sb_taps[above[0]]) if above.size else peak_tap
+
+    # interpolation
+    around = (searchback - WINDOW_LEAD + np.arange(WINDOW_TAPS)) % period
+    _, up_mags = upsample(taps_i[around], taps_q[around])
+    peak, delta = lobe(up_mags)
+    position = 8 * peak + delta
+    carry = (position + 32) >> 6
+    fp_tap = (searchback + carry) % period
+    offset = (fp_tap - cfg["peak_tap"] + period // 2) % period - period // 2
+    fp_val = [(int(taps_i[(fp_tap + m) % period]), int(taps_q[(fp_tap + m) % period])) for m in (-1, 0, 1)]
+    cycles = (length + words(noise_start, block) + words(sb_start, window + 1)
+              + words((searchback - WINDOW_LEAD) % period, WINDOW_TAPS) + RESULT_CYCLES)
+    return Result(peak_tap, peak_mag, noise, threshold, searchback, fp_tap, offset, position - 64 * carry,
+                  fp_val, cycles)
