@@ -1,7 +1,9 @@
 Transmit ports
 --------------
 
-A transmit sends one frame of ternary pulses on tx_pulse_pos and tx_pulse_neg. The frame is npre preamble symbols (CODE_CFG[19:8]) of the code in the CODE window, followed by the M start-of-frame symbols of SFD_PATTERN, each of which is the code multiplied by its pattern value. Chips are 8 ns apart, so a symbol of L chips lasts 8·L ns. A chip of value 0 sends no pulse. The ranging marker is the start of the first symbol after the pattern, and in the present frame format the frame ends there.
+A transmit sends one frame of ternary pulses on tx_pulse_pos and tx_pulse_neg. The frame is npre preamble symbols (CODE_CFG[19:8]) of the code in the CODE window, followed by the M start-of-frame symbols of SFD_PATTERN, each of which is the code multiplied by its pattern value. Chips are 8 ns apart, so a symbol of L chips lasts 8·L ns. A chip of value 0 sends no pulse. The ranging marker is the start of the first symbol after the pattern.
+
+From the marker on, the frame carries K sequence blocks (STS_CFG[6:0]) of L chips of ±1 each with the same chip timing, drawn from AES-128 in counter mode under the key of the KEY window from the transmit starting counter (the sequence section gives the chips). When PAY_CFG0 gives a symbol length T ≠ 0, the payload follows at G = PAY_CFG1[31:16] ns after the marker: the PAY_CFG0 byte count n of TX_BUF, their CRC-32 and six tail bits, convolutionally encoded, one burst-position BPSK symbol of T ns per input bit. The burst of B pulses (PAY_CFG0[16:12]) 8 ns apart starts at the beginning of the half that the first coded bit selects, and PAY_CFG1[15:0] gives its polarities, inverted when the second coded bit is 1. The transmitter section gives the exact times, bit order and CRC. A layout must satisfy B ≥ 1, ⌊T/2⌋ ≥ 8·B and G ≥ 8·K·L. TX_BUF is read during the transmit and must not be written from the start until TX_DONE.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +20,7 @@ A transmit sends one frame of ternary pulses on tx_pulse_pos and tx_pulse_neg. T
      - Takes its value 13 cycles before the first slot of a frame and keeps it until the next frame. 0 after reset.
    * - rf_tx_on
      - out
-     - High from 13 cycles before the cycle of chip 0 through the cycle that holds the ranging marker. Low otherwise.
+     - High from 13 cycles before the cycle of chip 0 through the cycle that holds the end of the frame. Low otherwise.
 
 Start time
 ~~~~~~~~~~
@@ -34,11 +36,11 @@ With CMD.WHEN = 0 chip 0 is sent in cycle c_s + 17 on lane 0 with tx_fine_delay 
 End of frame and timestamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The frame of F = L·(npre + M) chips ends at the ranging marker, S + 512·F. In the cycle after the one whose slots hold the marker position, the transmitter reports the frame as sent, and the control unit sets STATUS.TX_DONE and commits the TX group. TX_TS holds
+The marker lies at S + 512·F with F = L·(npre + M). The frame ends E ns after the marker, where E = 8·K·L without payload and E = G + (8·(n + 4) + 6)·T with payload, so a frame without sequence and payload ends at the marker. In the cycle after the one whose slots hold the end of the frame, the transmitter reports the frame as sent, and the control unit sets STATUS.TX_DONE and commits the TX group. TX_TS holds
 
    TX timestamp = S + 512·F + TX_ANT_DELAY (modulo 2^40),
 
-where TX_ANT_DELAY is unsigned. For a turnaround receive (CMD.TURN) the marker time S + 512·F without the antenna delay is passed to the control unit at the same time, and it lies within the 192 units before tb_time of that cycle.
+where TX_ANT_DELAY is unsigned. For a turnaround receive (CMD.TURN) the marker time S + 512·F without the antenna delay is passed to the control unit at the same time. When the frame ends at the marker it lies within the 192 units before tb_time of that cycle, and otherwise 64·E units earlier.
 
 Abort and reset
 ~~~~~~~~~~~~~~~

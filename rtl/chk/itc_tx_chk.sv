@@ -4,15 +4,24 @@ module itc_tx_chk
     input logic clk,
     input logic rst_n,
 
+    /* verilator lint_off UNUSEDSIGNAL */
     input tb_t     ctl_unit_tb,
     input tx_cfg_t ctl_tx_cfg,
     input cmd_t    ctl_tx_cmd,
+
+    input sts_code_t   sts_tx_code,
+    input logic        tx_sts_take,
+    input tx_buf_req_t tx_ctl_buf,
+    input tx_buf_rsp_t ctl_tx_buf,
+    input logic        symbol_shift,
+    input logic        symbol_valid,
 
     input logic       [ LANES-1:0] tx_pulse_pos,
     input logic       [ LANES-1:0] tx_pulse_neg,
     input logic       [FINE_W-1:0] tx_fine_delay,
     input logic                    rf_tx_on,
     input tx_status_t              tx_ctl_status
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CHIP_UNITS = CHIP_NS * UNITS_PER_NS;
@@ -168,6 +177,30 @@ module itc_tx_chk
                    && ctl_tx_cfg.npre >= NPRE_W'(NPRE_MIN)
                    && ctl_tx_cfg.sfd.len >= SFD_LEN_W'(SFD_LEN_MIN)
                    && ctl_tx_cfg.sfd.len <= SFD_LEN_W'(SFD_LEN_MAX));
+
+  a_start_layout :
+  assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
+                   ctl_tx_cfg.pay.burst != '0 && ctl_tx_cfg.pay.burst <= BURST_W'(BURST_MAX)
+                   && 32'(ctl_tx_cfg.pay.sym_ns >> 1) >= 32'(ctl_tx_cfg.pay.burst) * CHIP_NS
+                   && 32'(ctl_tx_cfg.pay.gap_ns)
+                      >= 32'(ctl_tx_cfg.sts.blocks) * 32'(ctl_tx_cfg.code.len) * CHIP_NS);
+
+  a_start_blocks :
+  assert property (ctl_tx_cmd.start |-> ctl_tx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX));
+
+  // sequence code and payload symbols are ready when the sequencer needs them
+  a_take_valid :
+  assert property (tx_sts_take |-> sts_tx_code.valid);
+
+  a_symbol_ready :
+  assert property (symbol_shift |-> symbol_valid);
+
+  // TX_BUF reads
+  a_buf_index :
+  assert property (tx_ctl_buf.req |-> tx_ctl_buf.index < ctl_tx_cfg.pay.bytes);
+
+  a_buf_answer :
+  assert property (tx_ctl_buf.req |=> ctl_tx_buf.valid);
 
   a_config_stable :
   assert property (tx_ctl_status.busy |-> $stable(ctl_tx_cfg));

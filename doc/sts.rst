@@ -1,0 +1,179 @@
+Sequence generator and check (itc_sts)
+======================================
+
+itc_sts generates the chips of the secure ranging sequence and checks the sequence CIR against the preamble CIR. One AES-128 core runs in counter mode and serves two channels, one for the transmitter and one for the correlator. Each channel holds the code of its next block in a one-deep buffer, so the consumer loads a whole block at once at its block boundary. The check compares the first path of CIR bank 1 with the first path of CIR bank 0 and tests the sequence peak against the noise floor of bank 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - itc_sts
+     - Core arbitration, consistency check
+   * - itc_sts_chan
+     - One channel: counter, block count, code buffer
+   * - itc_sts_aes
+     - AES-128 encryption, one round per cycle, round keys expanded on the fly
+   * - itc_sts_sbox
+     - AES S-box as a constant table
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - clk, rst_n
+     - in
+     - logic
+     - Clock and asynchronous active-low reset
+   * - ctl_rx_cfg, ctl_tx_cfg
+     - in
+     - rx_cfg_t, tx_cfg_t
+     - sts.blocks (K), sts.tolerance, sts.pn_floor
+   * - ctl_rx_cmd, ctl_tx_cmd
+     - in
+     - cmd_t
+     - start and abort of each direction
+   * - ctl_sts_key
+     - in
+     - sts_key_t
+     - Active key and the transmit and receive starting counters
+   * - sfd_sts_match
+     - in
+     - logic
+     - Start-of-frame match, seen by the bound checker only
+   * - fpd_unit_result
+     - in
+     - fpd_result_t
+     - Preamble first path (fp_offset)
+   * - fpd_sts_result
+     - in
+     - fpd_result_t
+     - Sequence first path (fp_offset, peak_mag, noise)
+   * - acq_sts_take, tx_sts_take
+     - in
+     - logic
+     - The consumer loads the presented code in this cycle
+   * - sts_acq_code, sts_tx_code
+     - out
+     - sts_code_t
+     - Code of the next block (valid, block, neg)
+   * - sts_ctl_result
+     - out
+     - sts_result_t
+     - Consistency result, one-cycle valid
+
+Every output is driven from a flop.
+
+Keystream and chips
+-------------------
+
+Block b of an operation (0 ≤ b < K) is the AES-128 encryption, as defined in FIPS-197, of the counter block C0 + b modulo 2^128 under the key. C0 is ctl_sts_key.tx_counter for a transmit and ctl_sts_key.rx_counter for a receive. Every 128-bit value (key, counter, keystream block) is read as a big-endian byte string, so byte i of the value is bits [127 − 8i : 120 − 8i]. Byte 0 of the key is therefore bits [31:24] of the KEY word at 0x050C, and the counter block is the big-endian 128-bit number C0 + b. This is the counter mode of the cryptography package with the initial counter block C0.
+
+Chip k of block b (0 ≤ k < L) is −1 when keystream bit k is 1 and +1 when it is 0. Keystream bit k is bit 7 − (k mod 8) of output byte ⌊k/8⌋, which is bit 127 − k of the output block. Bits from k = L on are not used. On the port, neg[k] holds keystream bit k for k from 0 to 126, and bit 127 of the keystream (the least significant bit of byte 15) is never used.
+
+With the key and input of FIPS-197 Appendix C.1 (key 000102…0f, C0 = 00112233…ff, output 69c4e0d86a7b0430d8cdb78070b4c55a), block 0 has neg[0] = 0 (byte 0x69 = 0110 1001), neg[1] = 1, neg[2] = 1 and neg[7] = 1.
+
+Channels
+--------
+
+The transmit channel starts on ctl_tx_cmd.start and the receive channel on ctl_rx_cmd.start, each when its K (sts.blocks of its own configuration) is not 0. A start loads the channel counter with C0, clears its buffer and its block count, and the channel then prepares K blocks in order. An abort of the same direction (ctl_tx_cmd.abort or ctl_rx_cmd.abort) clears the channel and cancels a job that the core runs for it. Abort wins over a start in the same cycle. Operations never overlap, so a start of one direction also clears the channel of the other direction, which ends a transmit channel left with a prepared code by a late or aborted frame. The key and the counter are read from ctl_sts_key while a channel prepares blocks, so ctl_sts_key must not change from the start until the last block has been taken.
+
+A channel asks the core for block b when it runs, its buffer is empty and b < K. When the job completes, the buffer holds the block and the code port shows valid = 1, block = b and neg as above. The consumer pulses take in the cycle in which it loads the code, valid is low from the next cycle and the channel asks for block b + 1. After block K − 1 has been taken, valid stays low until the next start. The code and its valid flag hold until take, abort or a new start of the channel.
+
+Timing
+------
+
+A job that starts in cycle j loads the counter block XOR the key into the state in cycle j and applies rounds 1 to 10 in cycles j + 1 to j + 10. The buffer is loaded at the end of cycle j + 11, and the code is valid from cycle j + 12. The channel counter is incremented during the job, one 32-bit word per cycle from the least significant word, and is settled well before the next job of the channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Code valid from cycle
+   * - Start in cycle c
+     - c + 13 (job starts in c + 1)
+   * - Take in cycle a
+     - a + 13 (job starts in a + 1)
+
+No job starts in a cycle with a start or an abort of either direction. The core serves one channel at a time, and only one channel runs, so a new code is always ready 13 cycles after a take, against a block of N ns, which is 21.3 cycles at L = 8. The receive channel is started at the receive start and its block 0 is ready long before the start-of-frame match, which needs at least 20 received symbols.
+
+Consistency check
+-----------------
+
+fpd_unit_result.valid during a receive captures the preamble offset d0 = fpd_unit_result.fp_offset. When fpd_sts_result.valid is high in cycle c of the same receive, with d1 = fpd_sts_result.fp_offset, the check forms
+
+.. code-block:: text
+
+   diff       = d1 − d0                                 12-bit signed, no wrap
+   agree      = |diff| ≤ tolerance                      tolerance in taps, unsigned
+   clear      = 256 · peak_mag > pn_floor · noise       exact, 41 bits
+   consistent = seen0 and agree and clear
+
+where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor is an unsigned u8.8 value (256 is 1.0), peak_mag and noise are the fields of fpd_sts_result, and seen0 says that a preamble result has been captured since the receive start. The offsets are not reduced modulo N, because both are already taken relative to the same peak tap within ±N/2.
+
+sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
+
+Reset
+-----
+
+rst_n clears both channels, the core, the code valid flags, seen0 and the result valid flag. The data registers (state, round key, buffers, counters) are not reset.
+
+Checker
+-------
+
+rtl/chk/itc_sts_chk.sv is bound to itc_sts. It checks that each take comes with a valid code, that a valid code belongs to a running operation, carries the number of blocks taken so far and a block below K, and holds until take, abort or a start, that valid falls after a take, that block 0 is ready at the start-of-frame match, that the receive key and counter are stable while blocks remain, and that a result is a one-cycle pulse three cycles after fpd_sts_result.valid and only within a receive.
+
+Unit testbench
+--------------
+
+dv/unit/sts/ drives the core and the whole unit (test_sts.py) from flat ports. The expected values come from the cryptography package and from the rules above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and check
+   * - aes_fips_vectors
+     - FIPS-197 Appendix B and Appendix C.1, output and the 11 cycles from start to done
+   * - aes_random_blocks
+     - 64 random keys and blocks back to back against AES-128 of the cryptography package
+   * - aes_abort_and_restart
+     - Abort in mid-job (no done), restart in mid-job
+   * - channel_transmit_blocks, channel_receive_blocks
+     - K = 8 with a counter that carries across a 32-bit word, K = 64 with the counter wrapping modulo 2^128, random take delays. Every code, block number and the 13-cycle ready time are checked against the counter mode of the cryptography package
+   * - channel_fips_key
+     - The example above
+   * - channel_restart_and_abort
+     - Abort in mid-job, a receive start that clears a transmit code, K = 0
+   * - check_boundaries, check_random, check_abort_cancels
+     - Tolerance and peak-to-noise boundaries, a missing preamble result, offsets at ±N/2, 200 random cases, and an abort in each cycle of the check
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Name
+     - Value
+     - Meaning
+   * - Job length
+     - 12 cycles
+     - Job start to code valid
+   * - Check latency
+     - 3 cycles
+     - fpd_sts_result.valid to sts_ctl_result.valid
+   * - pn_floor format
+     - u8.8
+     - 0x0100 asks for a peak above the noise floor

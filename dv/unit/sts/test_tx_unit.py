@@ -1,0 +1,34 @@
+"""Build the itc_tx unit testbench (with itc_sts) on Verilator and run each case of tx_cases.py."""
+
+from __future__ import annotations
+
+from pathlib import Path
+
+import pytest
+
+from unit.unit_runner import UnitBench
+
+BENCH = UnitBench(
+    here=Path(__file__).resolve().parent,
+    name="tx",
+    rtl=["itc_pkg.sv", "itc_sts_sbox.sv", "itc_sts_aes.sv", "itc_sts_chan.sv", "itc_sts.sv",
+         "itc_tx_enc.sv", "itc_tx.sv"],
+    checkers=["itc_sts_chk.sv", "itc_tx_chk.sv"],
+    toplevel="itc_tx_unit_tb",
+    cases_module="tx_cases",
+    seed_variable="STS_SEED",
+    cases_variable="TX_CASES",
+)
+
+# cases that the RTL fails, each with its reason
+KNOWN: dict[str, str] = {}
+
+
+@pytest.fixture(scope="module")
+def simulator():
+    return BENCH.simulator()
+
+
+@pytest.mark.parametrize("case", BENCH.selected(KNOWN))
+def test_tx_unit(simulator, case):
+    BENCH.run(simulator, case)

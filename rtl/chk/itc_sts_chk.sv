@@ -1,0 +1,131 @@
+module itc_sts_chk
+  import itc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rx_cfg_t     ctl_rx_cfg,
+    input tx_cfg_t     ctl_tx_cfg,
+    input cmd_t        ctl_rx_cmd,
+    input cmd_t        ctl_tx_cmd,
+    input sts_key_t    ctl_sts_key,
+    input logic        sfd_sts_match,
+    input fpd_result_t fpd_sts_result,
+    input logic        acq_sts_take,
+    input logic        tx_sts_take,
+
+    input sts_code_t   sts_acq_code,
+    input sts_code_t   sts_tx_code,
+    input sts_result_t sts_ctl_result
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic                    check_enable;
+  logic                    rx_running;
+  logic                    tx_running;
+  logic                    rx_first_pending;
+  logic [STS_BLOCKS_W-1:0] rx_taken;
+  logic [STS_BLOCKS_W-1:0] tx_taken;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_enable <= 1'b0;
+    end else begin
+      check_enable <= 1'b1;
+    end
+  end
+
+  default disable iff (!check_enable);
+
+  // operations and taken blocks seen at the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_running       <= 1'b0;
+      rx_first_pending <= 1'b0;
+      rx_taken         <= '0;
+    end else if (ctl_rx_cmd.abort || (ctl_tx_cmd.start && !ctl_tx_cmd.abort)) begin
+      rx_running       <= 1'b0;
+      rx_first_pending <= 1'b0;
+    end else if (ctl_rx_cmd.start) begin
+      rx_running       <= 1'b1;
+      rx_first_pending <= ctl_rx_cfg.sts.blocks != '0;
+      rx_taken         <= '0;
+    end else if (acq_sts_take) begin
+      rx_first_pending <= 1'b0;
+      rx_taken         <= rx_taken + STS_BLOCKS_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_running <= 1'b0;
+      tx_taken   <= '0;
+    end else if (ctl_tx_cmd.abort || (ctl_rx_cmd.start && !ctl_rx_cmd.abort)) begin
+      tx_running <= 1'b0;
+    end else if (ctl_tx_cmd.start) begin
+      tx_running <= 1'b1;
+      tx_taken   <= '0;
+    end else if (tx_sts_take) begin
+      tx_taken <= tx_taken + STS_BLOCKS_W'(1);
+    end
+  end
+
+  // code handshakes
+  a_acq_take_valid :
+  assert property (acq_sts_take |-> sts_acq_code.valid);
+
+  a_tx_take_valid :
+  assert property (tx_sts_take |-> sts_tx_code.valid);
+
+  a_acq_code_order :
+  assert property (sts_acq_code.valid |-> rx_running && sts_acq_code.block == rx_taken
+                   && sts_acq_code.block < ctl_rx_cfg.sts.blocks);
+
+  a_tx_code_order :
+  assert property (sts_tx_code.valid |-> tx_running && sts_tx_code.block == tx_taken
+                   && sts_tx_code.block < ctl_tx_cfg.sts.blocks);
+
+  a_acq_code_held :
+  assert property (sts_acq_code.valid && !acq_sts_take && !ctl_rx_cmd.start && !ctl_rx_cmd.abort
+                   && !(ctl_tx_cmd.start && !ctl_tx_cmd.abort) |=> sts_acq_code.valid && $stable(
+      sts_acq_code
+  ));
+
+  a_tx_code_held :
+  assert property (sts_tx_code.valid && !tx_sts_take && !ctl_tx_cmd.start && !ctl_tx_cmd.abort
+                   && !(ctl_rx_cmd.start && !ctl_rx_cmd.abort) |=> sts_tx_code.valid && $stable(
+      sts_tx_code
+  ));
+
+  a_take_drops_valid :
+  assert property (acq_sts_take |=> !sts_acq_code.valid);
+
+  // block 0 is prepared well before the start-of-frame match
+  a_first_code_at_match :
+  assert property (sfd_sts_match && rx_first_pending |-> sts_acq_code.valid);
+
+  // a transmit has no end at these ports, so only the receive key is checked
+  a_key_stable_rx :
+  assert property (rx_running && rx_taken < ctl_rx_cfg.sts.blocks && !ctl_rx_cmd.start |-> $stable(
+      ctl_sts_key.rx_counter
+  ) && $stable(
+      ctl_sts_key.key
+  ));
+
+  // consistency result
+  a_result_pulse :
+  assert property (sts_ctl_result.valid |=> !sts_ctl_result.valid);
+
+  a_result_follows_sequence :
+  assert property (sts_ctl_result.valid |-> $past(fpd_sts_result.valid, 3));
+
+  a_result_in_receive :
+  assert property (sts_ctl_result.valid |-> rx_running);
+
+endmodule
+
+bind itc_sts itc_sts_chk u_itc_sts_chk (.*);
