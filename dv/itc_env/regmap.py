@@ -94,6 +94,9 @@ _TABLE = [
     Register("LED_CFG1", 0x0154, "RW", {"DE_DELAY": _f(7, 0), "DUMP": _f(12, 8), "RESET": _f(20, 16),
                                         "HANDOFF": _f(31)}),
     Register("LED_CFG2", 0x0158, "RW", {"SEARCHBACK": _f(9, 0)}),
+    Register("TRK_CFG0", 0x0160, "RW", {"DLL_PROPORTIONAL": _f(4, 0), "DLL_RATE": _f(12, 8),
+                                        "CARRIER": _f(20, 16)}),
+    Register("TRK_CFG1", 0x0164, "RW", {"RATE_RATIO": _f(31, 0)}),
     # results
     Register("RX_INFO", 0x0200, "RO", {**_GROUP_INFO, "TS_INVALID": _f(17)}),
     Register("RX_TS_LO", 0x0204, "RO", _WORD),
@@ -115,6 +118,7 @@ _TABLE = [
     Register("STS_INFO", 0x0250, "RO", {**_GROUP_INFO, "CONSISTENT": _f(17)}),
     Register("STS_FP", 0x0254, "RO", {"OFFSET": _f(10, 0, signed=True)}),
     Register("STS_PEAK", 0x0258, "RO", {"VALUE": _f(24, 0)}),
+    Register("STS_NOISE", 0x025C, "RO", {"VALUE": _f(24, 0)}),
     Register("PAY_INFO", 0x0260, "RO", {**_GROUP_INFO, "CRC_GOOD": _f(17), "BYTES": _f(30, 24)}),
     Register("TX_INFO", 0x0270, "RO", _GROUP_INFO),
     Register("TX_TS_LO", 0x0274, "RO", _WORD),
@@ -123,6 +127,8 @@ _TABLE = [
     Register("LED_RESULT", 0x0284, "RO", {"FOUND": _f(9, 0), "MAXIMUM_INDEX": _f(25, 16), "MAXIMUM": _f(31, 26)}),
     Register("LED_START_LO", 0x0288, "RO", _WORD),
     Register("LED_START_HI", 0x028C, "RO", _TIME_HIGH),
+    Register("NCO_TIME_LO", 0x0290, "RO", _WORD),
+    Register("NCO_TIME_HI", 0x0294, "RO", _TIME_HIGH),
 ]
 
 REGISTERS: dict[str, Register] = {register.name: register for register in _TABLE}

@@ -1,5 +1,5 @@
-"""itc_fpd, integer part: peak, noise block, threshold, searchback through tap 0, first-path offset,
-neighbourhood values. The fraction is 0 until interpolation exists."""
+"""itc_fpd: peak, noise block, threshold, searchback through tap 0, 8x upsampling FIR and parabolic
+interpolation of the first-path lobe, refined first-path tap and fraction."""
 
 from __future__ import annotations
 
@@ -8,7 +8,27 @@ from dataclasses import dataclass
 import numpy as np
 
 MAG_MAX = (1 << 25) - 1
-RESULT_CYCLES = 35
+RESULT_CYCLES = 80
+NEIGHBOURHOOD = 11
+NEIGHBOURHOOD_LEAD = 4
+FIR_SHIFT = 11
+FIR_FIRST = -5
+FIR_LAST = 20
+LOBE_FIRST = -4
+LOBE_LAST = 19
+QUOTIENT_MAX = 15
+
+# h[phase][k] weights tap s + n - 3 + k
+FIR = np.array([
+    [0, 0, 0, 2048, 0, 0, 0, 0],
+    [-5, 38, -164, 1988, 238, -56, 9, 0],
+    [-7, 57, -254, 1817, 538, -124, 22, -1],
+    [-6, 59, -278, 1554, 879, -195, 37, -3],
+    [-4, 51, -252, 1229, 1229, -252, 51, -4],
+    [-3, 37, -195, 879, 1554, -278, 59, -6],
+    [-1, 22, -124, 538, 1817, -254, 57, -7],
+    [0, 9, -56, 238, 1988, -164, 38, -5],
+], dtype=np.int64)
 
 
 def magnitude(values_i, values_q) -> np.ndarray:
@@ -19,6 +39,44 @@ def magnitude(values_i, values_q) -> np.ndarray:
 
 def signed_offset(tap: int, peak_tap: int, period: int) -> int:
     return (tap - peak_tap + period // 2) % period - period // 2
+
+
+def upsample(x_i: np.ndarray, x_q: np.ndarray):
+    """v(j) for j = -5 .. 20 from the eleven taps X[0..10] = taps s - 4 .. s + 6."""
+    positions = np.arange(FIR_FIRST, FIR_LAST + 1)
+    n = positions >> 3
+    phase = positions & 7
+    index = n[:, None] + np.arange(8)[None, :] + 1
+    weights = FIR[phase]
+    acc_i = (weights * np.asarray(x_i, dtype=np.int64)[index]).sum(axis=1)
+    acc_q = (weights * np.asarray(x_q, dtype=np.int64)[index]).sum(axis=1)
+    rounding = 1 << (FIR_SHIFT - 1)
+    return (acc_i + rounding) >> FIR_SHIFT, (acc_q + rounding) >> FIR_SHIFT
+
+
+def interpolate(x_i, x_q) -> int:
+    """e, the first path in 1/64 tap from the searchback tap s."""
+    v_i, v_q = upsample(x_i, x_q)
+    mags = magnitude(v_i, v_q)
+
+    def m(j):
+        return int(mags[j - FIR_FIRST])
+
+    peak = LOBE_LAST
+    for j in range(LOBE_FIRST, LOBE_LAST + 1):
+        if m(j) >= m(j + 1):
+            peak = j
+            break
+    before, centre, after = m(peak - 1), m(peak), m(peak + 1)
+    a = after - before
+    b = 2 * centre - before - after
+    delta = 0
+    if before <= centre and b > 0:
+        # four quotient bits; the lobe rule keeps q <= 8 except at the fallback j* = 19
+        q = min((8 * abs(a)) // b, QUOTIENT_MAX)
+        r = (q + 1) >> 1
+        delta = r if a >= 0 else -r
+    return 8 * peak + delta
 
 
 def words_read(start_tap: int, taps: int) -> int:
@@ -40,6 +98,8 @@ class FpdResult:
     fp_q: tuple[int, int, int]
     noise_words: int
     searchback_words: int
+    searchback_tap: int = 0
+    neighbourhood_words: int = 0
 
 
 class ItcFpd:
@@ -77,13 +137,21 @@ class ItcFpd:
         sb_start = (peak_tap - window) % period
         sb_taps = (sb_start + np.arange(window + 1)) % period
         above = np.flatnonzero(mags[sb_taps] > threshold)
-        fp_tap = int(sb_taps[above[0]]) if above.size else peak_tap
+        sb_tap = int(sb_taps[above[0]]) if above.size else peak_tap
 
-        # neighbourhood
-        around = [(fp_tap - 1) % period, fp_tap, (fp_tap + 1) % period]
+        # neighbourhood and interpolation
+        hood = (sb_tap - NEIGHBOURHOOD_LEAD + np.arange(NEIGHBOURHOOD)) % period
+        e = interpolate(taps_i[hood], taps_q[hood])
+        c = (e + 32) >> 6
+        fp_tap = (sb_tap + c) % period
+        around = hood[c + 3:c + 6]
+
         noise_words = words_read(noise_start, block)
         searchback_words = ((sb_start % 8) + window >> 3) + 1
-        cycle = None if done_cycle is None else done_cycle + length + noise_words + searchback_words + RESULT_CYCLES
+        hood_words = (((sb_tap - NEIGHBOURHOOD_LEAD) % period % 8) + NEIGHBOURHOOD - 1 >> 3) + 1
+        cycle = None
+        if done_cycle is not None:
+            cycle = done_cycle + length + noise_words + searchback_words + hood_words + RESULT_CYCLES
         self.result = FpdResult(
             cycle=cycle,
             peak_tap=peak_tap,
@@ -92,10 +160,12 @@ class ItcFpd:
             threshold=threshold,
             fp_tap=fp_tap,
             fp_offset=signed_offset(fp_tap, int(cfg.peak_tap), period),
-            fp_frac=0,
+            fp_frac=e - 64 * c,
             fp_i=tuple(int(taps_i[tap]) for tap in around),
             fp_q=tuple(int(taps_q[tap]) for tap in around),
             noise_words=noise_words,
             searchback_words=searchback_words,
+            searchback_tap=sb_tap,
+            neighbourhood_words=hood_words,
         )
         return self.result

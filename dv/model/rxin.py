@@ -31,6 +31,38 @@ def signed32(value: int) -> int:
     return value - (1 << 32) if value >> 31 else value
 
 
+def signed_words(words) -> np.ndarray:
+    words = np.asarray(words, dtype=np.int64) & PHASE_MASK
+    return np.where(words >> 31, words - (1 << 32), words)
+
+
+def unwrapped_phases(first_phase: int, words: np.ndarray) -> np.ndarray:
+    """Phi of lane 0 per cycle: first_phase with 0 turns, then +3 f per cycle with f signed."""
+    steps = 3 * signed_words(words)
+    return int(first_phase) + np.concatenate([[0], np.cumsum(steps[:-1])]).astype(np.int64)
+
+
+def turns_of(unwrapped: np.ndarray) -> np.ndarray:
+    """Bits [47:32] of the 48-bit unwrapped phase, signed."""
+    turns = (np.asarray(unwrapped, dtype=np.int64) >> 32) & 0xFFFF
+    return np.where(turns >> 15, turns - (1 << 16), turns)
+
+
+def derotate(xd_i: np.ndarray, xd_q: np.ndarray, phase0: np.ndarray, words: np.ndarray):
+    """8-bit derotated samples of cycles with lane-0 phase phase0 and frequency words `words`."""
+    frequency = signed_words(words)
+    lane_phase = (np.asarray(phase0, dtype=np.int64)[:, None] + frequency[:, None] * np.arange(LANES)[None, :]) \
+        & PHASE_MASK
+    index = (((lane_phase + (1 << 22)) & PHASE_MASK) >> 23).astype(np.int64)
+    cosine = COS_TABLE[index]
+    sine = SIN_TABLE[index]
+    y_i = xd_i * cosine + xd_q * sine
+    y_q = xd_q * cosine - xd_i * sine
+    out_i = np.minimum(np.maximum((y_i + 64) >> 7, OUT_MIN), OUT_MAX)
+    out_q = np.minimum(np.maximum((y_q + 64) >> 7, OUT_MIN), OUT_MAX)
+    return out_i, out_q
+
+
 @dataclass
 class PortStream:
     """ADC and timebase at the ports, one row per clock cycle, row k presented in clock cycle k."""
@@ -90,6 +122,19 @@ class RxinOutput:
     gap_cycle: int | None = None
     saturated: np.ndarray = field(default=None, repr=False)
     lock_cycle: int | None = None
+    nco_turns: np.ndarray = field(default=None, repr=False)
+    nco_words: np.ndarray = field(default=None, repr=False)
+    xd_i: np.ndarray = field(default=None, repr=False)
+    xd_q: np.ndarray = field(default=None, repr=False)
+
+    def steer(self, words: np.ndarray) -> None:
+        """Derotate again with one frequency word per receive cycle (the carrier loop's words)."""
+        words = np.asarray(words, dtype=np.int64) & PHASE_MASK
+        unwrapped = unwrapped_phases(int(self.nco_phase[0]) if self.cycles else 0, words)
+        self.nco_words = words
+        self.nco_phase = unwrapped & PHASE_MASK
+        self.nco_turns = turns_of(unwrapped)
+        self.i, self.q = derotate(self.xd_i, self.xd_q, self.nco_phase, words)
 
     @property
     def cycles(self) -> int:
@@ -158,20 +203,13 @@ class ItcRxin:
         xd_i = np.floor_divide(raw_i * (1 << 16) - d_i[:, None] + (1 << 14), 1 << 15)
         xd_q = np.floor_divide(raw_q * (1 << 16) - d_q[:, None] + (1 << 14), 1 << 15)
 
-        # nco
+        # nco and derotation
         frequency = signed32(cfg.nco_freq if nco_freq is None else nco_freq)
         base = ((frequency * int(tag[0])) >> 6) & PHASE_MASK if cycles else 0
-        phase0 = (base + 3 * frequency * np.arange(cycles, dtype=np.int64)) & PHASE_MASK
-        lane_phase = (phase0[:, None] + frequency * np.arange(LANES)[None, :]) & PHASE_MASK
-        index = (((lane_phase + (1 << 22)) & PHASE_MASK) >> 23).astype(np.int64)
-        cosine = COS_TABLE[index]
-        sine = SIN_TABLE[index]
-
-        # derotation
-        y_i = xd_i * cosine + xd_q * sine
-        y_q = xd_q * cosine - xd_i * sine
-        out_i = np.clip(np.floor_divide(y_i + 64, 128), OUT_MIN, OUT_MAX)
-        out_q = np.clip(np.floor_divide(y_q + 64, 128), OUT_MIN, OUT_MAX)
+        words = np.full(cycles, frequency & PHASE_MASK, dtype=np.int64)
+        unwrapped = unwrapped_phases(base, words)
+        phase0 = unwrapped & PHASE_MASK
+        out_i, out_q = derotate(xd_i, xd_q, phase0, words)
 
         return RxinOutput(
             start=start,
@@ -186,6 +224,10 @@ class ItcRxin:
             gap_cycle=gap_cycle,
             saturated=saturated,
             lock_cycle=lock_cycle,
+            nco_turns=turns_of(unwrapped),
+            nco_words=words,
+            xd_i=xd_i,
+            xd_q=xd_q,
         )
 
     @staticmethod

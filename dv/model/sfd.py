@@ -1,5 +1,5 @@
-"""itc_sfd: per-symbol ternary decisions against the reference, pattern match, CIR-short rule and
-timestamp assembly."""
+"""itc_sfd: per-symbol ternary decisions against the reference, pattern match, CIR-short rule, the
+accumulation means and the timestamp from the marker reference."""
 
 from __future__ import annotations
 
@@ -11,11 +11,14 @@ from .timebase import TIME_MASK
 
 REF_COUNT = 64
 REF_SHIFT = 6
-DECISION_DELAY = 5
+DECISION_DELAY = 3
 MATCH_DELAY = 0
 RESULT_DELAY = 3
 RECORD_DELAY = 4
+REFERENCE_DELAY = 5
 SYM_MASK = (1 << 16) - 1
+WORD_MASK = (1 << 32) - 1
+SAMPLE_COUNT_MASK = (1 << 12) - 1
 
 
 def pattern_symbols(pos: int, neg: int, length: int) -> list[int]:
@@ -37,6 +40,13 @@ class Decision:
 
 
 @dataclass
+class Centre:
+    time: int = 0
+    phase: int = 0
+    freq: int = 0
+
+
+@dataclass
 class SfdResult:
     cycle: int | None
     match_cycle: int | None
@@ -46,6 +56,107 @@ class SfdResult:
     marker: object = None
     decisions: list[Decision] = field(default_factory=list)
     after_match: list[Decision] = field(default_factory=list)
+    centre: Centre = field(default_factory=Centre)
+    reference: int | None = None
+
+
+class Decider:
+    """Decisions and pattern match in stream order, one prompt or held cycle at a time."""
+
+    def __init__(self, cfg):
+        self.pattern = pattern_symbols(cfg.sfd_pos, cfg.sfd_neg, int(cfg.sfd_len))
+        self.minimum = int(cfg.match_min)
+        self.s_i = self.s_q = 0
+        self.n = 0
+        self.history: list[int] = []
+        self.decisions: list[Decision] = []
+        self.match_sym: int | None = None
+        self.match_cycle: int | None = None
+
+    def prompt(self, y_i: int, y_q: int, held: bool, sym: int, cycle: int) -> Decision:
+        """The prompt lane of one symbol; cycle is the clock cycle of its decision."""
+        if held:
+            value = 0
+        elif self.n == 0:
+            value = 1
+        else:
+            z = y_i * self.s_i + y_q * self.s_q
+            power = self.s_i * self.s_i + self.s_q * self.s_q
+            value = 1 if 2 * self.n * z > power else -1 if 2 * self.n * z < -power else 0
+        if value and self.match_sym is None:
+            if self.n < REF_COUNT:
+                self.s_i += value * y_i
+                self.s_q += value * y_q
+                self.n += 1
+            else:
+                self.s_i += value * y_i - (self.s_i >> REF_SHIFT)
+                self.s_q += value * y_q - (self.s_q >> REF_SHIFT)
+        decision = Decision(sym, value, cycle, y_i, y_q)
+        self.decisions.append(decision)
+        if self.match_sym is None:
+            length = len(self.pattern)
+            self.history.append(value)
+            window = self.history[-length:]
+            if len(window) == length:
+                count = sum(1 for m in range(length) if window[m] == self.pattern[m])
+                if count >= self.minimum:
+                    self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
+        return decision
+
+    def held(self) -> None:
+        """A gain step restarts the reference, after the prompt of its own cycle."""
+        if self.match_sym is None:
+            self.s_i = self.s_q = 0
+            self.n = 0
+
+
+def prompt_lanes(cfg, acq) -> np.ndarray:
+    """Prompt mask of the acq stream: tap p, use_lag, valid and framed, from the first symbol start on."""
+    framed = acq.valid & acq.framed
+    prompt = (acq.tap == int(cfg.peak_tap)) & acq.use_lag & framed[:, None]
+
+    # a tap-p lane ahead of the first symbol start belongs to no symbol
+    starts = np.flatnonzero((acq.sym_start & acq.valid[:, None]).reshape(-1))
+    first_start = int(starts[0]) if starts.size else prompt.size
+    prompt.reshape(-1)[:first_start] = False
+    return prompt
+
+
+def signed40(value: int) -> int:
+    value = int(value) & TIME_MASK
+    return value - (1 << 40) if value >> 39 else value
+
+
+def wrap32(value: int) -> int:
+    value = int(value) & WORD_MASK
+    return value - (1 << 32) if value >> 31 else value
+
+
+def rounded_mean(total: int, count: int) -> int:
+    return (2 * total + count) // (2 * count)
+
+
+def symbol_values(records) -> tuple[list[int], list[int], list[int]]:
+    """x(j), f(j) and u(j) of every record, in record order."""
+    t_0 = records[0].start_time
+    xs, fs, us = [], [], []
+    unwrapped = 0
+    for j, record in enumerate(records):
+        xs.append(signed40(record.start_time - t_0) * 256 + record.mu)
+        fs.append(wrap32(record.nco_freq))
+        if j:
+            previous = records[j - 1]
+            samples = (signed40(record.start_time - previous.start_time) >> 6) & SAMPLE_COUNT_MASK
+            expected = fs[j - 1] * samples
+            step = expected + wrap32(record.nco_phase - previous.nco_phase - expected)
+            unwrapped = wrap64(unwrapped + step)
+        us.append(unwrapped)
+    return xs, fs, us
+
+
+def wrap64(value: int) -> int:
+    value &= (1 << 64) - 1
+    return value - (1 << 64) if value >> 63 else value
 
 
 class ItcSfd:
@@ -60,70 +171,58 @@ class ItcSfd:
 
         Deciding goes on after the match with the reference frozen.
         """
-        peak_tap = int(cfg.peak_tap)
-        pattern = pattern_symbols(cfg.sfd_pos, cfg.sfd_neg, int(cfg.sfd_len))
-        length = len(pattern)
-        minimum = int(cfg.match_min)
-        s_i = s_q = 0
-        n = 0
-        decisions: list[Decision] = []
-        history: list[int] = []
-        match_sym = match_cycle = None
+        decider = Decider(cfg)
         framed = acq.valid & acq.framed
         held = framed & acq.hold
-        prompt = (acq.tap == peak_tap) & acq.use_lag & framed[:, None]
-
-        # a tap-p lane ahead of the first symbol start belongs to no symbol
-        starts = np.flatnonzero((acq.sym_start & acq.valid[:, None]).reshape(-1))
-        first_start = int(starts[0]) if starts.size else prompt.size
-        prompt.reshape(-1)[:first_start] = False
-
+        prompt = prompt_lanes(cfg, acq)
         for row in np.flatnonzero(held | prompt.any(axis=1)).tolist():
             lanes = np.flatnonzero(prompt[row])
             if lanes.size:
                 lane = int(lanes[0])
-                y_i = int(acq.y_i[row, lane])
-                y_q = int(acq.y_q[row, lane])
-                if held[row]:
-                    value = 0
-                elif n == 0:
-                    value = 1
-                else:
-                    z = y_i * s_i + y_q * s_q
-                    power = s_i * s_i + s_q * s_q
-                    value = 1 if 2 * n * z > power else -1 if 2 * n * z < -power else 0
-                if value and match_sym is None:
-                    if n < REF_COUNT:
-                        s_i += value * y_i
-                        s_q += value * y_q
-                        n += 1
-                    else:
-                        s_i += value * y_i - (s_i >> REF_SHIFT)
-                        s_q += value * y_q - (s_q >> REF_SHIFT)
-                sym = int(acq.sym[row, lane])
-                cycle = acq.offset + row + DECISION_DELAY
-                decisions.append(Decision(sym, value, cycle, y_i, y_q))
-                if match_sym is None:
-                    history.append(value)
-                    window = history[-length:]
-                    if len(window) == length:
-                        count = sum(1 for m in range(length) if window[m] == pattern[m])
-                        if count >= minimum:
-                            match_sym, match_cycle = sym, cycle + MATCH_DELAY
+                decider.prompt(int(acq.y_i[row, lane]), int(acq.y_q[row, lane]), bool(held[row]),
+                               int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY)
+            if held[row]:
+                decider.held()
+        return decider.decisions, decider.match_sym, decider.match_cycle
 
-            # a gain step restarts the reference, after the prompt of its own cycle
-            if held[row] and match_sym is None:
-                s_i = s_q = 0
-                n = 0
-        return decisions, match_sym, match_cycle
+    @staticmethod
+    def reference(cfg, records, accumulation, marker_sym: int):
+        """(a8, centre) of the accumulated symbols, relative to t_0 of the first record."""
+        period = 8 * int(cfg.code_len)
+        count = int(accumulation.count)
+        first = int(accumulation.first_sym)
+        last = int(accumulation.last_sym)
+        index = {record.sym: position for position, record in enumerate(records)}
+        xs, fs, us = symbol_values(records)
+        span = [index[(first + k) & SYM_MASK] for k in range(count)]
+        sum_x = sum(xs[j] for j in span)
+        u_f = us[span[0]]
+        sum_u = sum(wrap64(us[j] - u_f) for j in span)
+        sum_f = sum(fs[j] for j in span)
+        mean_x = rounded_mean(sum_x, count)
+        mean_u = rounded_mean(sum_u, count)
+        mean_f = rounded_mean(sum_f, count)
+        t_0 = records[0].start_time
+        centre = Centre(time=(t_0 + ((mean_x + (1 << 7)) >> 8)) & TIME_MASK,
+                        phase=(records[0].nco_phase + u_f + mean_u) & WORD_MASK,
+                        freq=mean_f & WORD_MASK)
+        marker = records[index[marker_sym]]
+        rate = wrap32(marker.rate)
+        period12 = (1 << 18) * period - ((64 * period * rate + (1 << 19)) >> 20)
+        distance = ((marker_sym - first) & SYM_MASK) + ((marker_sym - last) & SYM_MASK)
+        a8 = mean_x + ((distance * period12 + (1 << 4)) >> 5)
+        return a8, centre
 
-    def run(self, cfg, acq, records, fpd_result, accumulation) -> SfdResult:
-        decisions, match_sym, match_cycle = self.decide(cfg, acq)
+    def run(self, cfg, acq, records, fpd_result, accumulation, decisions=None) -> SfdResult:
+        if decisions is None:
+            decisions, match_sym, match_cycle = self.decide(cfg, acq)
+        else:
+            decisions, match_sym, match_cycle = decisions
         if match_sym is None:
-            self.result = SfdResult(None, None, False, 0, None, None, decisions)
+            self.result = SfdResult(None, None, False, 0, None, None, list(decisions))
             return self.result
         matched = next(index for index, decision in enumerate(decisions) if decision.cycle == match_cycle) + 1
-        decisions, after_match = decisions[:matched], decisions[matched:]
+        decisions, after_match = list(decisions[:matched]), list(decisions[matched:])
         marker_sym = (match_sym + 1) & SYM_MASK
         marker = next((record for record in records if record.sym == marker_sym), None)
         length = int(cfg.sfd_len)
@@ -133,11 +232,14 @@ class ItcSfd:
         inputs = [match_cycle + RESULT_DELAY, None if marker is None else marker.cycle + RECORD_DELAY]
         if not short:
             inputs.append(None if fpd_result is None else fpd_result.cycle + RESULT_DELAY)
-        cycle = None if any(value is None for value in inputs) else max(inputs)
+        cycle = None if any(value is None for value in inputs) else max(inputs) + REFERENCE_DELAY
         timestamp = 0
+        centre = Centre()
+        reference = None
         if not short and marker is not None and fpd_result is not None:
-            timestamp = (marker.start_time + 64 * (int(cfg.peak_tap) + fpd_result.fp_offset)
-                         + ((marker.mu + (1 << 7)) >> 8) + fpd_result.fp_frac) & TIME_MASK
+            reference, centre = self.reference(cfg, records, accumulation, marker_sym)
+            timestamp = (records[0].start_time + ((reference + (1 << 7)) >> 8)
+                         + 64 * (int(cfg.peak_tap) + fpd_result.fp_offset) + fpd_result.fp_frac) & TIME_MASK
         self.result = SfdResult(cycle, match_cycle, short, timestamp, marker_sym, marker, decisions,
-                                after_match)
+                                after_match, centre, reference)
         return self.result
