@@ -2,10 +2,11 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotbext.apb.constants import ApbProt
 
 from itc_env import REGISTERS, Testbench, run, status_mask, time_add, time_difference
 from itc_env import files
-from model import channel, tx
+from model import channel, sts, tx
 from model.receive import RX_INFO, RxConfig, msequence
 from model.itc_model import CODE_WINDOW, ItcTop, status_bits, status_names
 from model.timebase import LANES, TB_STEP, TIME_MASK, UNITS_PER_NS
@@ -792,6 +793,98 @@ async def turnaround_receive_on_time(dut):
                    for transmitter, turn_delay, lead in zip(transmitters, turn_delays, leads)])
 
 
+KEY_WINDOW = 0x0500
+TX_BUF_WINDOW = 0x0800
+SEQUENCE_KEY = 0x2B7E_1516_28AE_D2A6_ABF7_1588_09CF_4F3C
+
+
+async def load_sequence_and_payload(transmitter, config):
+    """STS_CFG, PAY_CFG, the key with both counters and TX_BUF of a frame with sequence or payload."""
+    await transmitter.write("STS_CFG", config.sts.register())
+    cfg0, cfg1 = config.pay.registers()
+    await transmitter.write("PAY_CFG0", cfg0)
+    await transmitter.write("PAY_CFG1", cfg1)
+    values = sts.words_of(config.key) + sts.words_of(config.counter) + sts.words_of(config.counter + (1 << 20))
+    # the KEY window takes secure accesses only
+    for index, word in enumerate(values):
+        await transmitter.antenna.apb.write(KEY_WINDOW + 4 * index, word, prot=ApbProt(0))
+    for index, word in enumerate(tx.buffer_words(config.payload)):
+        await transmitter.write(TX_BUF_WINDOW + 4 * index, word)
+
+
+async def check_long_frame(transmitter, frame, grid):
+    """Pulses against the model, then rf_tx_on, irq and the TX group at the end of the frame."""
+    name = transmitter.name
+    times, data = await transmitter.antenna.tx_recorder.read()
+    check_pulses(name, frame, times, data, grid)
+    event_times, event_data = await transmitter.antenna.event_recorder.read()
+    end_cycle = cycle_of(frame.end_time, grid)
+    _, falls = event_edges(event_times, event_data, 1)
+    assert falls == [time_add(end_cycle, TB_STEP)], (
+        f"{name}: rf_tx_on fell at {[hex(fall) for fall in falls]}, frame end in cycle {end_cycle:#x}")
+    irq_rises, _ = event_edges(event_times, event_data, 3)
+    assert irq_rises == [time_add(end_cycle, 2 * TB_STEP)], f"{name}: irq rose at {irq_rises}"
+    timestamp = await transmitter.antenna.read_time("TX_TS_LO")
+    assert timestamp == frame.timestamp, f"{name}: TX_TS {timestamp:#x}, model {frame.timestamp:#x}"
+    status = await transmitter.antenna.read("STATUS")
+    assert status & status_bits("TX_DONE", "OP_END") == status_bits("TX_DONE", "OP_END"), status_names(status)
+
+
+async def long_transmit(transmitter, config, lead_units=tx.LEAD + 1111, when_ahead=60):
+    """Delayed transmit of a frame with sequence blocks or payload; returns the model frame."""
+    tb = transmitter.tb
+    await transmitter.configure(config)
+    await load_sequence_and_payload(transmitter, config)
+    access = time_add(tb.time, when_ahead * TB_STEP)
+    now = time_add(access, (START_CYCLES + 1) * TB_STEP)
+    target = time_add(now, lead_units + tx.CHIP_UNITS * config.first_chip)
+    await transmitter.set_start_time(target)
+    assert transmitter.model.start_transmit()
+    assert not tx.config_errors(config), tx.config_errors(config)
+    command_time = await transmitter.command(Transmitter.cmd_value(OP_TRANSMIT, WHEN_TIME), access)
+    plan = transmitter.model.finish_transmit(WHEN_TIME, nominal(command_time))
+    assert not plan.late
+    frame = transmitter.model.tx.frame_at(config, plan.frame.chip0, nominal(command_time)(plan.decision.cycle))
+    await ClockCycles(tb.clk, time_difference(frame.end_time, tb.time) // TB_STEP + 40)
+    await check_long_frame(transmitter, frame, command_time)
+    return frame
+
+
+def sequence_config(rng, length, blocks, counter, pay=tx.PayConfig(), payload=b""):
+    return tx.TxConfig(code=random_code(rng, length, int(rng.integers(0, 3))), preamble_symbols=16,
+                       pattern=random_pattern(rng), ant_delay=int(rng.integers(0, 1 << 16)),
+                       sts=sts.StsConfig(blocks), key=SEQUENCE_KEY, counter=counter, pay=pay, payload=payload)
+
+
+@cocotb.test()
+async def sequence_blocks_after_pattern(dut):
+    """K = 1, 4 and 64 blocks of L = 8 and 127 chips from the transmit counter, bit-exact with AES-128."""
+    tb, transmitters = await setup(dut)
+    rng = np.random.default_rng(37)
+    cases = [(8, 64, 0), (127, 1, (1 << 128) - 1), (8, 4, 0xFFFF_FFFF), (127, 4, 1 << 64)]
+    frames = await all_of(*[long_transmit(transmitter, sequence_config(rng, length, blocks, counter))
+                            for transmitter, (length, blocks, counter) in zip(transmitters, cases)])
+    for frame, (length, blocks, counter) in zip(frames, cases):
+        assert frame.chips.size == length * (16 + 4 + blocks)
+
+
+@cocotb.test()
+async def payload_bursts(dut):
+    """Payloads of 0, 1 and 127 bytes with bursts of 1 and 16 pulses, CRC-32 and the (133, 171) code."""
+    tb, transmitters = await setup(dut)
+    rng = np.random.default_rng(38)
+    full = bytes(rng.integers(0, 256, 127, dtype=np.uint8).tolist())
+    cases = [
+        (tx.PayConfig(sym_ns=40, burst=1, bytes=0, burst_code=0, gap_ns=0), b""),
+        (tx.PayConfig(sym_ns=257, burst=16, bytes=1, burst_code=0xA5C3, gap_ns=1000), b"\x5a"),
+        (tx.PayConfig(sym_ns=33, burst=2, bytes=127, burst_code=0b10, gap_ns=17), full),
+        (tx.PayConfig(sym_ns=256, burst=16, bytes=3, burst_code=0xFFFF, gap_ns=8 * 31 * 2), b"\x00\xff\x81"),
+    ]
+    blocks = [0, 0, 0, 2]
+    await all_of(*[long_transmit(transmitter, sequence_config(rng, 31, block, 7 * index, pay, data))
+                   for index, (transmitter, (pay, data), block) in enumerate(zip(transmitters, cases, blocks))])
+
+
 def run_case(name):
     run("test_tx", testcase=name)
 
@@ -842,3 +935,11 @@ def test_loop_back_into_receivers():
 
 def test_turnaround_receive_on_time():
     run_case("turnaround_receive_on_time")
+
+
+def test_sequence_blocks_after_pattern():
+    run_case("sequence_blocks_after_pattern")
+
+
+def test_payload_bursts():
+    run_case("payload_bursts")
