@@ -14,8 +14,7 @@ MEAN_SHIFT = 5
 FILL_CYCLES = 1 << MEAN_SHIFT
 KAPPA_FRACTION = 6
 EPS_BITS = 24
-EPS_MIN = -(1 << (EPS_BITS - 1))
-EPS_MAX = (1 << (EPS_BITS - 1)) - 1
+SCALE_BITS = 8
 STAT_STAGES = 8
 LAMBDA_SCALE = 16
 DETECT_DELAY = 2
@@ -36,6 +35,12 @@ def line_delay(length: int) -> tuple[int, int]:
     """(e, D) of the delay line for code length L."""
     e = (length - 1) % 3
     return e, (CHIP_SAMPLES * (length - 1) + e) // 3
+
+
+def statistic_scale(length: int) -> int:
+    """Scale shift G of eps, max(0, ceil(log2 L^2) - 8)."""
+    square = int(length) ** 2
+    return max(0, (square - 1).bit_length() - SCALE_BITS)
 
 
 def latency(length: int) -> int:
@@ -116,12 +121,12 @@ class ArmEvents:
 
 
 def running_statistic(energy: np.ndarray, valid: np.ndarray, hold: np.ndarray, framed: np.ndarray,
-                      kappa: int, stop: int | None = None):
+                      kappa: int, stop: int | None = None, scale: int = 0):
     """Running mean, measured flags and eps for a batch.
 
     energy has shape (batch, cycles, 3), the flags (batch, cycles). Returns eps (batch, cycles, 3),
     measured (batch, cycles) and mean (batch, cycles, 3), the state before each cycle's update.
-    Cycles from `stop` on are left unmeasured.
+    Cycles from `stop` on are left unmeasured. scale is G of statistic_scale.
     """
     batch, cycles, _ = energy.shape
     stop = cycles if stop is None else min(stop, cycles)
@@ -146,8 +151,8 @@ def running_statistic(energy: np.ndarray, valid: np.ndarray, hold: np.ndarray, f
         leak = np.where(full[:, None], mean >> MEAN_SHIFT, 0)
         mean = np.where(qualify[:, None], mean - leak + lanes, mean)
         filled = np.where(qualify & ~full, filled + 1, filled)
-    kappa_term = (int(kappa) * before + (1 << (MEAN_SHIFT + KAPPA_FRACTION)) - 1) >> (MEAN_SHIFT + KAPPA_FRACTION)
-    eps = np.clip(energy - kappa_term, EPS_MIN, EPS_MAX)
+    shift = MEAN_SHIFT + KAPPA_FRACTION
+    eps = ((energy << shift) - int(kappa) * before) >> (shift + int(scale))
     eps = np.where(measured[:, :, None], eps, 0)
     return eps, measured, before
 
@@ -257,7 +262,8 @@ class ItcAcq:
     def statistic(self, cfg, stream: AcqStream, stop: int | None = None) -> ArmEvents:
         """Fill eps of the stream up to output index stop and return the warm-up events."""
         eps, measured, _ = running_statistic(stream.energy[None], stream.valid[None], stream.hold[None],
-                                             stream.framed[None], int(cfg.kappa), stop)
+                                             stream.framed[None], int(cfg.kappa), stop,
+                                             statistic_scale(cfg.code_len))
         stream.eps = eps[0]
         return warmup_events(measured[0], stream.valid & stream.hold, stream.tag, int(cfg.warmup),
                              8 * int(cfg.code_len), stop)
@@ -265,9 +271,9 @@ class ItcAcq:
     def decide(self, cfg, returned, arms: ArmEvents, acq_offset: int, listen=None) -> Detection | None:
         """First hit, peak scan and dwell on the returned Trigg-Leach stream.
 
-        returned has per returned index q: valid, tag, ef (q, 3), ea (q, 3) and offset (its clock cycle
-        at q = 0). Arm and disarm take effect for returned cycles from the clock cycle of their output
-        cycle on.
+        returned has per returned index q: valid, tag, tap (q, 3), ef (q, 3), ea (q, 3) and offset (its
+        clock cycle at q = 0). Arm and disarm take effect for returned cycles from the clock cycle of their
+        output cycle on. listen is led_acq_phase as the unit held it from start.
         """
         period = 8 * int(cfg.code_len)
         dwell = int(cfg.dwell)
@@ -298,6 +304,9 @@ class ItcAcq:
         lane_ef = returned.ef[valid_rows].reshape(-1)
         lane_inside = inside[valid_rows].reshape(-1)
         lane_time = times[valid_rows].reshape(-1)
+        lane_tap = returned.tap[valid_rows].reshape(-1)
+        lane_hit = hits[valid_rows].reshape(-1)
+        block_tap = self._block_taps(lane_ef, lane_inside, lane_tap, period)
 
         q = 0
         first_hits = 0
@@ -311,9 +320,12 @@ class ItcAcq:
             lane = int(np.flatnonzero(searchable[q])[0])
             first_hit = int(times[q, lane])
             first_hits += 1
+            cycle_start = LANES * int(np.searchsorted(valid_rows, q))
+            look_back = cycle_start // period - 1
+            tap_back = int(block_tap[look_back]) if look_back >= 0 else -1
 
             # peak scan over the next N returned lanes
-            position = LANES * int(np.searchsorted(valid_rows, q)) + lane
+            position = cycle_start + lane
             last = position + period
             if last >= lane_row.size:
                 return None
@@ -326,16 +338,18 @@ class ItcAcq:
             if not scanned.any():
                 q = scan_end + 1
                 continue
-            best = int(np.argmax(np.where(scanned, lane_ef[position + 1:last + 1], np.iinfo(np.int64).min)))
-            candidate = int(lane_time[position + 1 + best])
-            if dwell == 0:
+            best = position + 1 + int(np.argmax(np.where(scanned, lane_ef[position + 1:last + 1],
+                                                         np.iinfo(np.int64).min)))
+            candidate = int(lane_time[best])
+            confirmed = tap_back >= 0 and int(lane_tap[best]) == tap_back and bool(lane_hit[best])
+            if dwell == 0 or (dwell == 1 and confirmed):
                 self.detection = Detection(int(cycle_of[scan_end]) + DETECT_DELAY, candidate, candidate,
                                            first_hits, first_hit)
                 return self.detection
 
-            # dwell, from the returned cycle that ends the scan
+            # dwell from the returned cycle that ends the scan, where a confirmed scan is the first symbol
             centre = (candidate + 64 * period) & TIME_MASK
-            passed = 0
+            passed = int(confirmed)
             resume = None
             cursor = scan_end
             while True:
@@ -358,6 +372,18 @@ class ItcAcq:
                 cursor = close + 1
             q = resume
         return None
+
+    @staticmethod
+    def _block_taps(ef: np.ndarray, inside: np.ndarray, tap: np.ndarray, period: int) -> np.ndarray:
+        """Tap of the largest e_f inside the window of every complete block of N lanes, -1 for none."""
+        blocks = ef.size // period
+        lanes = blocks * period
+        shape = (blocks, period)
+        masked = np.where(inside[:lanes], ef[:lanes], np.iinfo(np.int64).min).reshape(shape)
+        best = np.argmax(masked, axis=1)
+        found = inside[:lanes].reshape(shape).any(axis=1)
+        taps = tap[:lanes].reshape(shape)[np.arange(blocks), best]
+        return np.where(found, taps, -1)
 
     @staticmethod
     def _dwell(hits, times, valid, epoch, arm_epoch, centre, cursor, total, span):

@@ -14,9 +14,9 @@ from .fpd import ItcFpd
 from .rxin import ItcRxin, PortStream
 from .sfd import ItcSfd
 from .timebase import LANES, TB_STEP, TIME_MASK
-from .trk import ItcTrk
+from .trk import ItcTrk, loops_on
 
-TRK_DELAY = 7
+TRK_DELAY = 14
 PROMPTS_FOR_SEED = 2
 SEARCH_CHUNK = 4096
 LOCK_ITERATIONS = 4
@@ -37,6 +37,8 @@ NCO_FREQ = 0x012C
 RX_PRE_TIMEOUT = 0x0130
 RX_SFD_TIMEOUT = 0x0134
 RX_FRAME_TIMEOUT = 0x0138
+TRK_CFG0 = 0x0160
+TRK_CFG1 = 0x0164
 CODE_WINDOW = 0x0400
 
 RX_INFO = 0x0200
@@ -53,6 +55,8 @@ NCO_PHASE = 0x023C
 NCO_FREQ_RX = 0x0240
 RX_DIAG = 0x0244
 RX_ACC_COUNT = 0x0248
+NCO_TIME_LO = 0x0290
+NCO_TIME_HI = 0x0294
 
 # defaults chosen on the model against the acquisition target (dv/tests/test_rx_acq_target.py)
 DEFAULT_KAPPA = 0xC0
@@ -60,6 +64,9 @@ DEFAULT_RHO_SHIFT = 2
 DEFAULT_LAMBDA = 0x0C
 DEFAULT_WARMUP = 4
 DEFAULT_DWELL = 2
+
+# sample rate over the default carrier of the channel generator, u0.32
+DEFAULT_RATE_RATIO = round((1 << 32) * 1e9 / 7.9872e9)
 
 
 @dataclass
@@ -92,6 +99,10 @@ class RxConfig:
     power_low: int = 0
     dc_shift: int = 0
     nco_freq: int = 0
+    dll_prop_shift: int = 0
+    dll_rate_shift: int = 0
+    carrier_shift: int = 0
+    rate_ratio: int = DEFAULT_RATE_RATIO
     pre_timeout: int = 0
     sfd_timeout: int = 0
     frame_timeout: int = 0
@@ -150,6 +161,9 @@ class RxConfig:
                       | (self.dc_shift & 0xF) << 24),
             AGC_POWER: (self.power_high & 0xFFFF) | (self.power_low & 0xFFFF) << 16,
             NCO_FREQ: self.nco_freq & 0xFFFFFFFF,
+            TRK_CFG0: ((self.dll_prop_shift & 0x1F) | (self.dll_rate_shift & 0x1F) << 8
+                       | (self.carrier_shift & 0x1F) << 16),
+            TRK_CFG1: self.rate_ratio & 0xFFFFFFFF,
             RX_PRE_TIMEOUT: self.pre_timeout & 0xFFFFFF,
             RX_SFD_TIMEOUT: self.sfd_timeout & 0xFFFFFF,
             RX_FRAME_TIMEOUT: self.frame_timeout & 0xFFFFFF,
@@ -208,6 +222,10 @@ class RxConfig:
             power_high=field_of(AGC_POWER, 0, 16),
             power_low=field_of(AGC_POWER, 16, 16),
             nco_freq=field_of(NCO_FREQ, 0, 32),
+            dll_prop_shift=field_of(TRK_CFG0, 0, 5),
+            dll_rate_shift=field_of(TRK_CFG0, 8, 5),
+            carrier_shift=field_of(TRK_CFG0, 16, 5),
+            rate_ratio=field_of(TRK_CFG1, 0, 32),
             pre_timeout=field_of(RX_PRE_TIMEOUT, 0, 24),
             sfd_timeout=field_of(RX_SFD_TIMEOUT, 0, 24),
             frame_timeout=field_of(RX_FRAME_TIMEOUT, 0, 24),
@@ -297,22 +315,41 @@ class ReceiveChain:
 
     def run(self, cfg: RxConfig, ports: PortStream, start: int, frame: int = 1, settle_cycles: int = 8,
             abort_cycle: int | None = None, listen: ListenPhase | None = None,
-            end_limit: int | None = None) -> ReceiveOutcome:
+            end_limit: int | None = None, detection=None, sts_blocks: int = 0, sts_cfg=None, pay_cfg=None,
+            key: int = 0, counter: int = 0) -> ReceiveOutcome:
         """One receive whose start pulse is in clock cycle `start` (samples of port row start - 1 first).
 
-        abort_cycle is the cycle in which an abort command is judged (the receive ends there).
+        abort_cycle is the cycle in which an abort command is judged (the receive ends there). detection,
+        when given, replaces the search (search_receptions gives it for a batch without the gain loop).
+        sts_blocks is K of STS_CFG, which ends the loop updates K symbols after the marker. With sts_cfg
+        (sts.StsConfig) or pay_cfg (tx.PayConfig) the sequence and payload models run on the chain's units
+        and leave their outcomes in units["sts"] and units["payload"].
         """
+        if sts_cfg is not None:
+            sts_blocks = int(sts_cfg.blocks)
         limit = ports.cycles + 1 if end_limit is None else min(end_limit, ports.cycles + 1)
         lock_cycle = None
         for _ in range(LOCK_ITERATIONS):
-            units = self._chain(cfg, ports, start, limit, lock_cycle, settle_cycles, listen)
+            units = self._chain(cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection,
+                                sts_blocks)
             new_lock = units["accumulation"].lock_cycle if units.get("accumulation") else None
-            if new_lock == lock_cycle:
+            # lock freezes only the gain and the DC estimate
+            if new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift):
                 break
             lock_cycle = new_lock
+        units["start"] = start
+        if sts_cfg is not None and sts_blocks:
+            from . import sts
+
+            units["sts"] = sts.receive_sequence(cfg, sts_cfg, units, key, counter)
+        if pay_cfg is not None:
+            from . import dem
+
+            units["payload"] = dem.receive_payload(cfg, pay_cfg, units)
         return self._sequence(cfg, ports, start, frame, abort_cycle, units)
 
-    def _chain(self, cfg, ports, start, limit, lock_cycle, settle_cycles, listen) -> dict:
+    def _chain(self, cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection=None,
+               sts_blocks: int = 0) -> dict:
         units: dict = {}
         rxin = self.rxin.run(cfg, ports, start, limit, lock_cycle, settle_cycles)
         units["rxin"] = rxin
@@ -323,20 +360,27 @@ class ReceiveChain:
         acq = self.acq.stream(cfg, trk, offset, correlation)
         units["acq"] = acq
 
-        detection = self._search(cfg, acq, listen)
+        if detection is None:
+            detection = self._search(cfg, acq, listen)
         units["detection"] = detection
         if detection is None:
             return units
 
-        framing = self.trk.frame(cfg, trk, rxin, start, detection.cycle, detection.peak_time)
+        if loops_on(cfg):
+            trk, framing = self.trk.track(cfg, rxin, start, detection.cycle, detection.peak_time, offset,
+                                          sts_blocks)
+            units["trk"] = trk
+            correlation = None
+            units["seeded_cycle"] = framing.seeded_cycle
+        else:
+            framing = self.trk.frame(cfg, trk, rxin, start, detection.cycle, detection.peak_time)
+            acq = self.acq.stream(cfg, trk, offset, correlation)
+            prompts = self._prompt_cycles(cfg, acq)
+            units["seeded_cycle"] = self.trk.seed(cfg, trk, prompts, start)
         units["framing"] = framing
+        eps = units["acq"].eps
         acq = self.acq.stream(cfg, trk, offset, correlation)
-        acq.eps = units["acq"].eps
-        prompts = self._prompt_cycles(cfg, acq)
-        seeded = self.trk.seed(cfg, trk, prompts, start)
-        units["seeded_cycle"] = seeded
-        acq = self.acq.stream(cfg, trk, offset, correlation)
-        acq.eps = units["acq"].eps
+        acq.eps = eps
         units["acq"] = acq
 
         accumulation = self.cir.accumulate(cfg, acq)
@@ -346,6 +390,8 @@ class ReceiveChain:
             fpd = self.fpd.run(cfg, accumulation.bank_i, accumulation.bank_q, accumulation.done_cycle)
         units["fpd"] = fpd
         units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
+        if loops_on(cfg):
+            check_decisions(framing, units["sfd"], rxin.gap_cycle)
         return units
 
     def _search(self, cfg, acq, listen):
@@ -435,7 +481,6 @@ class ReceiveChain:
         fpd = units["fpd"]
         sfd = units["sfd"]
         accumulation = units["accumulation"]
-        marker = sfd.marker
         ts_invalid = bool(np.any(ports.tb_sync[start:end + 1]))
         group = {
             RX_INFO: (frame & 0xFFFF) | 1 << 16 | int(ts_invalid) << 17,
@@ -446,9 +491,11 @@ class ReceiveChain:
             PEAK_MAG: fpd.peak_mag,
             NOISE: fpd.noise,
             THRESHOLD: fpd.threshold,
-            CLOCK_OFFSET: 0,
-            NCO_PHASE: marker.nco_phase,
-            NCO_FREQ_RX: marker.nco_freq,
+            CLOCK_OFFSET: units["framing"].clock_offset(sfd.cycle) & 0xFFFFFFFF,
+            NCO_PHASE: sfd.centre.phase,
+            NCO_FREQ_RX: sfd.centre.freq,
+            NCO_TIME_LO: sfd.centre.time & 0xFFFFFFFF,
+            NCO_TIME_HI: (sfd.centre.time >> 32) & 0xFF,
             RX_DIAG: rxin.gain_at(end) | rxin.sat_count(end) << 16,
             RX_ACC_COUNT: accumulation.count_at(end),
         }
@@ -456,6 +503,18 @@ class ReceiveChain:
             group[FP_VALUE + 8 * index] = fpd.fp_i[index] & 0xFFFFFFFF
             group[FP_VALUE + 8 * index + 4] = fpd.fp_q[index] & 0xFFFFFFFF
         return group
+
+
+def check_decisions(framing, sfd, gap_cycle) -> None:
+    """The loops' own decisions must be those of the start-of-frame model on the final stream."""
+    limit = gap_cycle if gap_cycle is not None else None
+    tracked = [(d.sym, d.value, d.cycle) for d in framing.decisions if limit is None or d.cycle < limit]
+    final = [(d.sym, d.value, d.cycle) for d in sfd.decisions + sfd.after_match
+             if limit is None or d.cycle < limit]
+    count = min(len(tracked), len(final))
+    if tracked[:count] != final[:count]:
+        first = next(index for index in range(count) if tracked[index] != final[index])
+        raise AssertionError(f"loop decision {tracked[first]} differs from the final stream's {final[first]}")
 
 
 def port_stream_from_reception(reception, antenna: int, lead_cycles: int = 0) -> PortStream:
@@ -472,14 +531,15 @@ def search_batch(cfg: RxConfig, streams) -> list:
 
     Returns one Detection or None per stream.
     """
-    from .acq import running_statistic, warmup_events
+    from .acq import running_statistic, statistic_scale, warmup_events
     from .cir import RETURN_DELAY, Returned, tl_pass
 
     energy = np.stack([stream.energy for stream in streams])
     valid = np.stack([stream.valid for stream in streams])
     hold = np.stack([stream.hold for stream in streams])
     framed = np.stack([stream.framed for stream in streams])
-    eps, measured, _ = running_statistic(energy, valid, hold, framed, cfg.kappa)
+    eps, measured, _ = running_statistic(energy, valid, hold, framed, cfg.kappa,
+                                         scale=statistic_scale(cfg.code_len))
     detections = []
     decider = ItcAcq()
     for index, stream in enumerate(streams):
@@ -502,3 +562,20 @@ def search_batch(cfg: RxConfig, streams) -> list:
                             ef.reshape(cycles, LANES), ea.reshape(cycles, LANES))
         detections.append(decider.decide(cfg, returned, arms, stream.offset))
     return detections
+
+
+def search_receptions(cfg: RxConfig, port_streams, start: int, settle_cycles: int = 8) -> list:
+    """Detections of ReceiveChain.run for port streams of equal length, searched as one batch.
+
+    The gain loop must be off, because a gain step would make the search depend on the lock.
+    """
+    if cfg.agc_enable:
+        raise ValueError("the batched search needs the gain loop off")
+    streams = []
+    offset = ReceiveChain.acq_offset(cfg, start)
+    for ports in port_streams:
+        chain = ReceiveChain()
+        rxin = chain.rxin.run(cfg, ports, start, ports.cycles + 1, None, settle_cycles)
+        trk = chain.trk.stream(rxin)
+        streams.append(chain.acq.stream(cfg, trk, offset, chain.acq.correlation(cfg, trk)))
+    return search_batch(cfg, streams)
