@@ -20,15 +20,16 @@ def sweep_length(ts_ns: int, tstep_ns: int) -> int:
     return -(-ts_ns // tstep_ns)
 
 
-def pass_order(positions: int, pass_index: int) -> range:
-    if pass_index % 2 == 0:
-        return range(positions)
-    return range(positions - 1, -1, -1)
+def pass_order(positions: int, pass_index: int, pg: int) -> range:
+    # the last pass always runs downward
+    if (pg - 1 - pass_index) % 2 == 0:
+        return range(positions - 1, -1, -1)
+    return range(positions)
 
 
 def pair_indices(positions: int, pg: int) -> np.ndarray:
     """Sweep position of every integration pair, in the order the pairs run."""
-    return np.concatenate([np.fromiter(pass_order(positions, j), dtype=np.int64, count=positions)
+    return np.concatenate([np.fromiter(pass_order(positions, j, pg), dtype=np.int64, count=positions)
                            for j in range(pg)])
 
 

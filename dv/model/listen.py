@@ -20,6 +20,7 @@ SYNC_CYCLES = 2
 READ_LATENCY = 3
 RESULT_CYCLES = 24
 CAPTURE_NS = 3
+LATE_CYCLES = 3
 
 
 @dataclass(frozen=True)
@@ -90,9 +91,9 @@ def config_errors(cfg: LedConfig) -> list[str]:
     return errors
 
 
-def position_of_pair(pair: int, positions: int) -> int:
+def position_of_pair(pair: int, positions: int, pg: int) -> int:
     pass_index, rank = divmod(pair, positions)
-    return rank if pass_index % 2 == 0 else positions - 1 - rank
+    return positions - 1 - rank if (pg - 1 - pass_index) % 2 == 0 else rank
 
 
 @dataclass(frozen=True)
@@ -108,7 +109,7 @@ class PairEdges:
 
 def pair_edges(cfg: LedConfig, pair: int, start_lane: int) -> PairEdges:
     """Edge nanoseconds of one pair, counted from the sweep start."""
-    position = position_of_pair(pair, cfg.positions)
+    position = position_of_pair(pair, cfg.positions, cfg.pg)
     plus = 2 * pair * cfg.ts_ns + position * cfg.tstep_ns
     minus = plus + cfg.ts_ns + cfg.tstep_ns
     sample = minus + cfg.tw_ns + cfg.de_delay_ns
@@ -186,11 +187,16 @@ def edges_from_masks(times, masks, start_time: int) -> list[tuple[int, int]]:
 
 @dataclass(frozen=True)
 class StartTiming:
-    """Sweep start T0 and its lane, from the start decision of itc_led."""
+    """Sweep start T0 and its lane, from the start decision of itc_led.
+
+    A late start runs no sweep. start_cycle is then the judging cycle e, and the late
+    pulse comes LATE_CYCLES after it.
+    """
 
     start_time: int
     start_lane: int
     start_cycle: int
+    late: bool = False
 
 
 def immediate_start(unit_tb: int) -> StartTiming:
@@ -200,17 +206,18 @@ def immediate_start(unit_tb: int) -> StartTiming:
 
 def timed_start(unit_tb_by_cycle, time_at: int) -> StartTiming:
     """Start at a time; unit_tb_by_cycle(c) gives ctl_unit_tb c cycles after the start cycle."""
-    base = time_add(unit_tb_by_cycle(0), START_LEAD_CYCLES * TB_STEP)
-    if signed_time(time_at - base) <= 0:
-        return StartTiming(base, 0, 0)
     cycle = 0
     while True:
         base = time_add(unit_tb_by_cycle(cycle), START_LEAD_CYCLES * TB_STEP)
         ahead = signed_time(time_at - base)
         if ahead <= 2 * UNITS_PER_NS:
-            lane = max(0, -(-ahead // UNITS_PER_NS))
-            return StartTiming(time_add(base, UNITS_PER_NS * lane), lane, cycle)
+            break
         cycle += 1
+
+    if ahead <= -UNITS_PER_NS:
+        return StartTiming(base, 0, cycle, late=True)
+    lane = max(0, -(-ahead // UNITS_PER_NS))
+    return StartTiming(time_add(base, UNITS_PER_NS * lane), lane, cycle)
 
 
 def nominal_timed_start(start_command_tb: int, time_at: int) -> StartTiming:
@@ -223,7 +230,7 @@ def accumulate(cfg: LedConfig, bits) -> np.ndarray:
     bits = np.asarray(bits, dtype=np.int64)
     if bits.shape != (cfg.pairs,):
         raise ValueError(f"a sweep needs {cfg.pairs} DE bits, got {bits.shape}")
-    order = np.array([position_of_pair(pair, cfg.positions) for pair in range(cfg.pairs)])
+    order = np.array([position_of_pair(pair, cfg.positions, cfg.pg) for pair in range(cfg.pairs)])
     return np.bincount(order, weights=bits, minlength=cfg.positions).astype(np.int64)
 
 
@@ -287,6 +294,8 @@ class ItcLed:
         self.reset()
 
     def reset(self) -> None:
+        self.busy = False
+        self.phase_before = False
         self.ade_valid = False
         self.ade = np.zeros(0, dtype=np.int64)
         self.positions = 0
@@ -295,10 +304,17 @@ class ItcLed:
         self.result: LedResult | None = None
 
     def start(self) -> None:
-        self.ade_valid = False
+        self.busy = True
+        self.phase_before = self.phase_valid
         self.phase_valid = False
 
+    def late(self) -> None:
+        """A late timed start: no sweep, and the previous result and counts stay as they were."""
+        self.busy = False
+        self.phase_valid = self.phase_before
+
     def abort(self) -> None:
+        self.busy = False
         self.ade_valid = False
 
     def sweep(self, cfg: LedConfig, timing: StartTiming, bits) -> LedResult:
@@ -316,6 +332,7 @@ class ItcLed:
         )
         self.ade = ade
         self.positions = cfg.positions
+        self.busy = False
         self.ade_valid = True
         self.phase_valid = cfg.handoff
         self.phase = (result.phase_time, result.period_ns) if cfg.handoff else None
@@ -324,7 +341,7 @@ class ItcLed:
 
     def read(self, index: int) -> tuple[int, bool]:
         """(data, err) of the ADE window for one position."""
-        if not self.ade_valid:
+        if self.busy or not self.ade_valid:
             return 0, True
         if index >= self.positions:
             return 0, False
@@ -360,4 +377,5 @@ __all__ = [
     "searchback_streaming",
     "strobe_intervals",
     "timed_start",
+    "LATE_CYCLES",
 ]

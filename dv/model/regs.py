@@ -235,6 +235,12 @@ FIELDS = {
     "TSTEP": ("LED_CFG0", 14, 10),
     "TW": ("LED_CFG0", 22, 16),
     "PG": ("LED_CFG0", 29, 24),
+    "K": ("STS_CFG", 6, 0),
+    "SYMBOL": ("PAY_CFG0", 11, 0),
+    "BURST": ("PAY_CFG0", 16, 12),
+    "BYTES": ("PAY_CFG0", 23, 17),
+    "GAP": ("PAY_CFG1", 31, 16),
+    "WINDOW": ("FPD_CFG0", 29, 24),
     "DE_DELAY": ("LED_CFG1", 7, 0),
     "DUMP": ("LED_CFG1", 12, 8),
     "RESET": ("LED_CFG1", 20, 16),
@@ -261,6 +267,88 @@ def code_is_zero(code_words, length: int) -> bool:
     return all(chip_field(code_words, index) in (0b00, 0b10) for index in range(length))
 
 
+DEM_PIPE_NS = 24
+FIRST_PATH_BUDGET_NS = 1200
+MAX_BLOCKS = 64
+COUNTER_LIMIT = 1 << 128
+KEY_WORDS = 4
+COUNTER_WORDS = 4
+
+
+def key_counter(key_words, first: int) -> int:
+    return sum(int(key_words[first + word]) << (32 * word) for word in range(COUNTER_WORDS))
+
+
+def transmit_counter(key_words) -> int:
+    return key_counter(key_words, KEY_WORDS)
+
+
+def receive_counter(key_words) -> int:
+    return key_counter(key_words, KEY_WORDS + COUNTER_WORDS)
+
+
+def counter_errors(op: int, values: dict[str, int], key_words, mark: int, turn: bool = False) -> list[str]:
+    """High-water mark refusals of a start with K > 0."""
+    blocks = field(values, "K")
+    if blocks == 0 or blocks > MAX_BLOCKS:
+        return []
+    errors = []
+    tx_counter = transmit_counter(key_words)
+    rx_counter = receive_counter(key_words)
+    if op == OP_RECEIVE:
+        if rx_counter < mark or rx_counter + blocks > COUNTER_LIMIT:
+            errors.append("receive counter below the mark or its range past 2^128")
+        return errors
+    if tx_counter < mark or tx_counter + blocks > COUNTER_LIMIT:
+        errors.append("transmit counter below the mark or its range past 2^128")
+    if turn and (rx_counter < tx_counter + blocks or rx_counter + blocks > COUNTER_LIMIT):
+        errors.append("turnaround receive range below the end of the transmit range or past 2^128")
+    return errors
+
+
+def mark_after(op: int, values: dict[str, int], key_words, mark: int, turn: bool = False) -> int:
+    blocks = field(values, "K")
+    if blocks == 0:
+        return mark
+    if op == OP_RECEIVE or turn:
+        return receive_counter(key_words) + blocks
+    return transmit_counter(key_words) + blocks
+
+
+def receive_payload_errors(values: dict[str, int]) -> list[str]:
+    symbol = field(values, "SYMBOL")
+    if symbol == 0:
+        return []
+    errors = []
+    burst = field(values, "BURST")
+    window = field(values, "WINDOW")
+    if not 1 <= burst <= 16:
+        errors.append("burst length outside 1 to 16")
+    if window == 0:
+        errors.append("channel window 0")
+    if symbol < 2 * (8 * (burst - 1) + window + DEM_PIPE_NS):
+        errors.append("payload half-symbol shorter than the despread burst and the decoder pipeline")
+    gap_limit = 8 * field(values, "L") * field(values, "K") + FIRST_PATH_BUDGET_NS
+    if field(values, "GAP") < gap_limit:
+        errors.append("payload gap below the sequence and the first-path budget")
+    return errors
+
+
+def transmit_payload_errors(values: dict[str, int]) -> list[str]:
+    symbol = field(values, "SYMBOL")
+    if symbol == 0:
+        return []
+    errors = []
+    burst = field(values, "BURST")
+    if not 1 <= burst <= 16:
+        errors.append("burst length outside 1 to 16")
+    if symbol < 16 * burst:
+        errors.append("payload half-symbol shorter than the burst")
+    if field(values, "GAP") < 8 * field(values, "L") * field(values, "K"):
+        errors.append("payload gap below the sequence")
+    return errors
+
+
 def receive_errors(values: dict[str, int], code_words) -> list[str]:
     errors = []
     length = field(values, "L")
@@ -274,6 +362,11 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append("accumulation count outside 1 to 1,024")
     if field(values, "PEAK") >= 8 * length:
         errors.append("peak tap at or above 8·L")
+    if field(values, "K") > MAX_BLOCKS:
+        errors.append("more than 64 sequence blocks")
+    if field(values, "K") > 0 and length < 16:
+        errors.append("sequence with a code shorter than 16")
+    errors += receive_payload_errors(values)
     return errors
 
 
@@ -288,6 +381,9 @@ def transmit_errors(values: dict[str, int], code_words, turn: bool) -> list[str]
         errors.append("start-of-frame length outside 4 to 16")
     if field(values, "NPRE") < 16:
         errors.append("preamble below 16 symbols")
+    if field(values, "K") > MAX_BLOCKS:
+        errors.append("more than 64 sequence blocks")
+    errors += transmit_payload_errors(values)
     if turn:
         errors += [error for error in receive_errors(values, code_words) if error not in errors]
     return errors
@@ -313,12 +409,16 @@ def listen_errors(values: dict[str, int]) -> list[str]:
     return errors
 
 
-def config_errors(op: int, values: dict[str, int], code_words, turn: bool = False) -> list[str]:
+def config_errors(op: int, values: dict[str, int], code_words, turn: bool = False,
+                  key_words=None, mark: int = 0) -> list[str]:
+    if op == OP_LISTEN:
+        return listen_errors(values)
     if op == OP_RECEIVE:
-        return receive_errors(values, code_words)
-    if op == OP_TRANSMIT:
-        return transmit_errors(values, code_words, turn)
-    return listen_errors(values)
+        errors = receive_errors(values, code_words)
+    else:
+        errors = transmit_errors(values, code_words, turn)
+    key_words = key_words if key_words is not None else [0] * (KEY_WORDS + 2 * COUNTER_WORDS)
+    return errors + counter_errors(op, values, key_words, mark, turn)
 
 
 @dataclass
@@ -345,6 +445,7 @@ class RegisterFile:
         self.active_op = 0
         self.frame = 0
         self.busy = False
+        self.mark = 0
 
     # access
 
@@ -389,6 +490,8 @@ class RegisterFile:
             if target.name in STORED_WINDOWS:
                 words = self.windows[target.name]
                 words[index] = (words[index] & ~lanes) | (data & lanes)
+            if target.name == "KEY" and index < KEY_WORDS:
+                self.mark = 0
             return False, None
         if target.access == "RW":
             keep = self.values[target.name] & ~(lanes & target.mask)
@@ -444,10 +547,13 @@ class RegisterFile:
             self.set_status(status("BUSY"))
             return Outcome("busy", command)
         turn = command.turn and command.op == OP_TRANSMIT
-        errors = config_errors(command.op, self.staging(), self.code_words, turn)
+        key_words = self.windows["KEY"]
+        errors = config_errors(command.op, self.staging(), self.code_words, turn, key_words, self.mark)
         if errors:
             self.set_status(status("CFG_ERR"))
             return Outcome("config", command, tuple(errors))
+        if command.op != OP_LISTEN:
+            self.mark = mark_after(command.op, self.staging(), key_words, self.mark, turn)
         self.active = {**self.staging(), "CODE": self.code_words}
         self.active_op = command.op
         self.frame = (self.frame + 1) & FRAME_MASK

@@ -664,8 +664,12 @@ async def sync_marks_running_operations(dut):
 
 def base_values() -> tuple[dict[str, int], list[int]]:
     cfg = tx_config()
-    values = {**rx_values(cfg), **tx_values(cfg), **led_values()}
+    values = {**rx_values(cfg), **tx_values(cfg), **led_values(), "PAY_CFG1": 0, "FPD_CFG0": 0}
     return values, cfg.code_words()
+
+
+def payload(symbol: int, burst: int, window: int = 0, gap: int = 0, **others) -> dict[str, int]:
+    return {"SYMBOL": symbol, "BURST": burst, "WINDOW": window, "GAP": gap, **others}
 
 
 def code_with(chips: dict[int, int]) -> list[int]:
@@ -679,6 +683,7 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
     """(label, op, turn, field changes, code words) around every listed check."""
     receive, transmit, listen = regs.OP_RECEIVE, regs.OP_TRANSMIT, regs.OP_LISTEN
     long_code = code_with({k: 0b01 for k in range(127)})
+    code_16 = code_with({k: 0b01 for k in range(16)})
     cases = [
         ("L 7", receive, False, {"L": 7, "PEAK": 0}, None),
         ("L 8", receive, False, {"L": 8, "PEAK": 0}, None),
@@ -730,6 +735,35 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         # Ts + tstep - Tw against the dump pulse
         ("dump fits", listen, False, {"TS": 40, "TSTEP": 1, "TW": 10, "DUMP": 31}, None),
         ("dump too long", listen, False, {"TS": 40, "TSTEP": 1, "TW": 11, "DUMP": 31}, None),
+        # sequence blocks
+        ("K 64 at L 16", receive, False, {"L": 16, "PEAK": 0, "K": 64}, code_16),
+        ("K 65 at L 16", receive, False, {"L": 16, "PEAK": 0, "K": 65}, code_16),
+        ("K 1 at L 15", receive, False, {"L": 15, "PEAK": 0, "K": 1}, code_16),
+        ("K 127 at L 127", receive, False, {"L": 127, "PEAK": 0, "K": 127}, long_code),
+        ("transmit K 64 at L 8", transmit, False, {"K": 64}, None),
+        ("transmit K 65", transmit, False, {"K": 65}, None),
+        ("turnaround K 1 at L 8", transmit, True, {"K": 1}, None),
+        # receive payload layout, S >= 2 (8 (B - 1) + W + 24) and G >= 8 L K + 1200
+        ("payload S 64 B 1 W 8", receive, False, payload(64, 1, 8, 1200), None),
+        ("payload S 63 B 1 W 8", receive, False, payload(63, 1, 8, 1200), None),
+        ("payload S 414 B 16 W 63", receive, False, payload(414, 16, 63, 1200), None),
+        ("payload S 413 B 16 W 63", receive, False, payload(413, 16, 63, 1200), None),
+        ("payload B 0", receive, False, payload(400, 0, 8, 1200), None),
+        ("payload B 17", receive, False, payload(400, 17, 8, 1200), None),
+        ("payload W 0", receive, False, payload(400, 1, 0, 1200), None),
+        ("payload gap 1199", receive, False, payload(64, 1, 8, 1199), None),
+        ("payload gap 1456 with K 2", receive, False, payload(64, 1, 8, 1456, L=16, PEAK=0, K=2), code_16),
+        ("payload gap 1455 with K 2", receive, False, payload(64, 1, 8, 1455, L=16, PEAK=0, K=2), code_16),
+        ("no payload with bad layout", receive, False, payload(0, 0, 0, 0), None),
+        # transmit payload layout, S >= 16 B and G >= 8 L K
+        ("transmit payload S 64 B 4", transmit, False, payload(64, 4), None),
+        ("transmit payload S 63 B 4", transmit, False, payload(63, 4), None),
+        ("transmit payload B 0", transmit, False, payload(64, 0), None),
+        ("transmit payload B 17", transmit, False, payload(400, 17), None),
+        ("transmit payload gap 192 K 3", transmit, False, payload(64, 4, 0, 192, K=3), None),
+        ("transmit payload gap 191 K 3", transmit, False, payload(64, 4, 0, 191, K=3), None),
+        ("turnaround payload under the receive rule", transmit, True, payload(63, 1, 8, 1200), None),
+        ("turnaround payload valid", transmit, True, payload(64, 1, 8, 1200), None),
     ]
     return cases
 
@@ -747,12 +781,15 @@ def random_cases(rng: random.Random, count: int) -> list[tuple[str, int, bool, d
         "DE_DELAY": [0, 1, 5, 8, 60, 255],
         "DUMP": [0, 1, 2, 20, 31],
         "RESET": [0, 1, 2, 31],
+        "K": [0, 0, 1, 64, 65],
+        "SYMBOL": [0, 16, 63, 64, 4095],
+        "BURST": [0, 1, 4, 16, 17],
     }
     cases = []
     for number in range(count):
         op = rng.choice([regs.OP_RECEIVE, regs.OP_TRANSMIT, regs.OP_LISTEN])
         turn = op == regs.OP_TRANSMIT and rng.random() < 0.3
-        names = ["L", "M", "ACC", "NPRE"] if op != regs.OP_LISTEN else ["TS", "TSTEP", "TW", "PG", "DE_DELAY",
+        names = ["L", "M", "ACC", "NPRE", "K", "SYMBOL", "BURST"] if op != regs.OP_LISTEN else ["TS", "TSTEP", "TW", "PG", "DE_DELAY",
                                                                           "DUMP", "RESET"]
         changes = {name: rng.choice(choices[name]) for name in rng.sample(names, rng.randint(1, 3))}
         length = changes.get("L", 8)
@@ -787,6 +824,9 @@ async def config_checks_refuse(dut):
         for name, value in values.items():
             if instance.model.values[name] != value:
                 await instance.write(name, value)
+        # a directed case with blocks starts from a fresh high-water mark
+        if "K" in changes and not label.startswith("random"):
+            await instance.write(regs.WINDOW_BY_NAME["KEY"].first, 0)
 
         instance.model.busy = False
         command = regs.Command(op, regs.WHEN_NOW, turn)
@@ -806,6 +846,90 @@ async def config_checks_refuse(dut):
                 f"{label}: STATUS {regs.status_names(value)}, the model refuses: {', '.join(outcome.errors)}")
             assert state["op"] == 0 and state["frame"] == instance.model.frame, (label, state)
         await instance.clear_status()
+
+
+KEY_BASE = regs.WINDOW_BY_NAME["KEY"].first
+TX_COUNTER = KEY_BASE + 0x10
+RX_COUNTER = KEY_BASE + 0x20
+
+
+async def write_counter(instance: Instance, address: int, value: int) -> None:
+    for word in range(4):
+        await instance.write(address + 4 * word, (value >> (32 * word)) & 0xFFFFFFFF)
+
+
+@cocotb.test()
+async def key_window_marks(dut):
+    tb, instances = await bench(dut)
+    instance = instances[1]
+    keep_adc_valid(tb, instance, cycles=100_000)
+    base, _ = base_values()
+    values = dict(base)
+    regs.put_field(values, "L", 16)
+    regs.put_field(values, "PEAK", 0)
+    regs.put_field(values, "K", 4)
+    await instance.load(values, code_with({k: 0b01 for k in range(16)}))
+    top = 1 << 128
+
+    async def start(label: str, op: int, wanted: str, turn: bool = False, tx: int | None = None,
+                    rx: int | None = None) -> None:
+        if tx is not None:
+            await write_counter(instance, TX_COUNTER, tx)
+        if rx is not None:
+            await write_counter(instance, RX_COUNTER, rx)
+        instance.model.busy = False
+        outcome = instance.model.judge(regs.Command(op, regs.WHEN_NOW, turn))
+        assert outcome.kind == wanted, f"{label}: the model gives {outcome.kind} {outcome.errors}, the spec {wanted}"
+        await instance.command(op, turn=turn)
+        value = await instance.status()
+        if wanted == "accepted":
+            assert value & status("CFG_ERR") == 0, f"{label}: refused with CFG_ERR, mark {instance.model.mark:#x}"
+            await instance.abort()
+            value = await instance.status()
+            assert value & status("ABORTED", "OP_END") == status("ABORTED", "OP_END"), (
+                f"{label}: STATUS {regs.status_names(value)}")
+        else:
+            assert value == status("CFG_ERR"), f"{label}: STATUS {regs.status_names(value)}, expected CFG_ERR"
+        await instance.clear_status()
+
+    # ranges above the mark, for receive and transmit
+    await instance.write(KEY_BASE, 0x1234_5678)
+    await start("receive at 10", regs.OP_RECEIVE, "accepted", rx=10)
+    await start("receive at 13 below 14", regs.OP_RECEIVE, "config", rx=13)
+    await start("receive at 14", regs.OP_RECEIVE, "accepted", rx=14)
+    await start("transmit at 17 below 18", regs.OP_TRANSMIT, "config", tx=17)
+    await start("transmit at 18", regs.OP_TRANSMIT, "accepted", tx=18)
+    await start("counter write keeps the mark", regs.OP_RECEIVE, "config", rx=21)
+
+    # any key word, even with every strobe low, clears the mark
+    await instance.write(KEY_BASE + 12, 0xFFFF_FFFF, strobe=0)
+    await start("receive at 0 after a key write", regs.OP_RECEIVE, "accepted", rx=0)
+
+    # the range may end at 2^128 but not beyond, and a mark of 2^128 refuses every range
+    await instance.write(KEY_BASE + 4, 0)
+    await start("receive range past 2^128", regs.OP_RECEIVE, "config", rx=top - 3)
+    await start("receive range up to 2^128", regs.OP_RECEIVE, "accepted", rx=top - 4)
+    await start("receive below a mark of 2^128", regs.OP_RECEIVE, "config", rx=top - 1)
+    await start("transmit below a mark of 2^128", regs.OP_TRANSMIT, "config", tx=top - 1)
+    regs.put_field(values, "K", 0)
+    await instance.write("STS_CFG", values["STS_CFG"])
+    await start("K 0 ignores the mark", regs.OP_RECEIVE, "accepted")
+    regs.put_field(values, "K", 4)
+    await instance.write("STS_CFG", values["STS_CFG"])
+
+    # a turnaround receive range must start at or after the end of the transmit range
+    await instance.write(KEY_BASE + 8, 0)
+    await start("turnaround receive below the transmit end", regs.OP_TRANSMIT, "config", turn=True, tx=100, rx=103)
+    await start("turnaround receive range past 2^128", regs.OP_TRANSMIT, "config", turn=True, rx=top - 3)
+    await start("turnaround receive at the transmit end", regs.OP_TRANSMIT, "accepted", turn=True, rx=104)
+    await start("transmit below the turnaround mark", regs.OP_TRANSMIT, "config", tx=107)
+    await start("transmit at the turnaround mark", regs.OP_TRANSMIT, "accepted", tx=108)
+
+    # reset clears the mark
+    await reset_pulse(tb, instance)
+    await instance.load(values, code_with({k: 0b01 for k in range(16)}))
+    await write_counter(instance, TX_COUNTER, 0)
+    await start("transmit at 0 after reset", regs.OP_TRANSMIT, "accepted", tx=0)
 
 
 # results, frame numbers and shadowing
@@ -1015,6 +1139,7 @@ async def busy_instance(tb, instance: Instance, rng: random.Random) -> None:
         for index in range(window.words):
             await instance.write(window.first + 4 * index, rng.getrandbits(32))
     cfg = tx_config()
+    # rx_values clears STS_CFG and PAY_CFG0, so the random K and layout cannot refuse the start
     await instance.load(rx_values(cfg), cfg.code_words())
     await instance.write("IRQ_EN", regs.STATUS_MASK)
     await instance.command(regs.OP_RECEIVE)
@@ -1194,6 +1319,7 @@ CONTROL_TESTS = [
     "timebase_jump_ends_operations",
     "sync_marks_running_operations",
     "config_checks_refuse",
+    "key_window_marks",
     "shadow_and_captures",
     "frame_numbers_and_listen",
     "receive_errors_end_exactly",

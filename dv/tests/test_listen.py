@@ -16,7 +16,9 @@ OP_ABORT = 4
 START_LATENCY_CYCLES = 2
 ABORT_QUIET_CYCLES = 3
 WRAP_START = (1 << 40) - 4_000 * TB_STEP
-IRQ_EVENTS = status_mask("LISTEN_DONE", "ABORTED", "CFG_ERR", "TB_JUMP")
+IRQ_EVENTS = status_mask("LISTEN_DONE", "LISTEN_LATE", "ABORTED", "CFG_ERR", "TB_JUMP")
+# a timed listen triggers in c = a + 2, so LISTEN_LATE is set at the end of a + 6 and irq follows in a + 7
+LATE_IRQ_CYCLES = 7
 STATUS_ALL = 0xFFFFFFFF
 # irq follows the commit of the listen group by one cycle
 RESULT_SLACK_CYCLES = 1
@@ -154,8 +156,15 @@ def check_strobes(name, config, timing, record):
                                      f"{time_difference(time, timing.start_time) / UNITS_PER_NS:.0f} ns, "
                                      f"expected {masks}")
 
-    # every integration pair (i, pass) once, at its own nanoseconds
+    # every edge inside T0 to T0 + 2 PG N Ts
     times = record["tb_time"]
+    for key in ("int_plus", "int_minus", "dump", "reset"):
+        pulses = listen.edges_from_masks(times, record[key], timing.start_time)
+        if pulses:
+            assert pulses[0][0] >= 0 and pulses[-1][1] <= config.sweep_ns, (
+                f"{name}: {key} spans {pulses[0][0]} to {pulses[-1][1]} ns, sweep {config.sweep_ns} ns")
+
+    # every integration pair (i, pass) once, at its own nanoseconds
     for key, offset in (("int_plus", 0), ("int_minus", config.ts_ns + config.tstep_ns)):
         pulses = listen.edges_from_masks(times, record[key], timing.start_time)
         counts = Counter()
@@ -164,7 +173,7 @@ def check_strobes(name, config, timing, record):
             pair, remainder = divmod(rise - offset, 2 * config.ts_ns)
             position, off_grid = divmod(remainder, config.tstep_ns)
             assert not off_grid and position < config.positions, f"{name}: {key} at {rise} ns is off the sweep grid"
-            assert listen.position_of_pair(pair, config.positions) == position, (
+            assert listen.position_of_pair(pair, config.positions, config.pg) == position, (
                 f"{name}: {key} of pair {pair} measures position {position}")
             counts[(position, pair // config.positions)] += 1
         wanted = Counter({(i, j): 1 for i in range(config.positions) for j in range(config.pg)})
@@ -201,10 +210,16 @@ async def check_result(listener, config, timing):
 
 async def run_sweep(listener, config, bits, when=0, start_time=None, check_time=True):
     """One sweep from command to result, checked against the model; returns (timing, outcome, irq time)."""
-    await listener.configure(config, start_time)
-    await listener.prepare(bits)
-    command_time = await listener.command(OP_LISTEN, when)
+    if callable(start_time):
+        await listener.configure(config)
+        await listener.prepare(bits)
+        command_time, start_time = await timed_command(listener, start_time)
+    else:
+        await listener.configure(config, start_time)
+        await listener.prepare(bits)
+        command_time = await listener.command(OP_LISTEN, when)
     timing = start_timing(when, command_time, start_time)
+    assert not timing.late, f"{listener.name}: the model judges the start late"
     wait = sweep_cycles(config)
     if when == 1:
         wait += max(0, time_difference(timing.start_time, command_time)) // TB_STEP
@@ -246,6 +261,75 @@ async def refused(listener, config):
     assert listener.antenna.strobe_recorder.count == 0, f"{listener.name}: strobes driven for a refused start"
     times, data = await listener.antenna.event_recorder.read()
     assert not event_edges(times, data, 2)[0], f"{listener.name}: rf_listen_on rose for a refused start"
+
+
+def model_late(model):
+    model.led.late()
+    model._end("LISTEN_LATE")
+
+
+async def timed_command(listener, start_at):
+    """Listen start at START_TIME = start_at(t), where t is the tb_time of the CMD access.
+
+    A dry run of the same three writes, with a CMD that starts nothing, gives their duration,
+    so START_TIME can be written before the command that it belongs to.
+    """
+    await RisingEdge(listener.tb.clk)
+    begin = listener.tb.time
+    await listener.write(REGISTERS["START_TIME_LO"].address, 0)
+    await listener.write(REGISTERS["START_TIME_HI"].address, 0)
+    duration = time_difference(await listener.command(0, when=1), begin)
+
+    await RisingEdge(listener.tb.clk)
+    begin = listener.tb.time
+    predicted = time_add(begin, duration)
+    start_time = start_at(predicted)
+    await listener.write(REGISTERS["START_TIME_LO"].address, start_time & 0xFFFFFFFF)
+    await listener.write(REGISTERS["START_TIME_HI"].address, (start_time >> 32) & 0xFF)
+    command_time = await listener.command(OP_LISTEN, when=1)
+    assert command_time == predicted, (f"{listener.name}: CMD access at {command_time:#x}, "
+                                       f"predicted {predicted:#x}, so the start time cannot be placed")
+    return command_time, start_time
+
+
+async def late_start(listener, config, start_at):
+    """A timed start that must be judged late: no sweep, and the previous result stays."""
+    name = listener.name
+    info_before = await listener.read("LED_INFO")
+    result_before = await listener.read("LED_RESULT")
+    start_before = await listener.antenna.read_time("LED_START_LO")
+
+    await listener.configure(config)
+    await listener.prepare(np.zeros(4, dtype=int))
+    command_time, start_time = await timed_command(listener, start_at)
+    timing = start_timing(1, command_time, start_time)
+    assert timing.late, f"{name}: the model does not judge START_TIME {start_time:#x} late"
+    await ClockCycles(listener.tb.clk, 40)
+
+    assert listener.model.start_listen(), f"{name}: the model refused {config}"
+    model_late(listener.model)
+    status = await listener.read("STATUS")
+    expected, _ = listener.model.read(REGISTERS["STATUS"].address)
+    assert status == expected, f"{name}: STATUS {status:#x} after a late start, model {expected:#x}"
+    assert status & status_bits("LISTEN_LATE", "OP_END") == status_bits("LISTEN_LATE", "OP_END")
+    state = await listener.read("STATE")
+    assert state & 0xF == 0, f"{name}: STATE {state:#x} after a late start"
+    assert listener.antenna.strobe_recorder.count == 0, f"{name}: strobes driven for a late start"
+    times, data = await listener.antenna.event_recorder.read()
+    assert not event_edges(times, data, 2)[0], f"{name}: rf_listen_on rose for a late start"
+    irq_rises, _ = event_edges(times, data, 3)
+    wanted = time_add(command_time, LATE_IRQ_CYCLES * TB_STEP)
+    assert irq_rises == [wanted], (f"{name}: irq rose at {[time_difference(time, command_time) // TB_STEP for time in irq_rises]} "
+                                   f"cycles after the command, expected {LATE_IRQ_CYCLES}")
+    for index in range(min(config.positions + 8, 1024)):
+        address = ADE_WINDOW[0] + 4 * index
+        expected, error = listener.model.read(address)
+        data = await listener.antenna.read_address(address, error_expected=error)
+        assert data == expected, f"{name}: ADE position {index} reads {data} after a late start, model {expected}"
+    assert await listener.read("LED_INFO") == info_before, f"{name}: LED_INFO changed by a late start"
+    assert await listener.read("LED_RESULT") == result_before, f"{name}: LED_RESULT changed by a late start"
+    assert await listener.antenna.read_time("LED_START_LO") == start_before, f"{name}: LED_START moved"
+    return timing
 
 
 async def setup(dut, start_time=0):
@@ -478,12 +562,13 @@ async def timed_and_sync_starts(dut):
     tb, listeners = await setup(dut, start_time=WRAP_START)
     config = cfg(60, 4, 20, 2, window=2)
 
-    # START_TIME at every lane and sub-nanosecond phase, ahead and already past
-    offsets = [700 * TB_STEP + 1, 700 * TB_STEP + 64, 700 * TB_STEP + 130, -40 * TB_STEP]
+    # START_TIME at every lane and sub-nanosecond phase, and one already past
+    offsets = [700 * TB_STEP + 1, 700 * TB_STEP + 64, 700 * TB_STEP + 130]
     jobs = []
     for index, (listener, offset) in enumerate(zip(listeners, offsets)):
         bits = de_gen.random_bits(config.pairs, seed=700 + index)
         jobs.append(run_sweep(listener, config, bits, when=1, start_time=time_add(tb.time, offset)))
+    jobs.append(late_start(listeners[3], config, lambda command_time: time_add(command_time, -40 * TB_STEP)))
     await all_of(*jobs)
 
     # start on tb_sync with a reload of the timebase
@@ -509,6 +594,68 @@ async def timed_and_sync_starts(dut):
         assert not status & status_bits("TS_INVALID", "TB_JUMP"), f"{listener.name}: STATUS {status:#x}"
 
 
+@cocotb.test()
+async def odd_and_full_gain_sweeps(dut):
+    tb, listeners = await setup(dut)
+    configs = [cfg(100, 7, 30, 1, window=2), cfg(61, 4, 20, 7, window=3), cfg(30, 2, 10, 63, window=2),
+               cfg(50, 3, 12, 2, window=1)]
+    for config in configs:
+        first = listen.position_of_pair(0, config.positions, config.pg)
+        last = listen.position_of_pair(config.pairs - 1, config.positions, config.pg)
+        assert last == 0 and first == (config.positions - 1 if config.pg % 2 else 0), (
+            f"PG {config.pg}: the model sweeps from {first} to {last}")
+    jobs = []
+    for index, (listener, config) in enumerate(zip(listeners, configs)):
+        bits = de_gen.random_bits(config.pairs, seed=800 + index, one_probability=0.6)
+        jobs.append(run_sweep(listener, config, bits))
+    await all_of(*jobs)
+
+
+# the unit sees the start 2 cycles after the CMD access and leads by 8 cycles
+START_BASE = (START_LATENCY_CYCLES + listen.START_LEAD_CYCLES) * TB_STEP
+
+
+@cocotb.test()
+async def late_timed_starts(dut):
+    tb, listeners = await setup(dut, start_time=WRAP_START)
+    config = cfg(60, 4, 20, 2, window=2)
+    await all_of(*[run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=900 + index))
+                   for index, listener in enumerate(listeners)])
+
+    # one nanosecond before b(s) is late, less than that starts at b(s)
+    await all_of(
+        late_start(listeners[0], config, lambda time: time_add(time, START_BASE - UNITS_PER_NS)),
+        run_sweep(listeners[1], config, de_gen.random_bits(config.pairs, seed=911), when=1,
+                  start_time=lambda time: time_add(time, START_BASE - UNITS_PER_NS + 1)),
+        late_start(listeners[2], config, lambda time: time_add(time, START_BASE + (1 << 39))),
+        late_start(listeners[3], config, lambda time: time_add(time, -3 * TB_STEP)),
+    )
+
+    # a start right after a late one runs normally
+    await all_of(*[run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=920 + index), when=1,
+                             start_time=lambda time: time_add(time, START_BASE + 65))
+                   for index, listener in enumerate(listeners)])
+
+    # a tb_sync step over the start time while the start waits
+    first = listeners[0]
+    await first.configure(config, start_time=time_add(tb.time, 2000 * TB_STEP))
+    await first.prepare(np.zeros(4, dtype=int))
+    await first.command(OP_LISTEN, when=1)
+    await ClockCycles(tb.clk, 20)
+    state = await first.read("STATE")
+    assert state & 0xF == OP_LISTEN, f"STATE {state:#x} while the listen unit waits"
+    tb.timebase.jump(time_add(tb.time, 10_000 * TB_STEP), at=time_add(tb.time, 40 * TB_STEP), sync=True)
+    await tb.timebase.wait_jump()
+    await ClockCycles(tb.clk, 20)
+    assert first.model.start_listen()
+    model_late(first.model)
+    status = await first.read("STATUS")
+    # the listen runs from c + 1 while its unit waits, so the tb_sync also marks it
+    expected = first.model.read(REGISTERS["STATUS"].address)[0] | status_bits("TS_INVALID")
+    assert status == expected, f"STATUS {status:#x} after a step over the start time, expected {expected:#x}"
+    assert first.antenna.strobe_recorder.count == 0, "strobes driven after a step over the start time"
+
+
 HANDOFF_CODE = msequence(5)
 HANDOFF_PATTERN = (1, -1, 1, 1, -1, -1, 1, -1)
 HANDOFF_WINDOW_NS = 8
@@ -519,7 +666,8 @@ PRE_TIMEOUT_CYCLES = 3000
 
 def handoff_bits(config, found):
     """Comparator bits that put the maximum, alone, at one position."""
-    return np.array([int(listen.position_of_pair(pair, config.positions) == found) for pair in range(config.pairs)])
+    positions = [listen.position_of_pair(pair, config.positions, config.pg) for pair in range(config.pairs)]
+    return np.array([int(position == found) for position in positions])
 
 
 @cocotb.test()
@@ -645,6 +793,14 @@ def test_reset_mid_sweep():
 
 def test_timed_and_sync_starts():
     run_case("timed_and_sync_starts")
+
+
+def test_odd_and_full_gain_sweeps():
+    run_case("odd_and_full_gain_sweeps")
+
+
+def test_late_timed_starts():
+    run_case("late_timed_starts")
 
 
 def test_handoff_to_acquisition():

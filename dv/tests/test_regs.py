@@ -293,7 +293,7 @@ def tx_values(cfg: TxConfig) -> dict[str, int]:
 def rx_values(cfg: TxConfig | None = None, accumulate: int = 64, peak: int = 10, **timeouts) -> dict[str, int]:
     cfg = cfg or tx_config()
     values = {"CODE_CFG": cfg.code_cfg(), "SFD_PATTERN": cfg.sfd_pattern(), "SFD_MATCH": len(cfg.pattern),
-              "RX_ACC": accumulate, "RX_PEAK": peak, "AGC_CFG": 0}
+              "RX_ACC": accumulate, "RX_PEAK": peak, "AGC_CFG": 0, "STS_CFG": 0, "PAY_CFG0": 0}
     for name in ("PRE", "SFD", "FRAME"):
         values[f"RX_{name}_TIMEOUT"] = timeouts.get(name.lower(), 0)
     return values
@@ -345,7 +345,7 @@ async def compare_all(instance: Instance, hardware: bool = True) -> None:
 
 def unmapped_addresses(rng: random.Random, count: int) -> list[int]:
     # holes of the map, and aliases of mapped words under a partial decode
-    fixed = [0x0028, 0x00FC, 0x014C, 0x015C, 0x01FC, 0x024C, 0x025C, 0x0264, 0x026C, 0x027C, 0x0290, 0x03FC,
+    fixed = [0x0028, 0x00FC, 0x014C, 0x015C, 0x0168, 0x01FC, 0x024C, 0x0264, 0x026C, 0x027C, 0x0298, 0x03FC,
              0x0420, 0x04FC, 0x0530, 0x07FC, 0x0880, 0x08FC, 0x0980, 0x0FFC, 0x2000, 0x3FFC, 0x8000, 0xFFFC,
              0x800C, 0x810C, 0x210C, 0x0C00, 0x0A00, 0x0600, 0x0440, 0x0540, 0x2100, 0x8400, 0x8800, 0x9000]
     assert not any(regs.is_mapped(address) for address in fixed)
