@@ -12,6 +12,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
+from model.sts import block_code, code_neg
+
 CLOCK_NS = 3
 WORD = (1 << 128) - 1
 CHIPS = 127
@@ -327,3 +329,63 @@ async def check_abort_cancels(dut):
     await reset(dut)
     for abort_at in range(3):
         await check_case(dut, True, 1, 1, 0, 0x0100, 10, 1, abort_at=abort_at)
+
+
+def model_block0(key: int, counter: int) -> int:
+    return code_neg(block_code(key, counter, CHIPS))
+
+
+async def handover(dut, first: str, stop_at: int, gap: int | None, rng: random.Random) -> None:
+    """Start `first`, stop it stop_at cycles into its job and start the other direction gap
+    cycles after the stop; gap None lets the other start be the stop."""
+    second = "acq" if first == "tx" else "tx"
+    command = {"tx": "tx", "acq": "rx"}
+    key, tx_counter, rx_counter = rng.getrandbits(128), rng.getrandbits(128), rng.getrandbits(128)
+    dut.key.value = key
+    dut.tx_counter.value = tx_counter
+    dut.rx_counter.value = rx_counter
+    dut.tx_blocks.value = 4
+    dut.rx_blocks.value = 3
+    expected = model_block0(key, tx_counter if second == "tx" else rx_counter)
+    first_valid = getattr(dut, f"{first}_valid")
+    second_valid = getattr(dut, f"{second}_valid")
+    label = f"{first} stopped {stop_at} cycles into its job, gap {gap}"
+
+    # job of the first direction starts in the cycle after its start
+    await pulse(dut, f"{command[first]}_start")
+    for _ in range(stop_at):
+        await FallingEdge(dut.clk)
+    assert not int(first_valid.value), f"{label}: job finished before the stop"
+
+    # stop, then the other start
+    if gap is not None:
+        getattr(dut, f"{command[first]}_abort").value = 1
+        for _ in range(gap):
+            await FallingEdge(dut.clk)
+            getattr(dut, f"{command[first]}_abort").value = 0
+    await pulse(dut, f"{command[second]}_start")
+    getattr(dut, f"{command[first]}_abort").value = 0
+
+    for since in range(1, 2 * CODE_DELAY + 1):
+        assert not int(first_valid.value), f"{label}: stopped code on the port {since} cycles after the start"
+        if since < CODE_DELAY:
+            assert not int(second_valid.value), f"{label}: block 0 valid {since} cycles after the start"
+        else:
+            assert int(second_valid.value), f"{label}: block 0 not valid {since} cycles after the start"
+            assert int(getattr(dut, f"{second}_block").value) == 0, f"{label}: block index"
+            neg = int(getattr(dut, f"{second}_neg").value)
+            assert neg == expected, f"{label}: code {neg:032x}, expected {expected:032x}"
+        await FallingEdge(dut.clk)
+
+    await pulse(dut, f"{command[second]}_abort")
+
+
+@cocotb.test()
+async def channel_handover_in_job(dut):
+    """A stop in mid-job cancels the job at once, so the other direction gets block 0 on time."""
+    await reset(dut)
+    rng = seeded()
+    for first in ("tx", "acq"):
+        for stop_at in range(1, JOB_CYCLES - 1):
+            for gap in (None, 0, 1):
+                await handover(dut, first, stop_at, gap, rng)
