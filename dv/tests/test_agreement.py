@@ -164,15 +164,9 @@ def test_sweep_count():
     assert f"async def {SWEEP_TEST}" in source
 
 
-PREAMBLE_MODEL_LAG = ("the timestamp group and CIR bank 0 differ from the model, whose acquisition (dv/model/acq.py) "
-                      "predates the scaled statistic and the confirmed scan; status, sequence and payload agree")
-
-
-@pytest.mark.xfail(reason=PREAMBLE_MODEL_LAG, strict=False)
 def test_twenty_four_packets():
     run("test_agreement", testcase="twenty_four_packets")
 
 
-@pytest.mark.xfail(reason=PREAMBLE_MODEL_LAG, strict=False)
 def test_long_packet_with_payload():
     run("test_agreement", testcase="long_packet_with_payload")
