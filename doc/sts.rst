@@ -155,6 +155,8 @@ dv/unit/sts/ drives the core and the whole unit (test_sts.py) from flat ports. T
      - The example above
    * - channel_restart_and_abort
      - Abort in mid-job, a receive start that clears a transmit code, K = 0
+   * - channel_handover_in_job
+     - A transmit stopped 1 to 10 cycles into its job and a receive started after it, in the same cycle or alone, and the mirror case. The new direction's block 0 must come exactly 13 cycles after its start with the model's code, and the stopped direction shows no code for 26 cycles
    * - check_boundaries, check_random, check_abort_cancels
      - Tolerance and peak-to-noise boundaries, a missing preamble result, offsets at ±N/2, 200 random cases, and an abort in each cycle of the check
 
