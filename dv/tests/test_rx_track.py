@@ -735,25 +735,15 @@ TRACK_TESTS = [
     "centre_sums_restart_after_gain_step",
     "long_packet_rate_hold",
 ]
-RECORD_START = ("the acquisition model detects one symbol later than the RTL, so the symbol numbers, NCO_TIME and "
-                "NCO_PHASE differ by one symbol")
-CARRIER_STEP = "the RTL carrier word parts from the model's at a carrier update, so CLOCK_OFFSET differs"
-SEED = "with the symbols numbered one apart the four seed products differ under noise or a gain step"
 LOCKUP = ("at 35 ppm and more at L = 31 the start-of-frame reference, built before the carrier seed, no longer "
           "matches the prompts after it and the model frame never matches")
+GAIN_STEP = ("after a gain step inside the accumulation the RTL and the model part, and the RTL timestamp of "
+             "instance 0 has been seen 3.06 units from the arrival")
 EXPECTED_FAILURES: dict[str, str] = {
-    "invariant_positions_first": f"{RECORD_START}; {CARRIER_STEP}",
-    "invariant_positions_second": f"{RECORD_START}; {CARRIER_STEP}, and CIR0 follows by a few LSB",
-    "invariant_positions_across_wrap": f"{RECORD_START}; {CARRIER_STEP}",
     "clock_offset_plus_40_slips_at_prompt": LOCKUP,
     "clock_offset_minus_40_wrap_in_accumulation": LOCKUP,
-    "clock_offset_zero_timestamp_latency": f"{SEED}; {RECORD_START}",
-    "first_path_phases_referred_to_one_time": f"{SEED}; {RECORD_START}",
-    "marker_reference_half_sample_off_grid": f"{RECORD_START}; {CARRIER_STEP}",
     "loops_follow_weighted_pattern_decisions": LOCKUP,
-    "centre_phase_of_fixed_word": f"{RECORD_START}; the first DLL steps of the RTL differ by a few LSB",
-    "centre_sums_restart_after_gain_step": f"{SEED}; {RECORD_START}; the RTL timestamp of instance 0 lies 3.06 units "
-                                           "from the arrival",
+    "centre_sums_restart_after_gain_step": GAIN_STEP,
     "long_packet_rate_hold": LOCKUP,
 }
 
