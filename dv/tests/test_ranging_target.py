@@ -148,9 +148,6 @@ async def ranging_packets_bit_exact(dut):
     report(failures)
 
 
-@pytest.mark.parametrize("case", [pytest.param(
-    "ranging_packets_bit_exact",
-    marks=pytest.mark.xfail(reason="the acquisition model detects one symbol later than the RTL, so the carrier "
-                                   "seed and every loop value after it differ under noise", strict=False))])
+@pytest.mark.parametrize("case", ["ranging_packets_bit_exact"])
 def test_ranging_rtl(case):
     run("test_ranging_target", testcase=case)
