@@ -1027,3 +1027,53 @@ async def sequence_blocks(dut):
             for lane in rec["lanes"]:
                 lane["eps"] = 0
         compare(dut, expected, lanes, detections, slots)
+
+
+@cocotb.test()
+async def trigg_leach_tie(dut):
+    """Noiseless preamble with λ = 1: a lag whose ε never goes negative has e_f = e_a exactly, so the test meets a tie."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("trigg_leach_tie"))
+    pos, neg = m_sequence()
+    cycles = 3300
+    slots = cycles + latency(127) + 4
+    first_lag = int(rng.integers(400, 800))
+    cfg = Config(length=127, pos=pos, neg=neg, kappa=0xC0, rho_shift=2, lam=0x10,
+                 warmup=4, dwell=2, tag_start=int(rng.integers(0, 1 << 40)))
+    stream = pulse_stream(cfg, cycles, first_lag, 63.0, 0.0)
+    expected = model_expected(cfg, stream, slots)
+    assert len(expected.detections) == 1, "the model must acquire on the tie"
+    lanes, detections = await run_stream(dut, cfg, stream, slots)
+    compare(dut, expected, lanes, detections, slots)
+
+
+@cocotb.test()
+async def scan_lane_tie(dut):
+    """Flat two-sample pulse with κ = 0: lags a and a + 1 have equal ε and e_f, and the earlier lane must win the scan."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("scan_lane_tie"))
+    pos, neg = m_sequence()
+    cycles = 3300
+    slots = cycles + latency(127) + 4
+    taps = CHIP_SAMPLES * 127
+    for offset in range(LANES):
+        first_lag = 3 * int(rng.integers(140, 260)) + offset
+        cfg = Config(length=127, pos=pos, neg=neg, kappa=0, rho_shift=2, lam=0x0C,
+                     warmup=4, dwell=2, tag_start=int(rng.integers(0, 1 << 40)))
+        code = chips(cfg)
+        clean = np.zeros(3 * cycles)
+        start = first_lag
+        while start + taps + 1 < clean.size:
+            for shift in (0, 1):
+                clean[start + shift + CHIP_SAMPLES * np.arange(cfg.length)] += 63.0 * code
+            start += taps
+        samples = np.clip(np.rint(clean), -64, 63).astype(np.int64).reshape(cycles, 3)
+        zeros = np.zeros(cycles, dtype=np.int64)
+        stream = Stream(np.ones(cycles, dtype=np.int64), zeros.copy(), zeros.copy(), zeros.copy(),
+                        np.ones((cycles, 3), dtype=np.int64), np.zeros((cycles, 3), dtype=np.int64),
+                        samples, np.zeros((cycles, 3), dtype=np.int64))
+        expected = model_expected(cfg, stream, slots)
+        assert len(expected.detections) == 1, "the model must acquire"
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        dut._log.info("tie at lags %d and %d: detections %s", first_lag, first_lag + 1, detections)
+        compare(dut, expected, lanes, detections, slots)
