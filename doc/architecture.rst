@@ -8,9 +8,11 @@ Block diagram
 
 .. code-block:: text
 
-   adc --> rxin --> trk --> acq (correlator) --+--> cir (bank 0, bank 1) <--> fpd --+
-                     ^  ^                      +--> trk (detect, framing)           |
-                     |  +----------------------+--> sfd (decisions, timestamp) <----+
+   adc --> rxin --> trk (Farrow) --> acq (correlator) --+--> cir (bank 0, bank 1) <--> fpd --+--> sts
+             ^         ^  ^                             +--> trk (framing, DLL, carrier)     |
+             +- NCO ---+  +-----------------------------+--> sfd (decisions, timestamp) <---+
+                          trk (Farrow) ---------------------------------> dem <-- fpd (channel window)
+   sts --> acq (block codes), tx (block chips)
    led_de --> led --> strobes, found phase --> acq
    ctl <--> every unit (active configuration, commands, events, results)
    tx --> pulse slots, fine delay
@@ -26,7 +28,7 @@ Each unit owns its state and its part of the specification. itc_ctl holds the re
    * - itc_rxin
      - ADC ingest and valid check, DC tracking, saturation count, gain loop with the settle handshake, carrier NCO and derotation
    * - itc_trk
-     - Symbol framing of the receive stream and the correlator input; later the Farrow filter, the delay-lock loop and the carrier loop
+     - Symbol framing of the receive stream, Farrow fractional-delay filter, delay-lock loop, carrier loop and clock-offset estimate
    * - itc_acq
      - 127-tap ternary correlator, three lags per cycle, Trigg-Leach statistic, decision and dwell verification, listen window
    * - itc_cir
@@ -42,7 +44,7 @@ Each unit owns its state and its part of the specification. itc_ctl holds the re
    * - itc_ctl
      - APB4 registers and windows, shadowed configuration, operation sequencing, timeouts, interrupts, result groups
 
-The sequence unit (itc_sts) and the payload demodulator (itc_dem) are part of the design but not built yet. Their registers are in the map and the README lists them as known issues.
+itc_sts holds the AES-128 core that makes the sequence block codes for itc_acq and itc_tx and the consistency check of the two first paths. itc_dem combines the payload bursts over the channel window, tracks the residual carrier phase and decodes the soft values with a 64-state Viterbi decoder and CRC-32.
 
 Air format
 ----------
@@ -58,11 +60,11 @@ itc_rxin removes DC, applies the gain loop and derotates the samples with the ca
 
 itc_trk converts the stream to the 7-bit correlator input and labels it with the symbol framing. The framing is a symbol-start flag on the lane that holds tap 0 of a symbol window, one per symbol, and a record per symbol with its start time, µ and the NCO state. Before acquisition there is no framing.
 
-itc_acq correlates three consecutive lags per cycle, y(t) = Σ c(k)·x(t + 8k), over a delay line that carries the per-sample flags with the data. Before acquisition, bank 1 of itc_cir holds the Trigg-Leach state of every lag modulo N, updated by the cir engine in stream order from the statistic ε = \|y\|² − κ·m̂. The test e_f ≥ λ·e_a after the warm-up is free of scale, so a sidelobe lag with a steady positive statistic can pass it before the peak lag comes round, which is common at high SNR. The first lag that passes therefore only opens a scan of the next full symbol of returned lags, and the lag with the largest e_f in that symbol becomes the candidate. It is verified over the dwell symbols at lags within ±1, and the verified peak time goes to itc_trk, which starts the framing so that the peak falls at the programmed tap p.
+itc_acq correlates three consecutive lags per cycle, y(t) = Σ c(k)·x(t + 8k), over a delay line that carries the per-sample flags with the data. Before acquisition, bank 1 of itc_cir holds the Trigg-Leach state of every lag modulo N, updated by the cir engine in stream order from the statistic ε = \|y\|² − κ·m̂. The test e_f ≥ λ·e_a after the warm-up is free of scale, so a sidelobe lag with a steady positive statistic can pass it before the peak lag comes round, which is common at high SNR. The first lag that passes therefore only opens a scan of the next full symbol of returned lags, and the lag with the largest e_f in that symbol becomes the candidate. It is verified over the dwell symbols at lags within ±1, and the verified peak time goes to itc_trk, which starts the framing so that the peak falls at the programmed tap p. When the scan winner is also the largest lag of the last complete block before the first hit, the scanned symbol counts as the first dwell symbol, so a receiver opened on the first preamble symbol does not lose a symbol to the scan. ε is scaled down by a shift that grows with the code length instead of saturating, so the peak of a full-scale input stays unique. The delay line and adder trees of the correlator have no load enables. They run on a gated clock (itc_clk_gate) that stops outside an operation.
 
 itc_cir accumulates exactly the programmed number of symbols into bank 0, starting at the first symbol after the loops are seeded. The banks are single-port RAMs of 128 words by eight complex taps, so the engine collects eight taps, prefetches the word and writes it back. The first symbol writes without reading. The input is shifted right by max(0, ⌈log2 count⌉ − 10) so that no sum overflows 24 bits. A gain step before lock discards the accumulation, which restarts at the next symbol after the gain settles. Lock freezes the gain and the DC estimate.
 
-itc_fpd then reads bank 0 in three fixed passes: the peak, a power-of-two noise block half a symbol from the peak, and the searchback window [peak − Wsb, peak] modulo N, oldest first. The first tap above max(a·noise, b·peak) is the first path. Its position leaves as a signed offset from p, d = ((fp − p + N/2) mod N) − N/2, so a first path that wraps through tap 0 stays in its symbol period.
+itc_fpd then reads bank 0 in fixed passes: the peak, a power-of-two noise block half a symbol from the peak, the searchback window [peak − Wsb, peak] modulo N, oldest first, and the neighbourhood of the first path. The first tap above max(a·noise, b·peak) is the first path. An 8x polyphase FIR interpolates the neighbourhood, and a parabola through the largest upsampled magnitude of the first lobe gives the fraction in 1/64 ns. Its position leaves as a signed offset from p, d = ((fp − p + N/2) mod N) − N/2, so a first path that wraps through tap 0 stays in its symbol period.
 
 itc_sfd decides each symbol as +1, 0 or −1 from the prompt value against a reference phasor built over the preamble, and matches the last M decisions with the pattern. The RX timestamp is the start time of the marker symbol plus (µ + p + d)·64 plus the fraction, modulo 2^40. When an accumulated symbol lies at or after the first pattern symbol, the frame ends with CIR_SHORT and no timestamp.
 
@@ -71,7 +73,7 @@ Tracking references
 
 The delay-lock loop moves the path inside the CIR window while the symbols are accumulated, so the CIR holds the path position averaged over the accumulation and not the position at the marker. The timestamp therefore refers the first path to the mean of symbol start plus µ over the accumulated symbols, extrapolated to the marker at the tracked clock rate. The mean is taken over the differences (start_i − start_0) mod 2^40 read as signed, plus µ_i, and start_0 is added back modulo 2^40, so a timebase wrap inside the accumulation does not disturb it. The sums restart whenever the accumulation in bank 0 restarts. The count is a register value, so the mean is formed by a shift-subtract divider with round-half-up, which fits easily in the timestamp budget. The extrapolation multiplies the rate error by the distance D in symbols from the accumulation centre to the marker, so the rate is held to 2^−12 unit per symbol or finer, which keeps D·N·(rate error) under one unit up to D = 1,024 at L = 127.
 
-For the same reason the block reports the NCO phase at the centre of the accumulation, together with the centre time and the frequency, so that software can refer the first-path phases of all instances to one time. The average is taken over an unwrapped phase counter that integrates the frequency word and never wraps within a frame, and the result is reduced to one turn. While the loops are not built, µ is 0, the rate is nominal and the NCO frequency is constant, so the mean symbol start extrapolated to the marker equals the marker start exactly. The phase at the centre still differs from the phase at the marker whenever the frequency word is not zero, so the centre phase is computed from the marker phase as θ_marker − f·(marker − centre), which is exact for a constant frequency.
+For the same reason the block reports the NCO phase at the centre of the accumulation, together with the centre time and the frequency, so that software can refer the first-path phases of all instances to one time. The average is taken over an unwrapped phase counter that integrates the frequency word and never wraps within a frame, and the result is reduced to one turn. With the loop gains set to zero µ is 0, the rate is nominal and the NCO frequency is constant, so the mean symbol start extrapolated to the marker equals the marker start exactly.
 
 Sequence check
 ~~~~~~~~~~~~~~
@@ -88,7 +90,7 @@ A delayed transmit for first-pulse time T schedules chip 0 at S = T − 512·k0 
 Listen mode
 -----------
 
-A sweep has N = ⌈Ts/tstep⌉ offsets φ = i·tstep. Pair i integrates Tw from φ in one pulse period (int_plus, then dump) and Tw from φ + tstep in the next (int_minus), then samples the comparator a programmed delay later and pulses reset. Passes alternate upward and downward, so a sweep of PG passes takes exactly PG·N·2·Ts. Edges are computed in integer nanoseconds from the sweep start and turned into per-cycle masks, so they never drift. ADE counts live in a 128x64 RAM, the maximum is tracked during the last pass, and a streaming searchback over indices 0 to the maximum finds the start of its cluster. The found phase goes to the result registers and, when enabled, to the acquisition window.
+A sweep has N = ⌈Ts/tstep⌉ offsets φ = i·tstep. Pair i integrates Tw from φ in one pulse period (int_plus, then dump) and Tw from φ + tstep in the next (int_minus), then samples the comparator a programmed delay later and pulses reset. Passes alternate upward and downward, and the last pass always runs downward, so a sweep of PG passes takes exactly PG·N·2·Ts at odd PG as well as at even PG. Edges are computed in integer nanoseconds from the sweep start and turned into per-cycle masks, so they never drift. ADE counts live in a 128x64 RAM, the maximum is tracked during the last pass, and a streaming searchback over indices 0 to the maximum finds the start of its cluster. The found phase goes to the result registers and, when enabled, to the acquisition window.
 
 Control
 -------

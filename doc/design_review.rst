@@ -19,22 +19,22 @@ First review
      - L = 127, peak placed at tap 2, first path 3 ns earlier. The searchback returns tap 1015 and the timestamp comes one symbol (65,024 units) late. With L = 31 the sequence code switch at tap 0 correlates tap 246 with the previous block's code.
      - high
      - fpd reports the signed offset d = ((fp − p + N/2) mod N) − N/2, the timestamp uses p + d, and the sequence code switch sits at lag p − N/2.
-     - test_rx[searchback_wrap] (make test); the sequence half is not built yet
+     - test_rx[searchback_wrap], test_sts.py early_ghost_through_tap0_clears_flag and genuine_path_through_tap0_keeps_flag (make test)
    * - R2
      - M = 4 with pattern (+1, 0, −1, −1). Sign changes read as π in the carrier product, the 0 symbol gives a random angle and the match fails. An accumulation that ends inside the pattern takes in pattern symbols silently.
      - high
      - Every loop update and the sfd reference are weighted by the ternary decision of their symbol and skipped at 0. At the match, an accumulated symbol at or after marker − M symbols ends the frame with CIR_SHORT.
-     - test_rx[pattern_zero_minus], test_rx[cir_short] (make test); the loop weighting waits for the tracking loops
+     - test_rx[pattern_zero_minus], test_rx[cir_short], test_rx_track.py loops_follow_weighted_pattern_decisions (make test; the last is a listed known issue)
    * - R3
      - 64-symbol preamble at 12 dB per symbol leaves about 1.7 mrad/µs of frequency error, so over 64 sequence blocks and a 127-byte payload the phase walks about 2 rad and polarities invert.
      - high
      - The loops keep running through the sequence, and dem tracks the residual carrier phase decision-directed.
-     - not built yet (tracking loops and dem)
+     - test_payload.py payload_after_k64_at_40ppm and test_rx_track.py test_loops_hold_after_sequence_blocks (model) (make test; the RTL case is a listed known issue)
    * - R4
      - L = 127, K = 64, 127-byte payload. The timestamp reaches the registers about 22,000 cycles after it is computed. STS failure returned the block to idle and left the old flag. A refused start aborted the running frame.
      - high
      - Results commit in groups (timestamp and first path, sequence, payload), each with its status bit and frame number. Sequence and CRC outcomes and BUSY do not end the frame.
-     - test_control[start_while_busy], test_rx[commit_timing] (make test); the sequence and payload groups are not built yet
+     - test_control[start_while_busy], test_rx[commit_timing], test_sts.py commit_order_and_end, test_payload.py crc_failure_keeps_groups (make test)
    * - R5
      - A code starting (0, +1) sends the first pulse 512 units late. A target 1 µs in the past, read as unsigned, waits about 17 s.
      - high
@@ -44,7 +44,7 @@ First review
      - 40 ppm at L = 127. A per-symbol µ step biases each correlation by about +20 ps, and a slip at tap 0 splits the prompt between two lags.
      - high
      - µ ramps per sample at the tracked rate, the integer part moves into the framing only at the prompt lag's window start, and accumulation starts after the rate is seeded.
-     - not built yet (delay-lock loop); the framing labels and the seeded flag exist
+     - test_rx_track.py clock_offset_plus_40_slips_at_prompt (make test; a listed known issue)
    * - R7
      - Ts 44, Tw 30, tstep 5, dump 2, reset 2, DE delay 8 was accepted, but on downward passes the DE sample and reset land inside the next int_plus.
      - medium
@@ -54,12 +54,12 @@ First review
      - L = 8 with the peak late in the symbol. The first sequence lags enter the adder trees before the match and are correlated with the preamble code.
      - medium
      - The switch sits at lag p − N/2, and the decision path reaches the coefficient select within N/6 cycles.
-     - not built yet (sequence check)
+     - test_sts.py switch_on_time_with_late_peak (make test). The switch path takes 14 cycles against ⌊N/6⌋ = 21 at L = 16, and the sequence check is refused below L = 16 (F4)
    * - R9
      - W = 32, B = 2, 40 ns half-symbol. 32 serial products need 32 cycles against 13.3 available.
      - medium
      - Three complex multiply-accumulates per cycle, and a half-symbol shorter than 8·(B − 1) + W ns plus the dem pipeline is refused.
-     - not built yet (dem)
+     - test_payload.py short_half_symbol_refused, dv/unit/dem (make test)
 
 The 24-bit accumulation holds 1,024 symbols only with a 7-bit correlator input (1,024 · 127 · 64 = 8.32M against 8.39M), which the design keeps. The reviewers recomputed and found no fault in the listen decision time, the CIR RAM access rate, the first-path and timestamp cycle budgets and the macro sizes.
 
@@ -81,27 +81,27 @@ A second reading of the plan against the requirements found four more cases. Not
      - Noiseless path half a sample off the grid, DLL gains 1/8 and 1/256, 30 accumulated symbols and the marker 8 symbols later. The CIR holds the path position averaged over the accumulation (about +36 ps), the true offset at the marker is about −61 ps, so the timestamp is about 6 units late.
      - high
      - The timestamp refers the first path to the mean of symbol start plus µ over the accumulated symbols, extrapolated to the marker at the tracked clock rate, instead of the marker's own start and µ.
-     - not built yet (delay-lock loop); with the framing alone µ is 0 and the two references coincide, which test_rx[single_path] checks
+     - test_rx_track.py marker_reference_half_sample_off_grid (make test; a listed known issue)
    * - S2
      - 30 dB over 54 accumulated symbols. The frequency seed is off by about 0.23 rad per symbol in each instance and the loop settles during accumulation, so the CIR phase is about 12 degrees from the phase reported at the marker.
      - high
      - The block reports the NCO phase averaged over the accumulated symbols, with the centre time of the accumulation and the frequency, so that software refers all four phases to one time.
-     - not built yet (carrier loop and the centre-phase report, see F7)
+     - test_rx_track.py first_path_phases_referred_to_one_time (make test; a listed known issue)
    * - S3
      - K = 1, p = 4, a ghost 12 ns before the peak in the sequence only. Its lag lies before tap 0 of block 0, is never stored, and the flag stays set.
      - high
      - Sequence accumulation starts with the coefficient switch, at lag p − N/2 of block 0, and runs K·N lags into the same tap addresses. The first N lags write without reading.
-     - not built yet (sequence check)
+     - test_sts.py early_ghost_through_tap0_clears_flag (make test)
    * - S4
      - Frame sent from counter 100 with K = 4, then a turnaround receive with no new start. Either the receiver expects 100 to 103 again (a replay passes) or it runs on to 104 (a missed frame leaves it behind for good).
      - high
      - Every frame takes an explicit starting counter from the KEY window, one for transmit and one for receive, and a start whose counter range overlaps one already used under the same key is refused with CFG_ERR.
-     - not built yet (sequence check); the registers exist
+     - test_sts.py counter_refusals (make test)
 
 Review of the changed plan
 --------------------------
 
-The fixes S1 to S4 changed the plan, so the changed plan went to a reader who had no part in it and was given only the requirements and the plan. Its faults and their fixes are below. All of them concern parts that are not built yet. Each rule is now in the plan and goes into the specification of its unit when that unit is built.
+The fixes S1 to S4 changed the plan, so the changed plan went to a reader who had no part in it and was given only the requirements and the plan. Its faults and their fixes are below. Each rule is in the specification of its unit.
 
 .. list-table::
    :header-rows: 1
@@ -116,57 +116,57 @@ The fixes S1 to S4 changed the plan, so the changed plan went to a reader who ha
      - L = 127, 64 accumulated symbols, the timebase wraps after symbol 31. A plain mean of the 40-bit starts is 2^39 units off.
      - high
      - Sum signed differences from the first accumulated start and add it back modulo 2^40.
-     - not built yet; test planned with a wrap inside the accumulation
+     - dv/unit/fpd averages_tracked, test_rx_track.py clock_offset_minus_40_wrap_in_accumulation (make test; the second is a listed known issue)
    * - F2
      - 260 kHz residual carrier at L = 127. The wrapped phase words wrap eight times in 32 symbols, so their mean is meaningless.
      - high
      - Average an unwrapped phase counter that integrates the frequency word, then reduce to one turn.
-     - not built yet
+     - dv/unit/fpd averages_tracked, test_rx_track.py clock_offset_minus_40_wrap_in_accumulation at 320 kHz and L = 31 (make test; the second is a listed known issue)
    * - F3
      - L = 127, p = 0. The sequence start tap 508 lies in the middle of word 63, so word 63 is half write-only and half accumulate in two different blocks.
      - high
      - Start at the word-aligned lag ⌊(p − N/2)/8⌋·8 modulo N.
-     - not built yet; test planned with L = 127, p = 0 and a ghost in word 63
+     - test_sts.py ghost_in_start_word_clears_flag (make test)
    * - F4
      - L = 8. The coefficient switch has 10 cycles after the last pattern prompt, and the tree, decision and match take about 12.
      - medium
      - State the bound ⌊N/6⌋ cycles and refuse the sequence check below L = 16.
-     - not built yet
+     - test_sts.py short_code_with_sequence_refused (make test)
    * - F5
      - 40 ppm, L = 127, K = 64. The framing slips twice during the sequence, and a fixed K·N lag count puts the path at p ± 2 in bank 1 only.
      - medium
      - Bank 1 follows the tracked framing like bank 0.
-     - not built yet; test planned at 40 ppm with K = 64
+     - test_payload.py payload_after_k64_at_40ppm (make test; a listed known issue)
    * - F6
      - 1,024-symbol packet with the accumulation 990 symbols before the marker. A rate one step of 2^−8 off gives 3.9 units.
      - medium
      - Hold the rate to 2^−12 unit per symbol and test the long packet at 40 ppm.
-     - not built yet
+     - test_rx_track.py long_packet_rate_hold and test_long_packet_rate_hold_model (make test; the RTL case is a listed known issue)
    * - F7
      - 100 kHz NCO word, 32 symbols, centre 20.5 symbols before the marker. The marker phase differs from the average by 30 degrees.
      - medium
      - Report the phase at the accumulation centre, computed from the marker phase and the constant frequency until the loop exists.
-     - not built yet
+     - dv/unit/fpd averages_tracked, test_rx_track.py centre_phase_of_fixed_word (make test; the second is a listed known issue)
    * - F8
      - A gain step at accumulated symbol 10 of 32 leaves symbols 0 to 9 in the sums, and a mean over 48 symbols needs a divider whose rounding was not stated.
      - low
      - Restart the sums with bank 0 and divide by shift-subtract with round-half-up.
-     - not built yet
+     - dv/unit/fpd averages_tracked, test_rx_track.py centre_sums_restart_after_gain_step (make test; the second is a listed known issue)
    * - F9
      - Transmit at counter 1000 and then at 0. Overlap alone must accept this and remember both ranges, which needs unbounded state.
      - medium
      - One monotonic high-water mark per key, shared by transmit and receive.
-     - not built yet
+     - test_sts.py counter_refusals (make test)
    * - F10
      - A reset halfway through a 64-counter transmit leaves the sent counters unmarked if a range counts as used only at the frame end.
      - medium
      - Mark the range at the accepted start. A key write and a reset clear the mark, and firmware owns uniqueness across key loads.
-     - not built yet
+     - test_sts.py counter_refusals (make test)
    * - F11
      - A range starting at 0xFFFF_FFE0 of a 32-bit counter wraps to 0x1F and passes an overlap compare.
      - low
      - Refuse a range that wraps the 128-bit counter.
-     - not built yet
+     - test_sts.py counter_refusals (make test)
 
 Review of the acquisition change
 --------------------------------
@@ -186,7 +186,7 @@ Acquisition was changed so that the first lag to pass the Trigg-Leach test only 
      - Receiver opened exactly at the first preamble symbol at the target SNR. The scan symbol uses up the one symbol of margin, so 2.3% of preambles at L = 127 and about 36% at L = 8 acquire later than 8 symbols. With the receiver listening at least one symbol before the preamble the worst case was 7.2 symbols.
      - high
      - None yet. The target is measured with the receiver listening before the preamble and counts 8 symbols from the first preamble symbol. Keeping the maximum of the previous block of N lags beside the running maximum would remove the scan symbol.
-     - test_rx_acq_target.py (model, receiver listening before the preamble); the late opening is in the known-issues list
+     - test_acq_opening.py (model, both openings at L = 8 and 127), sidelobe_first and scan_end_dwell in dv/unit/acq (make test); see C3 and G1
    * - A2
      - Receiver started ten symbols before a noiseless packet. With y = 0 every lag has e_f = e_a = 0, and 0 ≥ λ·0 passes, so acquisition locks on silence.
      - high
@@ -207,3 +207,136 @@ Acquisition was changed so that the first lag to pass the Trigg-Leach test only 
      - low
      - A held cycle during the scan drops it, and the search waits for the next arm, as in the dwell.
      - scan_dropped in dv/unit/acq
+
+Code review of the receive, listen and transmit paths
+-----------------------------------------------------
+
+The RTL of the receive, listen and transmit paths was read as a block to tape out. Its findings and what was done about each are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The correlator's 1,018-sample delay line and the adder-tree stages load on an enable, and ASAP7 has no enable flop, so every one of about 16,000 line flops carries a multiplexer.
+     - medium
+     - The delay line, the trees and the output data registers run on a clock gated by itc_clk_gate, which loads them in exactly the cycles the enable did. use_lag and sym_start stay in the line words, because a separate delay of the same depth holds as many flops. itc_acq fell from 132,532 to 96,312 cells.
+     - make synth UNIT=itc_acq before and after, and the bit-exact cases of dv/unit/acq (make test)
+   * - C2
+     - At L = 127 without noise ε saturates and ties the peak with its neighbours, so acquisition hands off one sample early.
+     - high
+     - ε is scaled down by G = max(0, ⌈log2 L²⌉ − 8) bits instead of saturating, and its bounds stay inside 24 bits for every L and κ.
+     - noiseless_l127_peak in dv/unit/acq, test_acq_handoff.py noiseless_l127_peak_tap and noiseless_l127_exact_handoff (make test)
+   * - C3
+     - A receiver opened on the first preamble symbol loses the scan symbol (review A1).
+     - high
+     - The detector keeps the maximum of the last complete block of N lags, and a scan winner at that tap that hits counts as the first dwell symbol.
+     - test_acq_opening.py (model, both openings at L = 8 and 127), scan_end_dwell in dv/unit/acq (make test). Opened at the first symbol, 458 of 500 preambles acquire within 8 symbols at L = 127 and none at L = 8, so the target is still missed there (see G1)
+   * - C4
+     - With odd PG the last int_minus ends after T0 + 2·PG·N·Ts, and a late timed listen start began at once.
+     - medium
+     - The last pass always runs downward, so every PG takes exactly 2·PG·N·Ts with every pair once, and a timed start at or more than 64 units in the past reports LISTEN_LATE and runs no sweep.
+     - test_listen.py odd_and_full_gain_sweeps (PG 1, 2, 7 and 63) and late_timed_starts (make test)
+   * - C5
+     - make test ran its files one after another, about ten minutes on eight cores.
+     - low
+     - make test runs one pytest per test file, as many at once as the machine has cores.
+     - make test; the CI time is in the README
+   * - C6
+     - The whole block was to be synthesized once after C1 and C2.
+     - low
+     - None yet. make synth on the whole block after C1 and C2 did not finish (ABC mapping of the flattened block ran past an hour). Every unit was synthesized alone with make synth UNIT=..., and none misses 3.0 ns at the slow corner before placement.
+     - make synth UNIT=itc_acq and the other units; the whole block is a listed known issue
+
+Review of the third changed plan
+--------------------------------
+
+The changes C1 to C4 and the new loops, interpolation, sequence and payload specifications went to a reader who had no part in them and was given only the requirements and the changed plan. The reader covered the acquisition, listen, key-window and payload-gap changes in depth and read the tracking, interpolation and payload specifications only in part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - L = 8 with W = 4, V = 2 and the receiver opened at sample 0 of the preamble. The fill takes 1.5 symbols, the first armed peak comes in symbol 5 or 6, and a confirmed scan still closes the dwell in symbol k + 3, so a path in the first half of the symbol needs 9 symbols. This holds at every L up to 11.
+     - medium
+     - None yet. The figures of both openings at L = 8 and 127 are measured and the miss at short codes is in the known-issues list.
+     - test_acq_opening.py (model)
+   * - G2
+     - The gated clock of the correlator replaces explicit load enables, and its insertion delay on paths from the ungated coefficient registers is not in the pre-placement slack.
+     - medium
+     - The clock gate is a wrapper like the RAMs and synchronizers, listed with its behaviour in the control unit's wrapper table. The timing after clock-tree synthesis has not been run for itc_acq.
+     - make synth UNIT=itc_acq (before placement only)
+   * - G3
+     - The switch budget at L = 16 is ⌊(N/2 − 7)/3⌋ = 19 cycles, not ⌊N/6⌋ = 21, and the match latency was stated differently in the acq and sfd specifications.
+     - low
+     - The match now comes 3 cycles after the prompt lane, and the switch path is 14 cycles, inside 19.
+     - test_sts.py switch_on_time_with_late_peak (make test)
+   * - G4
+     - PAY_CFG1 holds a gap of at most 65,535 ns, but the payload rule G ≥ 8·L·K + 1,200 needs 66,224 ns at L = 127 and K = 64, so such a receive with a payload is refused although both fields are legal.
+     - low
+     - None yet. Listed as a known issue.
+     - none
+
+Findings while building
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - After an early slip, taps p to N − 2 of that one symbol are labelled one lag low, which biases the timestamp early at a positive clock offset (2.5 to 5.5 units at +200 ppm and L = 31).
+     - high
+     - None yet. The correlator needs a lane flag that advances the tap count by two. Listed as a known issue.
+     - test_rx_track.py clock_offset_plus_40_slips_at_prompt
+   * - B2
+     - A carrier seed weighted by the pattern decisions aliases above 31 ppm.
+     - high
+     - The seed is the mean of the first four unweighted products of consecutive prompts.
+     - test_rx_track.py test_clock_offset_accuracy_model (model)
+   * - B3
+     - The rate integrator of the delay-lock loop added the error, which is positive feedback.
+     - high
+     - The integrator subtracts.
+     - test_rx_track.py marker_reference_half_sample_off_grid
+   * - B4
+     - A low threshold puts the searchback tap up to 1.5 ns before the lobe peak, out of reach of a fraction of ±1 ns.
+     - high
+     - The first path is reported as the tap nearest the interpolated peak plus the fraction.
+     - interpolation_bias and random_channels in dv/unit/fpd
+   * - B5
+     - The preamble first-path result was overwritten before the sequence check read it, and sts_done can arrive during the preamble passes at L = 16.
+     - high
+     - fpd holds both results until the next start and remembers an early sts_done.
+     - sequence_bank in dv/unit/fpd
+   * - B6
+     - An idle tracking stream carries stale sym_start labels, and the payload receiver counted them, so it armed late and every payload failed its CRC.
+     - high
+     - Only framed cycles count.
+     - test_payload.py short_payloads (make test)
+   * - B7
+     - dem and fpd disagreed by one tap on where the channel window starts.
+     - medium
+     - CHAN_LEAD in the package fixes the window at fp_tap − 1 for both.
+     - dv/unit/dem
+   * - B8
+     - A late transmit left block 0 in the transmit code channel, which would stall a receive that followed.
+     - medium
+     - Any start clears the other direction's channel.
+     - channel_restart_and_abort in dv/unit/sts

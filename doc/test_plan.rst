@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the first-path search and the start-of-frame unit also have unit testbenches, which take their expected values from the same model. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
+The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, and the payload receiver with its Viterbi decoder also have unit testbenches, which take their expected values from the same model. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
 
 Tests in place
 --------------
@@ -43,6 +43,36 @@ Tests in place
    * - CIR engine, first path, start of frame
      - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match
      - dv/unit/cir
+   * - Tracking and timestamp
+     - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions, slips at the prompt window, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
+     - dv/tests/test_rx_track.py
+   * - Ranging target
+     - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
+     - dv/tests/test_ranging_target.py
+   * - Acquisition hand-off and opening
+     - noiseless L = 127 hand-off lag exact; target 4 with the receiver listening before the preamble and opened at its first symbol, at L = 8 and 127
+     - dv/tests/test_acq_handoff.py, dv/tests/test_acq_opening.py
+   * - Sequence check
+     - loop-back with K = 1, 4 and 64, wrong key and counter, counter refusals, early ghost through tap 0, ghost in the start word, genuine path through tap 0, K = 0, commit order, switch on time with a late peak, short code refused
+     - dv/tests/test_sts.py
+   * - Payload
+     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm
+     - dv/tests/test_payload.py
+   * - Model agreement
+     - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
+     - dv/tests/test_agreement.py
+   * - Tracking arithmetic
+     - Farrow filter and CORDIC against the model
+     - dv/unit/trk
+   * - First path
+     - 8x FIR and interpolation at all 64 positions, random multipath, tap-0 wrap, rising lobe at the window end, channel window, bank 1 with a ghost, abort, averaging over a wrap, a restart and slips
+     - dv/unit/fpd
+   * - Sequence generator and transmitter
+     - FIPS-197 Appendix B and C.1 vectors, random blocks against the cryptography package, both code channels, hand-over of the core in mid-job, the consistency check, every transmit pulse against the model
+     - dv/unit/sts
+   * - Payload receiver
+     - combining and soft values, Viterbi decoder with random noisy soft inputs, the longest payload, all-zero and all-one data and metrics at their limits, CRC outcome and output cycles
+     - dv/unit/dem
    * - Mutants
      - one-line faults from dv/mutants/mutants.tsv, each against its catching test
      - make mutants
@@ -50,28 +80,16 @@ Tests in place
 Planned cases
 -------------
 
-These cases belong to parts that are not built yet. Each is written here so that it is run when its part lands.
-
 .. list-table::
    :header-rows: 1
    :widths: 10 90
 
    * - Review row
      - Case
-   * - S1, F1, F6, F8
-     - Noiseless path half a sample off the grid with the delay-lock loop running, 30 accumulated symbols and the marker 8 symbols later: the timestamp lies within 3 units. The same with a timebase wrap inside the accumulation, with a gain step at accumulated symbol 10, and on the 1,024-symbol packet at 40 ppm.
-   * - S2, F2, F7
-     - Four instances with independent frequency seeds at 30 dB: the reported centre phases, referred to one time, follow the antenna delays within the phase budget, with a 260 kHz residual carrier and with a 100 kHz NCO word.
-   * - S3, F3
-     - K = 1, p = 4, an early ghost 12 ns before the peak in the sequence only: the consistency flag clears. The same with L = 127, p = 0 and the ghost in word 63.
-   * - S4, F9 to F11
-     - Transmit from counter 100 with K = 4, then a turnaround receive from 104: accepted. A receive from 100 afterwards: refused with CFG_ERR. A reset in mid-frame, a key write, and a range that wraps the counter.
-   * - F4, F5
-     - The sequence check refused at L = 8, and a 40 ppm frame with K = 64 whose framing slips twice during the sequence.
-   * - R3, R9
-     - A 127-byte payload after 64 sequence blocks decoded without error at 12 dB per symbol, and a payload layout with a short half-symbol refused.
    * - A2
      - Receiver opened ten symbols before a noiseless packet: acquisition waits for the packet.
+   * - B1
+     - Positive clock offset with an early slip inside the accumulation: the timestamp keeps the 3-unit invariant once the correlator advances the tap count by two.
 
 Cover points
 ------------
