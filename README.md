@@ -113,3 +113,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 19. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
 20. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 21. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
+22. The quarter-wave sine and cosine functions of itc_rxin_nco are repeated in itc_dem_soft. They belong in one hand-written package beside the generated table.
