@@ -112,7 +112,7 @@ computed separately for I and Q. The delay line holds 337 words of three samples
 
 Tap slot s of lane j reads the sample 8s + 2 − j places behind the newest sample of the line.
 
-The delay line, the adder trees and the data registers of the output stages have no load enable. They are clocked by a gated clock (itc_clk_gate, the ASAP7 integrated clock gate in the ASAP7 build) that runs from the start cycle up to and including the abort cycle, so they load in exactly the cycles in which the ungated design would. The use_lag and sym_start flags stay in the line words. They are needed D cycles after the sample enters, and D depends on L, so a separate delay would hold the same number of flops. With the gated clock, make synth UNIT=itc_acq maps the unit to 96,312 cells (16,002 µm²) with 195 ps of slack at the slow corner before placement, against 132,532 cells (18,581 µm²) with load enables.
+The delay line, the adder trees and the data registers of the output stages have no load enable. They are clocked by a gated clock (itc_clk_gate, the ASAP7 integrated clock gate in the ASAP7 build) that runs from the start cycle up to and including the abort cycle, so they load in exactly the cycles in which the ungated design would. The use_lag and sym_start flags stay in the line words. They are needed D cycles after the sample enters, and D depends on L, so a separate delay would hold the same number of flops. With the gated clock, make synth UNIT=itc_acq maps the unit to 96,621 cells (16,057 µm²) with 262 ps of slack at the slow corner before placement, against 132,532 cells (18,581 µm²) with load enables.
 
 Each term is x, the bitwise complement ~x, or 0, so no negation or multiplier is needed. The complement equals −x − 1, and n_minus is added once at the end to correct it. The tree is pipelined in three stages, each with at most three levels of adders no wider than 13 bits:
 
@@ -303,22 +303,22 @@ The unit keeps δ as a running phase that advances by 192 per returned cycle, so
 Search, peak scan and dwell
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The Trigg-Leach test is scale-free, so a sidelobe lag whose ε stays positive passes it as readily as the peak. In a clean or strong signal the first lag to pass is often a sidelobe that comes before the peak in stream order. The detector therefore looks at the whole next symbol after the first hit and verifies the lag with the largest e_f. When that lag is also the largest of the last complete block of N lanes before the first hit, the scanned symbol already counts as the first dwell symbol, which saves one symbol whenever the detector was armed over the signal.
+The Trigg-Leach test is scale-free, so a sidelobe lag whose ε stays positive passes it as readily as the peak. In a clean or strong signal the first lag to pass is often a sidelobe that comes before the peak in stream order. The detector therefore looks at the whole next symbol after the first hit and verifies the lag with the largest e_f. When that lag lies on the tap of the largest lag of the last complete block of N lanes before the first hit, or on a tap next to it, the scanned symbol already counts as the first dwell symbol, which saves one symbol whenever the detector was armed over the signal.
 
 The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order. Returned lanes are counted in stream order over the returned cycles with valid, from 0 at the first returned lane of the operation.
 
 Block maxima. Returned lane n belongs to block ⌊n/N⌋. In every state the detector keeps, for the block in progress, the lane with the largest e_f among the block's lanes that are inside the window, a tie going to the earliest lane. When a block is complete its maximum becomes the look-back lag. A block without a lane inside the window gives no look-back lag. The look-back lag of a returned cycle is the one of the last block completed before that cycle.
 
 #. Search. The lowest lane that is valid, armed, inside the window and hits is the first hit. The tap of the look-back lag of its cycle is recorded as the look-back tap b (none when there is no look-back lag).
-#. Scan. The scan covers exactly N returned lanes, starting with the lane after the first hit. Every returned lane counts, whether it is inside the window or not. Among the scanned lanes that are inside the window, the lane with the largest e_f becomes the candidate, with candidate time τ_c. A tie goes to the earliest lane. Armed is not tested here. When no scanned lane was inside the window, the search resumes with the next returned cycle. The candidate is confirmed when b exists, the candidate lane carries tap b and the candidate lane hits. With V = 0, or with V = 1 and a confirmed candidate, the detection is declared when the scan ends, with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N, and a confirmed candidate enters it as the second of the V dwell symbols (one dwell symbol already passed).
+#. Scan. The scan covers exactly N returned lanes, starting with the lane after the first hit. Every returned lane counts, whether it is inside the window or not. Among the scanned lanes that are inside the window, the lane with the largest e_f becomes the candidate, with candidate time τ_c. A tie goes to the earliest lane. Armed is not tested here. When no scanned lane was inside the window, the search resumes with the next returned cycle. The candidate is confirmed when b exists, the tap of the candidate lane is b − 1, b or b + 1 modulo N, and the candidate lane hits. With V = 0, or with V = 1 and a confirmed candidate, the detection is declared when the scan ends, with peak time τ_c. Otherwise the first dwell symbol is centred on τ_c + 64N, and a confirmed candidate enters it as the second of the V dwell symbols (one dwell symbol already passed).
 #. Dwell. For a dwell symbol centred on time T, the lanes with τ − T equal to −64, 0 or +64 form its triple. The symbol closes at the first returned lane with τ − T ≥ 64 (signed), and it passes when any lane of its triple, up to and including the closing lane, hits. Armed and window are not tested here. When the symbol passes and is the V-th (counting the confirmed scan), the detection is declared with peak time T. When it passes and is not the last, the next symbol is centred on T + 64N. When it fails, the candidate is dropped and the search resumes with the next returned cycle.
 #. A disarm (a held output cycle) during the scan or the dwell drops the first hit or the candidate, and the search waits for the next arm. Held cycles therefore follow the same rule in the scan as in the dwell.
 
 The first dwell symbol takes every lane of the returned cycle that ends the scan and of the cycles after it. Its triple can begin at the last scanned lane (when the candidate is the first scanned lane), so that lane counts for the scan and for the triple. The same returned cycle can therefore end the scan, close the first dwell symbol and, with V = 1, declare the detection.
 
-In hardware the scan and the block maxima are running maxima. Stage s1 registers the three pairwise orders of the returned e_f values together with the λ products, and the evaluation stage compares the lanes of one cycle against the running maximum and against each other. A cycle that completes a block splits its lanes between the completed block and the next one. No RAM is read.
+In hardware the scan and the block maxima are running maxima. Stage s1 registers the three pairwise orders of the returned e_f values together with the λ products, and the evaluation stage compares the lanes of one cycle against the running maximum and against each other. A cycle that completes a block splits its lanes between the completed block and the next one. The search cycle registers b together with its two neighbours modulo N, so the confirmation compares the tap of the scan winner with three registers. No RAM is read.
 
-Tap b is taken from the tap field of the returned lanes. Before framing that tap advances by one per lane modulo N, so N consecutive returned lanes carry every tap once, and the scanned lane with tap b is the look-back lag one or two symbols later.
+Tap b is taken from the tap field of the returned lanes. Before framing that tap advances by one per lane modulo N, so N consecutive returned lanes carry every tap once, and the scanned lane with tap b is the look-back lag one or two symbols later. A neighbouring tap is accepted as well because a path that arrives between two samples splits its energy over two adjacent lags, and which of them has the larger e_f changes from symbol to symbol. Tap N − 1 and tap 0 are neighbours. A receiver opened on the first preamble symbol puts the first path on exactly that pair, whose two lags then fall into different blocks. Note that the tap counts returned lanes, not time. An input cycle without valid between the look-back block and the scan removes every output cycle whose span contains it, and the taps of the later lanes are shifted against time by the number of lanes removed. Unless that number is a multiple of N, the peak then no longer lies next to b, the scan is not confirmed, and the detection comes one symbol later through the dwell.
 
 A detection pulses acq_trk_detect.valid for one cycle, two cycles after the returned cycle that caused it, with peak_time as above. The detector then stays done until the operation ends, so there is exactly one pulse or none per operation.
 
@@ -361,42 +361,126 @@ Configuration
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 16 52
+   :widths: 20 14 66
 
    * - Field
      - Format
-     - Default
      - Use
    * - acq.kappa
      - u2.6
-     - 0xC0 (3.0)
      - Mean multiplier κ in ε
    * - acq.rho_shift
      - 4 bits
-     - 2
      - Forgetting shift r of the CIR engine, ρ = 2^−r
    * - acq.lambda
      - u4.4
-     - 0x0C (0.75)
      - Test threshold λ
    * - acq.warmup
      - symbols
-     - 4
      - Warm-up W, counted in measured lags of N
    * - acq.dwell
      - symbols
-     - 2
      - Dwell symbols V
    * - acq.window_enable
      - 1 bit
-     - 0
      - Use the listen window
    * - acq.window_ns
      - ns
-     - 4
      - Window half-width
 
-The defaults of κ, r, λ, W and V were chosen on the project model against the acquisition target of the specification (acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags). At that SNR the model acquired 500 of 500 preambles within 8 symbols and raised no false alarm in 1.02 · 10^7 noise-only lags. The earlier values (κ = 2.0, r = 3, W = 3) gave 2 to 3 false alarms per 10^7 lags. Note that the fill (32 cycles), W symbols, the scan symbol and V symbols all count against the 8 symbols, and the fill alone is 1.5 symbols at L = 8. A confirmed scan symbol counts as a dwell symbol, so a receiver that opens on the first preamble symbol needs the fill, W symbols, the rest of the symbol of the first hit, the scan and V − 1 dwell symbols. These figures were measured before the scaled statistic and the confirmed scan were introduced. S is a design constant, not a register.
+The fields reset to 0, so firmware writes them before the first receive. S is a design constant, not a register.
+
+Settings per code length
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware cannot know whether the receiver opens while the channel is still quiet or exactly on the first preamble symbol, so one setting per code length must meet the acquisition target of the specification in both cases. The target is acquisition within 8 symbols on at least 99 % of 500 preambles at the SNR where eq. 5.13 of "Synchronization for Impulse Radio UWB System" gives Pd 0.8 at Pfa 10^−6, with at most 10 false alarms in 10^7 noise-only lags. The settings below were chosen on the project model for that target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 12 16 12 12
+
+   * - L
+     - κ
+     - r
+     - λ
+     - W
+     - V
+   * - 8
+     - 0xC0 (3.0)
+     - 2
+     - 0x0C (0.75)
+     - 2
+     - 1
+   * - 9 to 127
+     - 0xC0 (3.0)
+     - 2
+     - 0x0C (0.75)
+     - 2
+     - 2
+
+A receiver opened on the first preamble symbol spends its symbols as follows. The front end holds the samples of the first h cycles after start while the gain settles (h = 13 in the model runs), and the fill takes the next 32 qualified cycles. With h = 13 that is 135 lags, which is 2.1 symbols at L = 8 and 0.13 symbols at L = 127. The warm-up then takes W·N measured lags. The Trigg-Leach state of the peak lag has seen nothing but the preamble, so the peak hits in the first symbol after the arm, at the latest in symbol
+
+.. math::
+
+   k = \left\lceil \frac{3h + 96 + W N}{N} \right\rceil
+
+counted from 0 at the first preamble symbol. A noise or sidelobe lag that hits earlier only starts the scan sooner. The scan takes symbol k + 1 and counts as the first dwell symbol when it is confirmed, so the detection names symbol k + V, or k + V + 1 when the scan is not confirmed, and the target needs symbol 7 or earlier. With W = 2 and h = 13, k is 5 at L = 8, so V = 1 is needed for an unconfirmed scan to stay inside 8 symbols, and k is at most 4 from L = 9 on, where V = 2 fits. The settings keep an unconfirmed scan inside 8 symbols as long as the front end holds at most ((6 − V − W)·N − 96) / 3 cycles after start, which is 32 cycles at L = 8, 16 at L = 9, 53 at L = 16 and 645 at L = 127. A receiver that listens before the preamble is armed long before the first path arrives, so only the Trigg-Leach rise of the peak lag and the scan and dwell symbols count.
+
+W = 2 is the shortest warm-up that keeps the false alarms down, because the Trigg-Leach state of a noise lag has then been updated only twice when the detector arms. With W = 1 the model detected on noise before the preamble in 2 of 500 receives at L = 127 and in 5 of 500 at L = 8.
+
+The settings were measured on the model at L = 127 (the m-sequence of x^7 + x^6 + 1), L = 16 and L = 9 (the m-sequences of length 15 and 7 followed by zero chips) and L = 8 (code 1, 0, 0, 1, −1, 0, 0, 1) with 500 preambles per case, the receiver opened 24 to 25 symbols before the preamble (before) or with the first path inside the first sample period (first). The symbols used count the preamble symbol of the detection from 1. The figures come from dv/tests/test_acq_opening.py.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 16 32 24
+
+   * - L
+     - Opening
+     - Within 8 symbols
+     - Symbols used (preambles)
+     - False alarms
+   * - 127
+     - before
+     - 500 of 500
+     - 3 (1), 4 (131), 5 (309), 6 (57), 7 (2)
+     - 0 in 1.02 · 10^7 lags
+   * - 127
+     - first
+     - 500 of 500
+     - 5 (343), 6 (157)
+     -
+   * - 16
+     - before
+     - 500 of 500
+     - 4 (115), 5 (313), 6 (71), 7 (1)
+     - 0 in 1.00 · 10^7 lags
+   * - 16
+     - first
+     - 500 of 500
+     - 6 (284), 7 (216)
+     -
+   * - 9
+     - before
+     - 500 of 500
+     - 4 (96), 5 (322), 6 (78), 7 (4)
+     - 0 in 1.00 · 10^7 lags
+   * - 9
+     - first
+     - 500 of 500
+     - 6 (251), 7 (249)
+     -
+   * - 8
+     - before
+     - 500 of 500
+     - 2 (4), 3 (79), 4 (306), 5 (109), 6 (2)
+     - 0 in 1.00 · 10^7 lags
+   * - 8
+     - first
+     - 500 of 500
+     - 6 (219), 7 (281)
+     -
+
+The false alarms were counted over 100 noise-only receives of 10^5 lags each, every one of them opened and armed anew. Three more such sets on other seeds, run once outside the tests, gave no false alarm either (3.00 · 10^7 lags at L = 8 and 3.06 · 10^7 at L = 127). The other lengths between 10 and 126 follow from the symbol count above and were not measured.
 
 Start, abort and reset
 ----------------------
@@ -406,7 +490,7 @@ The coefficients, n_minus and the other values derived from the configuration fo
 Assertions
 ----------
 
-rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes.
+rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that the look-back tap of a scan is below N and its two registered neighbours are b − 1 and b + 1 modulo N (with cover points for a confirmation across the wrap in both directions), that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes.
 
 Unit testbench
 --------------
@@ -445,7 +529,9 @@ dv/unit/acq/ drives itc_acq alone from a stream player and records every valid o
      - A hold during the scan with V = 2 and V = 0, and a listen window with no lag in the scanned symbol
    * - noiseless_l127_peak
      - Full-scale noiseless L = 127 preamble, whose peak lag must be handed off exactly (the lag of the strongest sample offset, known from the stimulus)
+   * - scan_confirm_wrap
+     - Noiseless preambles at L = 8 and 127 on a path at lag 0 and a second path at lag N − 1 or N − 2, with W = 2, V = 1 and path levels that change after a few symbols. The look-back tap and the scan winner lie across the wrap in both directions (N − 1 and 0, 0 and N − 1), which confirms the scan and hands off its winner, or two taps apart (N − 2 and 0, 0 and N − 2), which does not and hands off the same tap one symbol later
    * - sequence_blocks
      - A framed stream with a match pulse and a stand-in for itc_sts at L = 16, 31 and 127, with p below and above N/2 and K = 1 and 3. The sts flags, the block boundaries, the take pulses and y of every sequence lag are checked against a direct correlation with the block codes
 
-Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq/unit under ITC_BUILD_ROOT). The expected position of the handed-off lag in the four scan cases follows from the stimulus and the rules above, and each case also checks it against the model. Because the model reports only the final detection, the intermediate first hits, scan results and dwell symbols are checked through their effect on the detection.
+Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq/unit under ITC_BUILD_ROOT). The expected position of the handed-off lag in the four scan cases and in scan_confirm_wrap follows from the stimulus and the rules above, and each case also checks it against the model. Because the model reports only the final detection, the intermediate first hits, scan results and dwell symbols are checked through their effect on the detection.

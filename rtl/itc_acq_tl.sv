@@ -117,6 +117,10 @@ module itc_acq_tl
   tap_t                                   look_tap;
   logic                                   hit_look_valid;
   tap_t                                   hit_look_tap;
+  tap_t                                   hit_look_prev;
+  tap_t                                   hit_look_next;
+  tap_t                                   look_prev;
+  tap_t                                   look_next;
 
   logic                                   win_active;
   logic                                   phase_valid;
@@ -330,11 +334,16 @@ module itc_acq_tl
       end
     end
 
-    // a scan winner that was also the look-back lag counts as the first dwell symbol
-    confirmed = hit_look_valid && win_tap == hit_look_tap && win_hit;
+    // a scan winner on the look-back tap or next to it counts as the first dwell symbol
+    confirmed = hit_look_valid && win_hit
+              && (win_tap == hit_look_tap || win_tap == hit_look_prev || win_tap == hit_look_next);
     dwell_base = DWELL_W'(confirmed);
     dwell_last_scan = dwell_base + 1'b1 == acq_cfg.dwell;
   end
+
+  // neighbours of the look-back tap modulo N
+  assign look_prev  = look_tap == '0 ? sym_taps - 1'b1 : look_tap - 1'b1;
+  assign look_next  = look_tap == sym_taps - 1'b1 ? '0 : look_tap + 1'b1;
 
   // block maxima: lanes below block_left close the block in progress, the rest open the next
   assign block_roll = valid_s1 && block_left <= tap_t'(LANES);
@@ -413,6 +422,8 @@ module itc_acq_tl
       best_hit       <= 1'b0;
       hit_look_valid <= 1'b0;
       hit_look_tap   <= '0;
+      hit_look_prev  <= '0;
+      hit_look_next  <= '0;
       cand_centre    <= '0;
       dwell_count    <= '0;
       triple_hit     <= 1'b0;
@@ -435,6 +446,8 @@ module itc_acq_tl
               best_hit       <= win_hit;
               hit_look_valid <= look_valid;
               hit_look_tap   <= look_tap;
+              hit_look_prev  <= look_prev;
+              hit_look_next  <= look_next;
               cand_centre    <= win_centre;
               dwell_count    <= '0;
               triple_hit     <= 1'b0;

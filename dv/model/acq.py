@@ -194,6 +194,8 @@ class ItcAcq:
 
     def reset(self) -> None:
         self.detection: Detection | None = None
+        # first hits given up, as (reason, first-hit time)
+        self.dropped: list[tuple[str, int]] = []
 
     @staticmethod
     def chips(cfg) -> np.ndarray:
@@ -277,6 +279,7 @@ class ItcAcq:
         """
         period = 8 * int(cfg.code_len)
         dwell = int(cfg.dwell)
+        self.dropped = []
         hits = (returned.ef > 0) & (LAMBDA_SCALE * returned.ef >= int(cfg.lambda_) * returned.ea)
         hits &= returned.valid[:, None]
         times = (returned.tag[:, None] + 64 * np.arange(LANES)[None, :]) & TIME_MASK
@@ -332,16 +335,20 @@ class ItcAcq:
             scan_end = int(lane_row[last])
             changed = np.flatnonzero(epoch[q + 1:scan_end + 1] != epoch[q])
             if changed.size:
+                self.dropped.append(("scan", first_hit))
                 q = q + 1 + int(changed[0])
                 continue
             scanned = lane_inside[position + 1:last + 1]
             if not scanned.any():
+                self.dropped.append(("window", first_hit))
                 q = scan_end + 1
                 continue
             best = position + 1 + int(np.argmax(np.where(scanned, lane_ef[position + 1:last + 1],
                                                          np.iinfo(np.int64).min)))
             candidate = int(lane_time[best])
-            confirmed = tap_back >= 0 and int(lane_tap[best]) == tap_back and bool(lane_hit[best])
+            # a path between two samples can move its maximum to the next tap, across the wrap as well
+            near = (int(lane_tap[best]) - tap_back + 1) % period <= 2
+            confirmed = tap_back >= 0 and near and bool(lane_hit[best])
             if dwell == 0 or (dwell == 1 and confirmed):
                 self.detection = Detection(int(cycle_of[scan_end]) + DETECT_DELAY, candidate, candidate,
                                            first_hits, first_hit)
@@ -357,11 +364,9 @@ class ItcAcq:
                 if outcome is None:
                     return None
                 kind, close = outcome
-                if kind == "dropped":
-                    resume = close
-                    break
-                if kind == "fail":
-                    resume = close + 1
+                if kind in ("dropped", "fail"):
+                    self.dropped.append(("dwell" if kind == "dropped" else "fail", first_hit))
+                    resume = close if kind == "dropped" else close + 1
                     break
                 passed += 1
                 if passed == dwell:

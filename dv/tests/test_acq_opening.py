@@ -7,7 +7,7 @@ from model.receive import RxConfig, msequence, search_batch
 from model.rxin import ItcRxin, PortStream
 from model.timebase import LANES, TIME_MASK
 from model.trk import ItcTrk
-from test_rx_acq_target import NOISE_RMS, single_correlation_snr
+from test_rx_acq_target import NOISE_RMS, acq_settings, single_correlation_snr
 
 PREAMBLES = 500
 SUCCESS_MIN = 0.99
@@ -21,14 +21,12 @@ PEAK_TOLERANCE = 2
 BATCH = 100
 SEED = 5140
 
-CODES = {127: msequence(7), 8: (1, 0, 0, 1, -1, 0, 0, 1)}
+# the longest and the shortest code, and two short codes with two dwell symbols
+CODES = {127: msequence(7), 8: (1, 0, 0, 1, -1, 0, 0, 1), 16: msequence(4) + (0,), 9: msequence(3) + (0, 0)}
 OPENINGS = ("before", "first")
 
 # figures that miss the target, as measured on the model
-EXPECTED_FAILURES = {
-    (127, "first"): "458/500 (91.6 %) within 8 symbols, 42 in 9",
-    (8, "first"): "0/500 within 8 symbols, 211 in 9, 252 in 10 and 37 in 11",
-}
+EXPECTED_FAILURES: dict[tuple[int, str], str] = {}
 
 
 def model_stream(config, i_samples, q_samples, first_time):
@@ -124,7 +122,7 @@ def cases():
 
 @pytest.mark.parametrize("length, opening", list(cases()))
 def test_acquisition_opening(length, opening):
-    config = RxConfig(code=CODES[length], peak_tap=0)
+    config = RxConfig(code=CODES[length], peak_tap=0, **acq_settings(length))
     zeta = single_correlation_snr()
     rng = np.random.default_rng(SEED + length + (1 if opening == "first" else 0))
 
@@ -151,7 +149,7 @@ def test_acquisition_opening(length, opening):
 
 @pytest.mark.parametrize("length", list(CODES))
 def test_false_alarms(length):
-    config = RxConfig(code=CODES[length], peak_tap=0)
+    config = RxConfig(code=CODES[length], peak_tap=0, **acq_settings(length))
     alarms, tested = false_alarms(config, np.random.default_rng(SEED + 7 * length))
     print(f"\nL {length}: {alarms} false alarms in {tested} noise-only lags")
     assert tested >= NOISE_LAGS, f"only {tested} noise lags tested"

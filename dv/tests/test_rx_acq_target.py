@@ -27,8 +27,14 @@ NOISE_RMS = 8.0
 BATCH = 100
 SEED = 5130
 
+
+def acq_settings(length: int) -> dict:
+    """Register settings of a code length, one for every opening of the receiver."""
+    return {"kappa": 0xC0, "rho_shift": 2, "lambda_": 0x0C, "warmup": 2, "dwell": 1 if length <= 8 else 2}
+
+
 CODE = msequence(7)
-CONFIG = RxConfig(code=CODE, peak_tap=0)
+CONFIG = RxConfig(code=CODE, peak_tap=0, **acq_settings(len(CODE)))
 PERIOD = CONFIG.period
 
 

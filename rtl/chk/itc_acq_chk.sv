@@ -21,6 +21,14 @@ module itc_acq_chk
     input logic                                 dwelling,
     input logic                                 best_valid,
     input tap_t                                 scan_left,
+    input logic                                 look_valid,
+    input tap_t                                 look_tap,
+    input tap_t                                 look_prev,
+    input tap_t                                 look_next,
+    input logic                                 returned,
+    input logic                                 scan_end,
+    input logic                                 confirmed,
+    input tap_t                                 win_tap,
     input logic                                 phase_ready,
     input logic        [    LED_TS_W-1:0]       phase_ns,
     input logic        [    LED_TS_W-1:0]       period,
@@ -43,6 +51,10 @@ module itc_acq_chk
   logic [COUNT_W-1:0] sts_lanes;
   logic [COUNT_W-1:0] sts_lanes_next;
   logic [  LANES-1:0] eps_fits;
+  logic               scan_confirm;
+
+  // scan ends with a confirmed winner
+  assign scan_confirm = scanning && returned && scan_end && confirmed;
 
   // sequence lanes since start
   always_comb begin
@@ -145,6 +157,14 @@ module itc_acq_chk
   assert property (scanning |-> scan_left != '0 && scan_left <= sym_taps);
   a_dwell_candidate :
   assert property (dwelling |-> best_valid);
+  a_look_range :
+  assert property (scanning && look_valid |-> look_tap < sym_taps);
+  a_look_prev :
+  assert property (
+    scanning && look_valid |-> look_prev == (look_tap == '0 ? sym_taps - 1'b1 : look_tap - 1'b1));
+  a_look_next :
+  assert property (
+    scanning && look_valid |-> look_next == (look_tap == sym_taps - 1'b1 ? '0 : look_tap + 1'b1));
 
   // listen window phase
   a_phase_range :
@@ -152,6 +172,10 @@ module itc_acq_chk
 
   c_detect :
   cover property (acq_trk_detect.valid);
+  c_confirm_wrap_up :
+  cover property (scan_confirm && look_tap == sym_taps - 1'b1 && win_tap == '0);
+  c_confirm_wrap_down :
+  cover property (scan_confirm && look_tap == '0 && win_tap == sym_taps - 1'b1);
   c_scan_no_candidate :
   cover property (scanning ##1 !scanning && !best_valid);
   c_hold_in_stream :
@@ -176,6 +200,14 @@ bind itc_acq itc_acq_chk u_acq_chk (
     .dwelling       (u_tl.state == u_tl.ST_DWELL),
     .best_valid     (u_tl.best_valid),
     .scan_left      (u_tl.scan_left),
+    .look_valid     (u_tl.hit_look_valid),
+    .look_tap       (u_tl.hit_look_tap),
+    .look_prev      (u_tl.hit_look_prev),
+    .look_next      (u_tl.hit_look_next),
+    .returned       (u_tl.valid_s1),
+    .scan_end       (u_tl.scan_last),
+    .confirmed      (u_tl.confirmed),
+    .win_tap        (u_tl.win_tap),
     .phase_ready    (u_tl.phase_ready),
     .phase_ns       (u_tl.phase_ns),
     .period         (u_tl.period),

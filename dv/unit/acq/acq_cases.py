@@ -918,6 +918,45 @@ async def noiseless_l127_peak(dut):
         compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
 
 
+
+@cocotb.test()
+async def scan_confirm_wrap(dut):
+    """A path split over the last and the first tap, as a receiver opened on the first symbol sees it.
+    A scan winner next to the look-back tap across the wrap counts as a dwell symbol, and one two
+    taps away does not, which costs one more symbol."""
+    await start_clock(dut)
+    # (L, path at lag 0 and path `before` lags ahead of N with their amplitudes per symbol,
+    # look-back tap, scan winner tap, lag of the scan winner)
+    cases = (
+        (8, 16.0, 1, [16.0], 63, 0, 4 * 64),
+        (8, 16.0, 1, [8.0] * 3 + [25.6], 0, 63, 4 * 64 - 1),
+        (8, 16.0, 2, [8.0] * 3 + [25.6], 0, 62, 4 * 64 - 2),
+        (127, [2.0] * 2 + [5.2], 1, [4.0], 1015, 0, 3 * 1016),
+        (127, 4.0, 1, [2.0] * 2 + [6.4], 0, 1015, 3 * 1016 - 1),
+        (127, [2.0] * 2 + [5.2], 2, [4.0], 1014, 0, 3 * 1016),
+        (127, 4.0, 2, [2.0] * 2 + [6.4], 0, 1014, 3 * 1016 - 2),
+    )
+    for length, first, before, second, look_tap, winner_tap, winner_lag in cases:
+        pos, neg = m_sequence(length)
+        taps = CHIP_SAMPLES * length
+        cycles = 9 * taps // LANES
+        slots = cycles + latency(length) + 4
+        cfg = Config(length=length, pos=pos, neg=neg, warmup=2, dwell=1, tag_start=12345 << 6)
+        stream = multipath_stream(cfg, cycles, [(0, first), (taps - before, second)], 0.7)
+        lanes, detections = await run_stream(dut, cfg, stream, slots)
+        dut._log.info("L %d, look-back tap %d, winner tap %d: detections %s", length, look_tap, winner_tap,
+                      detections)
+        assert len(detections) == 1, "the preamble must be acquired"
+        lag = ((detections[0][1] - cfg.tag_start) & TIME_MASK) // UNITS
+
+        # with V = 1 a confirmed scan hands off its winner, an unconfirmed one the same tap a symbol on
+        distance = min((winner_tap - look_tap) % taps, (look_tap - winner_tap) % taps)
+        assert winner_lag % taps == winner_tap
+        handoff = winner_lag if distance <= 1 else winner_lag + taps
+        assert lag == handoff, f"hand-off at lag {lag}, expected {handoff}"
+        compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
+
+
 def framed_stream(rng, length: int, cycles: int, frame_at: int, peak_tap: int) -> Stream:
     """Random samples, framed from frame_at, with symbols of N - 1, N or N + 1 samples whose
     slip lies at tap p as the tracking loop places it."""
