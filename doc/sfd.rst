@@ -73,6 +73,8 @@ The reference is a complex sum S = (S_I, S_Q) of REF_W = 21 bits signed per comp
 
 so S is the running sum of the decision-weighted prompt values over the first 64 weighted symbols and then a moving average with the same scale (64 times the prompt amplitude). >>> is an arithmetic shift right, and no update can leave the 21-bit range because no prompt component exceeds 8,128 in magnitude. From the ranging marker on the reference is frozen.
 
+The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1, the reference is inverted, the pattern is not found and the receive ends by the SFD timeout. The preamble must therefore hold the acquisition, the seed and the accumulation.
+
 A framed, valid and held cycle of acq_sfd_stream before the match clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
 
 Decision
@@ -225,9 +227,9 @@ With the first-path result and the means in, the result pulses max(m + 8, r + 9)
 Start, abort and reset
 ----------------------
 
-start clears the reference, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state. abort returns the unit to idle, and no decision, match or result is issued until the next start. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
+start clears the reference, the flag of the seeded restart, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state. abort returns the unit to idle and clears the flag of the seeded restart, and no decision, match or result is issued until the next start. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
 
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.

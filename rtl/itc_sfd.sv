@@ -51,9 +51,12 @@ module itc_sfd
   logic                              sym_seen;
   logic                              prompt_take;
   logic                              clear_in;
+  logic                              restart_in;
+  logic                              restart_taken;
   logic                              prompt_s1;
   logic                              held_s1;
   logic                              clear_s1;
+  logic                              restart_s1;
   sym_t                              sym_s1;
   corr_t                             y_s1;
 
@@ -65,6 +68,7 @@ module itc_sfd
   logic                              prompt_s2;
   logic                              held_s2;
   logic                              clear_s2;
+  logic                              restart_s2;
   sym_t                              sym_s2;
   corr_t                             y_s2;
   logic signed   [        DOT_W-1:0] dot_s2;
@@ -74,6 +78,8 @@ module itc_sfd
   logic signed   [        REF_W-1:0] ref_i;
   logic signed   [        REF_W-1:0] ref_q;
   logic          [      COUNT_W-1:0] ref_count;
+  logic                              ref_empty;
+  logic                              ref_restart;
   logic          [      POWER_W-1:0] power_i;
   logic          [      POWER_W-1:0] power_q;
   logic          [      POWER_W-1:0] power;
@@ -192,14 +198,30 @@ module itc_sfd
 
   assign prompt_take = prompt_any && (sym_seen || prompt_next || acq_sfd_stream.lane[0].sym_start);
 
+  // first prompt of the receive in a seeded cycle
+  assign restart_in  = prompt_take && acq_sfd_stream.seeded && !restart_taken;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prompt_s1 <= 1'b0;
-      clear_s1  <= 1'b0;
+      restart_taken <= 1'b0;
+    end else if (rx_start || rx_abort) begin
+      restart_taken <= 1'b0;
+    end else if (running && acq_sfd_stream.valid && acq_sfd_stream.framed && restart_in) begin
+      restart_taken <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_s1  <= 1'b0;
+      clear_s1   <= 1'b0;
+      restart_s1 <= 1'b0;
     end else begin
       prompt_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed
           && prompt_take;
       clear_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed && clear_in;
+      restart_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed
+          && restart_in;
     end
   end
 
@@ -224,11 +246,13 @@ module itc_sfd
   // s2: projection on the reference
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prompt_s2 <= 1'b0;
-      clear_s2  <= 1'b0;
+      prompt_s2  <= 1'b0;
+      clear_s2   <= 1'b0;
+      restart_s2 <= 1'b0;
     end else begin
-      prompt_s2 <= prompt_s1 && !rx_abort;
-      clear_s2  <= clear_s1 && !rx_abort;
+      prompt_s2  <= prompt_s1 && !rx_abort;
+      clear_s2   <= clear_s1 && !rx_abort;
+      restart_s2 <= restart_s1 && !rx_abort;
     end
   end
 
@@ -241,11 +265,14 @@ module itc_sfd
     end
   end
 
+  // the seeded restart clears the reference ahead of its own decision
+  assign ref_restart = restart_s2 && !matched;
+
   // decision against the reference power, then the ordered updates
   always_comb begin
     if (held_s2) begin
       decision = TERN_ZERO;
-    end else if (ref_count == '0) begin
+    end else if (ref_empty || ref_restart) begin
       decision = TERN_PLUS;
     end else if (dot_s2 > DOT_W'($signed({1'b0, power}))) begin
       decision = TERN_PLUS;
@@ -257,24 +284,43 @@ module itc_sfd
   end
 
   // both update candidates are formed beside the decision compare, which only selects
-  assign base_i  = (ref_count == REF_FULL) ? ref_i - (ref_i >>> REF_LOG2) : ref_i;
-  assign base_q  = (ref_count == REF_FULL) ? ref_q - (ref_q >>> REF_LOG2) : ref_q;
+  always_comb begin
+    if (ref_restart) begin
+      base_i = '0;
+      base_q = '0;
+    end else if (ref_count == REF_FULL) begin
+      base_i = ref_i - (ref_i >>> REF_LOG2);
+      base_q = ref_q - (ref_q >>> REF_LOG2);
+    end else begin
+      base_i = ref_i;
+      base_q = ref_q;
+    end
+  end
+
   assign plus_i  = base_i + REF_W'(y_s2.i);
   assign plus_q  = base_q + REF_W'(y_s2.q);
   assign minus_i = base_i - REF_W'(y_s2.i);
   assign minus_q = base_q - REF_W'(y_s2.q);
 
+  // ref_empty mirrors ref_count == 0 as a flop, to keep the count compare off the match path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_count <= '0;
+      ref_empty <= 1'b1;
     end else if (rx_start) begin
       ref_count <= '0;
+      ref_empty <= 1'b1;
     end else if (running) begin
-      if (prompt_s2 && !matched && decision != TERN_ZERO && ref_count != REF_FULL) begin
+      if (ref_restart) begin
+        ref_count <= COUNT_W'(decision != TERN_ZERO);
+        ref_empty <= decision == TERN_ZERO;
+      end else if (prompt_s2 && !matched && decision != TERN_ZERO && ref_count != REF_FULL) begin
         ref_count <= ref_count + 1'b1;
+        ref_empty <= 1'b0;
       end
       if (clear_s2 && !matched && !match_now) begin
         ref_count <= '0;
+        ref_empty <= 1'b1;
       end
     end
   end
@@ -290,6 +336,9 @@ module itc_sfd
       end else if (prompt_s2 && !matched && decision == TERN_MINUS) begin
         ref_i <= minus_i;
         ref_q <= minus_q;
+      end else if (ref_restart) begin
+        ref_i <= '0;
+        ref_q <= '0;
       end
       if (clear_s2 && !matched && !match_now) begin
         ref_i <= '0;

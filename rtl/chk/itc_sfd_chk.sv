@@ -14,6 +14,10 @@ module itc_sfd_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic                running,
     input logic          [6:0] ref_count,
+    input logic                ref_empty,
+    input logic                ref_restart,
+    input logic                restart_s2,
+    input logic                prompt_s2,
     input logic                sum_event,
     input logic                avg_missing,
     input logic                avg_ready
@@ -23,6 +27,7 @@ module itc_sfd_chk
   logic reported;
   logic first_path;
   logic decided;
+  logic restarted;
   sym_t last_decision;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -31,12 +36,17 @@ module itc_sfd_chk
       reported   <= 1'b0;
       first_path <= 1'b0;
       decided    <= 1'b0;
+      restarted  <= 1'b0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
       matched    <= 1'b0;
       reported   <= 1'b0;
       first_path <= 1'b0;
       decided    <= 1'b0;
+      restarted  <= 1'b0;
     end else begin
+      if (restart_s2) begin
+        restarted <= 1'b1;
+      end
       if (sfd_ctl_match) begin
         matched <= 1'b1;
       end
@@ -77,6 +87,15 @@ module itc_sfd_chk
   assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> first_path);
   a_reference_count :
   assert property (ref_count <= 7'd64);
+  a_reference_empty :
+  assert property (ref_empty == (ref_count == 7'd0));
+  a_restart_once :
+  assert property (restart_s2 |-> !restarted && prompt_s2 && running);
+  a_restart_count :
+  assert property (ref_restart |=> ref_count <= 7'd1);
+  a_restart_decision :
+  assert property (ref_restart && !ctl_rx_cmd.abort
+                   |=> sfd_trk_decision.valid && sfd_trk_decision.decision != TERN_MINUS);
   a_sum_found :
   assert property (sum_event |-> !avg_missing);
   a_averages_first :
@@ -94,6 +113,10 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .sfd_ctl_result  (sfd_ctl_result),
     .running         (running),
     .ref_count       (ref_count),
+    .ref_empty       (ref_empty),
+    .ref_restart     (ref_restart),
+    .restart_s2      (restart_s2),
+    .prompt_s2       (prompt_s2),
     .sum_event       (u_avg.event_s1),
     .avg_missing     (avg_missing),
     .avg_ready       (avg_ready)

@@ -26,6 +26,7 @@ module itc_sfd_unit_tb
     logic valid;
     logic hold;
     logic framed;
+    logic seeded;
     sym_t sym;
     logic [LANES-1:0] use_lag;
     logic [LANES-1:0] sym_start;
@@ -36,32 +37,35 @@ module itc_sfd_unit_tb
     sym_t record_sym;
     logic [47:0] record_time;
     logic [15:0] record_mu;
+    logic [31:0] record_rate;
     logic [31:0] record_phase;
     logic [31:0] record_freq;
     logic fp_valid;
     logic [15:0] fp_offset;
     logic [7:0] fp_frac;
     logic acc_done;
+    logic [15:0] acc_count;
     sym_t last_sym;
   } play_word_t;
 
-  play_word_t    memory          [2**DEPTH_LOG2];
-  logic          load_acknowledge;
-  logic          go_acknowledge;
-  logic          stop_acknowledge;
-  logic [DEPTH_LOG2:0] address;
-  int            out_file;
-  sym_t          last_sym;
+  play_word_t                    memory           [2**DEPTH_LOG2];
+  logic                          load_acknowledge;
+  logic                          go_acknowledge;
+  logic                          stop_acknowledge;
+  logic          [ DEPTH_LOG2:0] address;
+  int                            out_file;
+  logic          [ACC_SYM_W-1:0] acc_count;
+  sym_t                          last_sym;
 
-  rx_cfg_t       ctl_rx_cfg;
-  cmd_t          ctl_rx_cmd;
-  acq_stream_t   acq_sfd_stream;
-  trk_sym_t      trk_sfd_sym;
-  fpd_result_t   fpd_sfd_result;
-  cir_status_t   cir_sfd_status;
-  sfd_decision_t sfd_trk_decision;
-  logic          sfd_ctl_match;
-  sfd_result_t   sfd_ctl_result;
+  rx_cfg_t                       ctl_rx_cfg;
+  cmd_t                          ctl_rx_cmd;
+  acq_stream_t                   acq_sfd_stream;
+  trk_sym_t                      trk_sfd_sym;
+  fpd_result_t                   fpd_sfd_result;
+  cir_status_t                   cir_sfd_status;
+  sfd_decision_t                 sfd_trk_decision;
+  logic                          sfd_ctl_match;
+  sfd_result_t                   sfd_ctl_result;
 
   initial begin
     load_acknowledge = 1'b0;
@@ -72,6 +76,7 @@ module itc_sfd_unit_tb
     cycle            = '0;
     out_file         = 0;
     ctl_rx_cmd       = '0;
+    acc_count        = '0;
     last_sym         = '0;
   end
 
@@ -101,12 +106,14 @@ module itc_sfd_unit_tb
       playing          <= 1'b1;
       address          <= '0;
       cycle            <= '0;
+      acc_count        <= '0;
       last_sym         <= '0;
     end else if (playing && !ctl_rx_cmd.start) begin
       address <= address + 1'b1;
       cycle   <= cycle + 1'b1;
-      if (acq_sfd_stream.valid && memory[address[DEPTH_LOG2-1:0]].acc_done) begin
-        last_sym <= memory[address[DEPTH_LOG2-1:0]].last_sym;
+      if (address < length) begin
+        acc_count <= cir_sfd_status.acc_count;
+        last_sym  <= cir_sfd_status.last_sym;
       end
     end
     if (stop_request != stop_acknowledge) begin
@@ -131,6 +138,7 @@ module itc_sfd_unit_tb
       acq_sfd_stream.valid  = word.valid;
       acq_sfd_stream.hold   = word.hold;
       acq_sfd_stream.framed = word.framed;
+      acq_sfd_stream.seeded = word.seeded;
       acq_sfd_stream.sym    = word.sym;
       for (int k = 0; k < LANES; k++) begin
         acq_sfd_stream.lane[k].use_lag   = word.use_lag[k];
@@ -139,18 +147,22 @@ module itc_sfd_unit_tb
         acq_sfd_stream.lane[k].y.i       = word.y_i[k][CORR_W-1:0];
         acq_sfd_stream.lane[k].y.q       = word.y_q[k][CORR_W-1:0];
       end
-      trk_sfd_sym.valid          = word.record_valid;
-      trk_sfd_sym.sym            = word.record_sym;
-      trk_sfd_sym.start_time     = word.record_time[TB_W-1:0];
-      trk_sfd_sym.mu             = word.record_mu;
-      trk_sfd_sym.nco_phase      = word.record_phase;
-      trk_sfd_sym.nco_freq       = word.record_freq;
-      fpd_sfd_result.valid       = word.fp_valid;
-      fpd_sfd_result.fp_offset   = word.fp_offset[OFFSET_W-1:0];
-      fpd_sfd_result.fp_frac     = word.fp_frac[FRAC_W-1:0];
-      cir_sfd_status.acc_done    = word.acc_done;
+      trk_sfd_sym.valid        = word.record_valid;
+      trk_sfd_sym.sym          = word.record_sym;
+      trk_sfd_sym.start_time   = word.record_time[TB_W-1:0];
+      trk_sfd_sym.mu           = word.record_mu;
+      trk_sfd_sym.rate         = word.record_rate;
+      trk_sfd_sym.nco_phase    = word.record_phase;
+      trk_sfd_sym.nco_freq     = word.record_freq;
+      fpd_sfd_result.valid     = word.fp_valid;
+      fpd_sfd_result.fp_offset = word.fp_offset[OFFSET_W-1:0];
+      fpd_sfd_result.fp_frac   = word.fp_frac[FRAC_W-1:0];
+      cir_sfd_status.acc_done  = word.acc_done;
     end
-    cir_sfd_status.last_sym = word.acc_done && live ? word.last_sym : last_sym;
+
+    // the accumulation count and last symbol stay as they were after the last word
+    cir_sfd_status.acc_count = live ? word.acc_count[ACC_SYM_W-1:0] : acc_count;
+    cir_sfd_status.last_sym  = live ? word.last_sym : last_sym;
   end
 
   // recorder
@@ -164,11 +176,13 @@ module itc_sfd_unit_tb
         $fwrite(out_file, "M %0d\n", cycle);
       end
       if (sfd_ctl_result.valid) begin
-        $fwrite(out_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
+        $fwrite(out_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
                 sfd_ctl_result.cir_short, sfd_ctl_result.timestamp, sfd_ctl_result.marker_sym,
                 sfd_ctl_result.marker.sym, sfd_ctl_result.marker.start_time,
-                sfd_ctl_result.marker.mu, sfd_ctl_result.marker.nco_phase,
-                sfd_ctl_result.marker.nco_freq);
+                sfd_ctl_result.marker.mu, sfd_ctl_result.marker.rate,
+                sfd_ctl_result.marker.nco_phase, sfd_ctl_result.marker.nco_freq,
+                sfd_ctl_result.centre_time, sfd_ctl_result.centre_phase,
+                sfd_ctl_result.centre_freq);
       end
     end
   end

@@ -16,7 +16,7 @@ from model.acq import AcqStream
 from model.cir import Accumulation
 from model.fpd import FpdResult
 from model.receive import RxConfig
-from model.sfd import ItcSfd, SfdResult
+from model.sfd import Decision, ItcSfd, SfdResult
 from model.timebase import LANES, TIME_MASK
 from model.trk import SymbolRecord
 
@@ -26,6 +26,15 @@ SYM_MASK = 0xFFFF
 Y_MAX = 127 * 64
 TIMESTAMP_LIMIT = 600
 DECISIONS = {0: 0, 1: 1, 3: -1}
+DECISION_DELAY = 3
+REF_COUNT = 64
+REF_SHIFT = 6
+COUNT_DELAY = 2
+DONE_DELAY = 10
+FIRST_PATH_AFTER_DONE = 100
+RESULT_AFTER_MATCH = 8
+TAIL_CYCLES = 80
+PPM_40_RATE = 171_799
 
 
 @dataclass
@@ -33,6 +42,7 @@ class Stream:
     valid: np.ndarray
     hold: np.ndarray
     framed: np.ndarray
+    seeded: np.ndarray
     sym: np.ndarray
     use_lag: np.ndarray
     sym_start: np.ndarray
@@ -43,31 +53,40 @@ class Stream:
 
 @dataclass
 class Events:
-    """Side inputs by stream cycle: symbol records, the first-path result and acc_done."""
+    """Side inputs by stream cycle: symbol records, the first-path result and the accumulation status."""
 
-    records: dict = field(default_factory=dict)    # cycle -> (sym, time, mu, phase, freq)
+    records: dict = field(default_factory=dict)    # cycle -> (sym, time, mu, rate, phase, freq)
     first_path: tuple | None = None                # (cycle, offset, frac)
     acc_done: tuple | None = None                  # (cycle, last_sym)
+    acc_count: np.ndarray | None = None            # by cycle
+    last_sym: np.ndarray | None = None             # by cycle
+    acc_first: int | None = None                   # first symbol of the final accumulation
 
 
 @dataclass
 class Frame:
     preamble: int                 # framed preamble symbols before the pattern
     after: int = 6                # symbols after the pattern
+    tail: tuple = ()              # values of the symbols after the pattern, all +1 when empty
     amplitude: float = 3000.0
     noise: float = 150.0
     phase: float = 0.7
     rotation: float = 0.0         # carrier drift per symbol, radians
+    rotation_unseeded: float | None = None  # drift per symbol ahead of the seed
     lead_cycles: int = 30
     record_shift: int = 0         # record cycle relative to the symbol start in the stream
     holds: tuple = ()             # (symbol, lane offset of the hold start, cycles)
     start_time: int = (1 << 40) - 5000
     mu_values: tuple = (0,)
-    acc_last: int | None = None   # last accumulated symbol, None for no acc_done
-    acc_cycle: int | None = None
+    rates: tuple = (0,)
+    seed_symbol: int = 0          # seeded from one cycle ahead of this symbol's start
+    acc_first: int | None = None  # first accumulated symbol, 8 ahead of the last when None
+    acc_last: int | None = None   # last accumulated symbol, None for no accumulation
+    acc_restart: int | None = None  # the count drops to 0 and starts again at this symbol
+    acc_cycle: int | None = None  # acc_done cycle, DONE_DELAY after the last count step when None
     fp_offset: int = -3
     fp_frac: int = 0
-    fp_cycle: int | None = None
+    fp_after: int = FIRST_PATH_AFTER_DONE
     body: tuple = ()              # symbols between the preamble and the pattern
     slips: tuple = ()             # (symbol, +1 or -1): an extra lag at slip_tap, or tap N - 1 lost
     slip_tap: int = 0
@@ -81,18 +100,29 @@ def config(length: int, peak_tap: int, pattern: tuple, match_min: int) -> RxConf
     return RxConfig(code=(1,) * length, peak_tap=peak_tap, pattern=pattern, match_min=match_min)
 
 
+def symbol_values(cfg: RxConfig, frame: Frame) -> list[int]:
+    tail = list(frame.tail) if frame.tail else [1] * frame.after
+    return [1] * frame.preamble + list(frame.body) + list(cfg.pattern) + tail
+
+
 def generate(rng, cfg: RxConfig, frame: Frame):
     n_taps = cfg.period
-    symbols = [1] * frame.preamble + list(frame.body) + list(cfg.pattern) + [1] * frame.after
+    symbols = symbol_values(cfg, frame)
+
+    # every record must land inside the stream
+    lead = max(frame.lead_cycles, -frame.record_shift + 2)
     lanes = []
     tap = 0
-    for _ in range(3 * frame.lead_cycles):
+    for _ in range(3 * lead):
         lanes.append([0, 1, 0, tap, SYM_NONE, 0, 0])
         tap = (tap + 1) % n_taps
     starts = []
+    angle = frame.phase
+    unseeded = frame.rotation if frame.rotation_unseeded is None else frame.rotation_unseeded
     for k, value in enumerate(symbols):
         starts.append(len(lanes) // 3)
-        angle = frame.phase + frame.rotation * k
+        if k:
+            angle += unseeded if k <= frame.seed_symbol else frame.rotation
         slip = dict(frame.slips).get(k, 0)
         for t in range(n_taps):
             if slip < 0 and t == n_taps - 1:
@@ -112,37 +142,68 @@ def generate(rng, cfg: RxConfig, frame: Frame):
                           int(np.clip(round(y_q), -Y_MAX, Y_MAX))])
     while len(lanes) % 3:
         lanes.append([1, 1, 0, 0, len(symbols) - 1, 0, 0])
-    cycles = len(lanes) // 3 + 80
+    ends = len(lanes) // 3
+
+    # accumulation steps, acc_done and the first-path result
+    steps = []
+    done = None
+    first = None
+    if frame.acc_last is not None:
+        first = frame.acc_first if frame.acc_first is not None else max(0, frame.acc_last - 7)
+        base = first
+        for k in range(first, frame.acc_last + 1):
+            at = starts[k + 1] + COUNT_DELAY
+            if frame.acc_restart is not None and k == frame.acc_restart:
+                steps.append((starts[k] + COUNT_DELAY + 3, 0, k - 1))
+                base = k
+            steps.append((at, k - base + 1, k))
+        first = base
+        done_cycle = frame.acc_cycle if frame.acc_cycle is not None else steps[-1][0] + DONE_DELAY - COUNT_DELAY
+        done = (done_cycle, frame.acc_last)
+    first_path = None
+    if done is not None:
+        first_path = (done[0] + frame.fp_after, frame.fp_offset, frame.fp_frac)
+    cycles = max(ends, first_path[0] if first_path else 0) + TAIL_CYCLES
     while len(lanes) < 3 * cycles:
         lanes.append([1, 1, 0, 0, len(symbols) - 1, 0, 0])
+
     table = np.array(lanes, dtype=np.int64).reshape(cycles, 3, 7)
-    framed_from = starts[0]
     valid = np.ones(cycles, dtype=np.int64)
     framed = np.zeros(cycles, dtype=np.int64)
-    framed[framed_from:] = 1
+    framed[starts[0]:] = 1
+    seeded = np.zeros(cycles, dtype=np.int64)
+    seed_at = starts[frame.seed_symbol] - 1 if frame.seed_symbol < len(starts) else cycles
+    seeded[seed_at:] = 1
     hold = np.zeros(cycles, dtype=np.int64)
     for symbol, offset, length in frame.holds:
         at = starts[symbol] + offset
         hold[at:at + length] = 1
     sym = table[:, 0, 4].copy()
-    stream = Stream(valid, hold, framed, sym, table[:, :, 1].copy(), table[:, :, 2].copy(),
+    stream = Stream(valid, hold, framed, seeded, sym, table[:, :, 1].copy(), table[:, :, 2].copy(),
                     table[:, :, 3].copy(), table[:, :, 5].copy(), table[:, :, 6].copy())
 
-    events = Events()
+    events = Events(first_path=first_path, acc_done=done, acc_first=first)
+    events.acc_count = np.zeros(cycles, dtype=np.int64)
+    events.last_sym = np.zeros(cycles, dtype=np.int64)
+    for at, count, last in steps:
+        events.acc_count[at:] = count
+        events.last_sym[at:] = last & SYM_MASK
     for k, at in enumerate(starts):
         cycle = at + frame.record_shift
         mu = frame.mu_values[k % len(frame.mu_values)]
+        rate = frame.rates[k % len(frame.rates)]
         time = (frame.start_time + 64 * n_taps * k) % (1 << 40)
         phase = int(rng.integers(0, 1 << 32))
         freq = int(rng.integers(0, 1 << 32))
-        if 0 <= cycle < cycles:
-            events.records[cycle] = (k, time, mu & 0xFFFF, phase, freq)
-    if frame.acc_last is not None:
-        acc_cycle = frame.acc_cycle if frame.acc_cycle is not None else starts[frame.acc_last + 1] + 10
-        events.acc_done = (acc_cycle, frame.acc_last)
-    if frame.fp_cycle is not None:
-        events.first_path = (frame.fp_cycle, frame.fp_offset, frame.fp_frac)
+        assert 0 <= cycle < cycles, f"record of symbol {k} at cycle {cycle} lies outside the stream"
+        events.records[cycle] = (k, time, mu & 0xFFFF, rate & 0xFFFFFFFF, phase, freq)
     return stream, events, starts
+
+
+def move_acc_done(events: Events, cycle: int, frame: Frame) -> None:
+    """acc_done in another cycle, with the first-path result after it."""
+    events.acc_done = (cycle, events.acc_done[1])
+    events.first_path = (cycle + frame.fp_after, frame.fp_offset, frame.fp_frac)
 
 
 def write_hex(stream: Stream, events: Events, path: str) -> None:
@@ -157,6 +218,7 @@ def write_hex(stream: Stream, events: Events, path: str) -> None:
             push(stream.valid[c], 1)
             push(stream.hold[c], 1)
             push(stream.framed[c], 1)
+            push(stream.seeded[c], 1)
             push(stream.sym[c], 16)
             for k in (2, 1, 0):
                 push(stream.use_lag[c, k], 1)
@@ -172,15 +234,16 @@ def write_hex(stream: Stream, events: Events, path: str) -> None:
             push(record[2] if record else 0, 16)
             push(record[3] if record else 0, 32)
             push(record[4] if record else 0, 32)
+            push(record[5] if record else 0, 32)
             first = events.first_path
             hit = first is not None and first[0] == c
             push(hit, 1)
             push(first[1] if hit else 0, 16)
             push(first[2] if hit else 0, 8)
             done = events.acc_done
-            hit = done is not None and done[0] == c
-            push(hit, 1)
-            push(done[1] if hit else 0, 16)
+            push(done is not None and done[0] == c, 1)
+            push(events.acc_count[c], 16)
+            push(events.last_sym[c], 16)
             out.write(f"{word:x}\n")
 
 
@@ -217,7 +280,7 @@ def model_stream(stream: Stream) -> AcqStream:
         valid=stream.valid.astype(bool),
         hold=stream.hold.astype(bool),
         framed=stream.framed.astype(bool),
-        seeded=np.zeros(cycles, dtype=bool),
+        seeded=stream.seeded.astype(bool),
         tag=np.zeros(cycles, dtype=np.int64),
         y_i=stream.y_i.astype(np.int64),
         y_q=stream.y_q.astype(np.int64),
@@ -233,22 +296,87 @@ def model_stream(stream: Stream) -> AcqStream:
 def model_inputs(events: Events):
     """Records, first-path result and accumulation outcome in the model's types."""
     records = [SymbolRecord(sym=sym, cycle=cycle, r=cycle, lane=0, start_time=time & TIME_MASK,
-                            mu=signed(mu, 16), nco_phase=phase, nco_freq=freq)
-               for cycle, (sym, time, mu, phase, freq) in sorted(events.records.items())]
+                            mu=signed(mu, 16), nco_phase=phase, nco_freq=freq, rate=signed(rate, 32))
+               for cycle, (sym, time, mu, rate, phase, freq) in sorted(events.records.items())]
     fpd = None
     if events.first_path is not None:
         cycle, offset, frac = events.first_path
         fpd = FpdResult(cycle=cycle, peak_tap=0, peak_mag=0, noise=0, threshold=0, fp_tap=0, fp_offset=offset,
                         fp_frac=frac, fp_i=(0, 0, 0), fp_q=(0, 0, 0), noise_words=0, searchback_words=0)
-    done_cycle, last_sym = events.acc_done if events.acc_done is not None else (None, 0)
-    accumulation = Accumulation(bank_i=None, bank_q=None, count=0, done_cycle=done_cycle, lock_cycle=None,
-                                last_sym=last_sym, first_sym=None)
+    if events.acc_done is None:
+        accumulation = Accumulation(bank_i=None, bank_q=None, count=0, done_cycle=None, lock_cycle=None,
+                                    last_sym=int(events.last_sym[-1]), first_sym=None)
+    else:
+        done_cycle, last_sym = events.acc_done
+        count = int(events.acc_count[done_cycle])
+        assert (last_sym - events.acc_first + 1) & SYM_MASK == count, "acc_done before the last count step"
+        accumulation = Accumulation(bank_i=None, bank_q=None, count=count, done_cycle=done_cycle,
+                                    lock_cycle=None, last_sym=last_sym, first_sym=events.acc_first)
     return records, fpd, accumulation
 
 
-def expect(cfg: RxConfig, stream: Stream, events: Events) -> SfdResult:
+def expect(cfg: RxConfig, stream: Stream, events: Events, decisions=None) -> SfdResult:
     records, fpd, accumulation = model_inputs(events)
-    return ItcSfd().run(cfg, model_stream(stream), records, fpd, accumulation)
+    return ItcSfd().run(cfg, model_stream(stream), records, fpd, accumulation, decisions)
+
+
+# decisions and match written from the start-of-frame specification, apart from the model
+
+def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True):
+    """(decisions, match symbol, match cycle, cycle of the restart prompt) of one receive."""
+    pattern = list(cfg.pattern)
+    length = len(pattern)
+    s_i = s_q = n = 0
+    sym_seen = False
+    restarted = False
+    restart_cycle = None
+    match_sym = match_cycle = None
+    history: list[int] = []
+    decisions: list[Decision] = []
+    for c in range(len(stream.valid)):
+        if not (stream.valid[c] and stream.framed[c]):
+            continue
+        lanes = [lane for lane in range(LANES)
+                 if stream.tap[c, lane] == cfg.peak_tap and stream.use_lag[c, lane]]
+        starts = stream.sym_start[c].astype(bool)
+        held = bool(stream.hold[c])
+        if lanes and (sym_seen or starts[:lanes[0] + 1].any()):
+            lane = lanes[0]
+            y_i = int(stream.y_i[c, lane])
+            y_q = int(stream.y_q[c, lane])
+            sym = int(stream.sym[c] + np.count_nonzero(starts[1:lane + 1])) & SYM_MASK
+            if restart and stream.seeded[c] and not restarted:
+                restarted = True
+                restart_cycle = c
+                if match_sym is None:
+                    s_i = s_q = n = 0
+            if held:
+                value = 0
+            elif n == 0:
+                value = 1
+            else:
+                z = y_i * s_i + y_q * s_q
+                power = s_i * s_i + s_q * s_q
+                value = 1 if 2 * n * z > power else -1 if 2 * n * z < -power else 0
+            if value and match_sym is None:
+                if n < REF_COUNT:
+                    n += 1
+                else:
+                    s_i -= s_i >> REF_SHIFT
+                    s_q -= s_q >> REF_SHIFT
+                s_i += value * y_i
+                s_q += value * y_q
+            decisions.append(Decision(sym, value, c + DECISION_DELAY, y_i, y_q))
+            if match_sym is None:
+                history.append(value)
+                if len(history) >= length:
+                    window = history[-length:]
+                    if sum(window[m] == pattern[m] for m in range(length)) >= cfg.match_min:
+                        match_sym, match_cycle = sym, c + DECISION_DELAY
+        sym_seen = sym_seen or bool(starts.any())
+        if held and match_sym is None:
+            s_i = s_q = n = 0
+    return decisions, match_sym, match_cycle, restart_cycle
 
 
 class Bench:
@@ -291,16 +419,17 @@ async def start_bench(dut) -> Bench:
     return Bench(dut)
 
 
-def check(dut, cfg, stream, events, seen, starts, expect_short=None, expect_match=True) -> SfdResult:
-    want = expect(cfg, stream, events)
-    decisions, match, result = seen
+def check(dut, cfg, stream, events, seen, starts, expect_short=None, expect_match=True,
+          decisions=None) -> SfdResult:
+    want = expect(cfg, stream, events, decisions)
+    decided, match, result = seen
 
     # decisions after the match use the frozen reference
     model = [(d.cycle, d.sym, d.value) for d in want.decisions + want.after_match]
-    assert decisions == model, (
+    assert decided == model, (
         f"decisions differ: first mismatch "
-        f"{next(((a, b) for a, b in zip(decisions, model) if a != b), None)}, "
-        f"{len(decisions)} seen, {len(model)} expected")
+        f"{next(((a, b) for a, b in zip(decided, model) if a != b), None)}, "
+        f"{len(decided)} seen, {len(model)} expected")
     assert match == want.match_cycle, f"match at {match}, expected {want.match_cycle}"
     if expect_match:
         assert match is not None, "pattern not found"
@@ -308,18 +437,23 @@ def check(dut, cfg, stream, events, seen, starts, expect_short=None, expect_matc
         assert result is None, f"unexpected result {result}"
         return want
     assert result is not None, "no result"
-    cycle, short, stamp, marker_sym, rec_sym, rec_time, rec_mu, rec_phase, rec_freq = result
+    (cycle, short, stamp, marker_sym, rec_sym, rec_time, rec_mu, rec_rate, rec_phase, rec_freq,
+     centre_time, centre_phase, centre_freq) = result
     expected = (want.cycle, int(want.cir_short), want.timestamp, want.marker_sym)
     assert (cycle, short, stamp, marker_sym) == expected, (
         f"result (cycle, cir_short, timestamp, marker_sym) {(cycle, short, stamp, marker_sym)}, "
         f"expected {expected}")
     marker = want.marker
-    seen_record = (rec_sym, rec_time, signed(rec_mu, 16), rec_phase, rec_freq)
-    want_record = (marker.sym, marker.start_time, marker.mu, marker.nco_phase, marker.nco_freq)
+    seen_record = (rec_sym, rec_time, signed(rec_mu, 16), signed(rec_rate, 32), rec_phase, rec_freq)
+    want_record = (marker.sym, marker.start_time, marker.mu, marker.rate, marker.nco_phase, marker.nco_freq)
     assert seen_record == want_record, f"marker record {seen_record}, expected {want_record}"
+    centre = (want.centre.time, want.centre.phase, want.centre.freq)
+    assert (centre_time, centre_phase, centre_freq) == centre, (
+        f"centre (time, phase, freq) {(centre_time, centre_phase, centre_freq)}, expected {centre}")
     if expect_short is not None:
         assert short == expect_short, f"cir_short {short}, the case is built for {expect_short}"
     if not short:
+        assert centre_time != 0 and stamp != 0, "timestamp or centre time left at 0"
         dut._log.info("timestamp %d cycles after the marker start at the correlator output, "
                       "p = %d, L = %d", cycle - starts[marker_sym], cfg.peak_tap, cfg.code_len)
     return want
@@ -340,18 +474,19 @@ async def pattern_receives(dut, records_tracked: bool) -> None:
     rng = np.random.default_rng(seed() + 10)
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=4, pattern=(1, 0, -1, -1), match_min=4)
-    frame = Frame(preamble=30, acc_last=20, fp_cycle=400, fp_offset=-5, fp_frac=-17,
+    frame = Frame(preamble=30, acc_first=6, acc_last=20, fp_offset=-5, fp_frac=-17,
                   mu_values=(0, 127, 128, -129, 32767, -32768),
+                  rates=(PPM_40_RATE, -PPM_40_RATE, 3, -1),
                   record_shift=tracked(cfg) if records_tracked else 0)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
     want = check(dut, cfg, stream, events, seen, starts, expect_short=0)
     assert want.marker_sym == 34
 
-    # a late peak tap: the marker record arrives before the match
+    # a late peak tap: the marker record arrives before the match, extreme rates
     cfg = config(8, peak_tap=63, pattern=(1, -1, 1, -1, -1, 1, -1, 1), match_min=7)
-    frame = Frame(preamble=25, record_shift=tracked(cfg), acc_last=15, fp_cycle=300, fp_offset=30,
-                  fp_frac=63, rotation=0.05)
+    frame = Frame(preamble=25, record_shift=tracked(cfg), acc_last=15, fp_offset=30, fp_frac=63,
+                  rotation=0.05, mu_values=(-8000, 9000, 1), rates=((1 << 31) - 1, -(1 << 31), 12345))
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
     check(dut, cfg, stream, events, seen, starts, expect_short=0)
@@ -375,7 +510,7 @@ async def long_code_latency(dut):
     rng = np.random.default_rng(seed() + 11)
     bench = await start_bench(dut)
     cfg = config(127, peak_tap=1015, pattern=(1, 1, -1, -1), match_min=4)
-    frame = Frame(preamble=6, after=2, acc_last=1, fp_cycle=100, fp_offset=-400,
+    frame = Frame(preamble=6, after=2, acc_first=0, acc_last=1, fp_offset=-400, rates=(-PPM_40_RATE,),
                   record_shift=tracked(cfg), lead_cycles=10)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
@@ -388,9 +523,9 @@ async def long_code_latency(dut):
     latency = result[0] - (starts[marker] + tracked(cfg))
     dut._log.info("L = 127, p = N - 1: result %d cycles after the pattern ends at the "
                   "correlator input", latency)
+    # the match 3 cycles after the last pattern prompt leaves the correlator, the result 8 after the match
     n_taps = cfg.period
-    _, delay = acq.line_delay(cfg.code_len)
-    bound = max(4, (cfg.peak_tap + 2 - n_taps) // 3 + delay + 16)
+    bound = (cfg.peak_tap + 2 - n_taps) // 3 + acq.latency(cfg.code_len) + DECISION_DELAY + RESULT_AFTER_MATCH
     assert latency <= bound, f"timestamp {latency} cycles after the marker record, bound {bound}"
     assert latency <= TIMESTAMP_LIMIT
 
@@ -402,8 +537,7 @@ async def short_receives(dut, records_tracked: bool) -> None:
 
     # first pattern symbol is 20: last accumulated 20 is short, 19 is not
     for last, short in ((20, 1), (19, 0), (None, 1)):
-        frame = Frame(preamble=20, acc_last=last, fp_cycle=200,
-                      record_shift=tracked(cfg) if records_tracked else 0)
+        frame = Frame(preamble=20, acc_last=last, record_shift=tracked(cfg) if records_tracked else 0)
         stream, events, starts = generate(rng, cfg, frame)
         seen = await bench.receive(cfg, stream, events)
         check(dut, cfg, stream, events, seen, starts, expect_short=short)
@@ -425,11 +559,11 @@ async def match_cycle_receive(dut, records_tracked: bool) -> None:
     rng = np.random.default_rng(seed() + 12 + 99)
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=10, pattern=(1, -1, -1, -1), match_min=4)
-    frame = Frame(preamble=20, acc_last=19, fp_cycle=200, record_shift=tracked(cfg) if records_tracked else 0)
+    frame = Frame(preamble=20, acc_last=19, record_shift=tracked(cfg) if records_tracked else 0)
     stream, events, starts = generate(rng, cfg, frame)
     _, _, match_cycle = ItcSfd().decide(cfg, model_stream(stream))
     assert match_cycle is not None, "the model finds no match in the case"
-    events.acc_done = (match_cycle, 19)
+    move_acc_done(events, match_cycle, frame)
     seen = await bench.receive(cfg, stream, events)
     check(dut, cfg, stream, events, seen, starts, expect_short=1)
 
@@ -451,8 +585,8 @@ async def gain_step_receive(dut, records_tracked: bool) -> None:
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=20, pattern=(1, -1, 1, 0, -1, -1), match_min=5)
     frame = Frame(preamble=90, amplitude=900, noise=300, holds=((3, 2, 4), (40, 10, 8), (70, 6, 1)),
-                  acc_last=80, fp_cycle=1000, rotation=0.02,
-                  record_shift=tracked(cfg) if records_tracked else 0)
+                  acc_first=36, acc_restart=42, acc_last=80, rotation=0.02, rates=(-PPM_40_RATE, 7),
+                  mu_values=(100, -300, 2000), record_shift=tracked(cfg) if records_tracked else 0)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
     want = check(dut, cfg, stream, events, seen, starts, expect_match=False)
@@ -462,7 +596,7 @@ async def gain_step_receive(dut, records_tracked: bool) -> None:
 
 @cocotb.test()
 async def gain_steps_and_noise(dut):
-    """Held cycles clear the reference; noisy prompts and a soft match with one error."""
+    """Held cycles clear the reference and the accumulation restarts; noisy prompts, a soft match."""
     await gain_step_receive(dut, records_tracked=False)
 
 
@@ -478,7 +612,7 @@ async def prompt_repeated(dut):
     rng = np.random.default_rng(seed() + 14)
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=20, pattern=(1, -1, 1, -1), match_min=4)
-    frame = Frame(preamble=20, acc_last=10, fp_cycle=400, record_shift=tracked(cfg),
+    frame = Frame(preamble=20, acc_last=10, record_shift=tracked(cfg),
                   slips=((5, 1), (12, 1), (21, 1)), slip_tap=20)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
@@ -491,7 +625,7 @@ async def prompt_lost(dut):
     rng = np.random.default_rng(seed() + 15)
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=63, pattern=(1, -1, 1, -1), match_min=4)
-    frame = Frame(preamble=20, acc_last=10, fp_cycle=400, record_shift=tracked(cfg), slips=((7, -1),))
+    frame = Frame(preamble=20, acc_last=10, record_shift=tracked(cfg), slips=((7, -1),))
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
     want = check(dut, cfg, stream, events, seen, starts, expect_short=0)
@@ -506,7 +640,7 @@ async def decisions_without_match(dut):
     cfg = config(8, peak_tap=7, pattern=(1, -1, 1, -1), match_min=5)
     body = tuple(int(v) for v in rng.choice([1, -1, 0], size=160, p=[0.45, 0.45, 0.1]))
     frame = Frame(preamble=8, body=body, amplitude=2500, noise=350, rotation=0.004,
-                  holds=((60, 3, 2), (120, 20, 3)), record_shift=tracked(cfg), acc_last=4, fp_cycle=300)
+                  holds=((60, 3, 2), (120, 20, 3)), record_shift=tracked(cfg), acc_last=4)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
     want = check(dut, cfg, stream, events, seen, starts, expect_match=False)
@@ -517,7 +651,68 @@ async def decisions_without_match(dut):
     cfg = config(31, peak_tap=40, pattern=(1, 1, -1, -1), match_min=5)
     body = tuple(int(v) for v in rng.choice([1, -1], size=100))
     frame = Frame(preamble=4, body=body, amplitude=8000, noise=60, phase=2.2, rotation=-0.003,
-                  record_shift=tracked(cfg), acc_last=2, fp_cycle=300)
+                  record_shift=tracked(cfg), acc_last=2)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
     check(dut, cfg, stream, events, seen, starts, expect_match=False)
+
+
+# seeded restart of the reference
+
+SEED_CFG = dict(length=8, peak_tap=29, pattern=(1, -1, 1, 1, -1, -1, 1, -1), match_min=8)
+SEED_SYMBOL = 14
+SEED_ROTATION = 2.04
+SEED_KINDS = ("restart", "held restart", "seed after the match", "restart again")
+
+
+def seeded_frames(rng):
+    """(cfg, frame, stream, events, starts) of the seeded receives, played back to back."""
+    cfg = config(**SEED_CFG)
+    receives = []
+
+    # about 117 degrees per symbol ahead of the seed, as at 40 ppm and L = 127
+    frame = Frame(preamble=40, seed_symbol=SEED_SYMBOL, rotation_unseeded=SEED_ROTATION, rotation=0.01,
+                  acc_first=SEED_SYMBOL, acc_last=30, tail=(1, -1, -1, 1, -1, 1), record_shift=tracked(cfg),
+                  rates=(PPM_40_RATE,), mu_values=(40, -40, 900))
+    receives.append((cfg, frame, *generate(rng, cfg, frame)))
+
+    # the restart prompt in a held cycle
+    stream, events, starts = generate(rng, cfg, frame)
+    _, _, _, restart_cycle = specified_decisions(cfg, stream)
+    stream.hold[restart_cycle] = 1
+    receives.append((cfg, frame, stream, events, starts))
+
+    # a seed after the match leaves the frozen reference
+    frame = Frame(preamble=30, seed_symbol=30 + len(cfg.pattern) + 2, rotation=0.03, acc_first=8, acc_last=24,
+                  tail=(1, -1, -1, 1, -1, 1), record_shift=tracked(cfg))
+    receives.append((cfg, frame, *generate(rng, cfg, frame)))
+
+    # the first receive again: the restart flag of the earlier receives must not carry over
+    receives.append(receives[0])
+    return receives
+
+
+@cocotb.test()
+async def seeded_restart(dut):
+    """The first seeded prompt clears the reference before its decision, unless the match came first."""
+    rng = np.random.default_rng(seed() + 17)
+    bench = await start_bench(dut)
+    receives = seeded_frames(rng)
+    assert len(receives) == len(SEED_KINDS)
+    for index, (cfg, frame, stream, events, starts) in enumerate(receives):
+        dut._log.info("seeded receive: %s", SEED_KINDS[index])
+        decisions, match_sym, match_cycle, restart_cycle = specified_decisions(cfg, stream)
+        without, *_ = specified_decisions(cfg, stream, restart=False)
+        seen = await bench.receive(cfg, stream, events)
+        want = check(dut, cfg, stream, events, seen, starts, expect_short=0,
+                     decisions=(decisions, match_sym, match_cycle))
+        restart = next(d for d in decisions if d.cycle == restart_cycle + DECISION_DELAY)
+        held = bool(stream.hold[restart_cycle])
+        if index in (0, len(SEED_KINDS) - 1):
+            assert restart_cycle + DECISION_DELAY < match_cycle and restart.value == 1 and not held
+            assert [d.value for d in decisions] != [d.value for d in without], "the restart changes nothing"
+        elif index == 1:
+            assert restart_cycle + DECISION_DELAY < match_cycle and restart.value == 0 and held
+        elif index == 2:
+            assert restart_cycle + DECISION_DELAY > match_cycle
+            assert any(d.value == -1 for d in want.after_match), "the case does not test the frozen reference"

@@ -2,8 +2,10 @@
 
 from __future__ import annotations
 
+import sys
 from pathlib import Path
 
+import numpy as np
 import pytest
 
 from unit.unit_runner import UnitBench
@@ -20,19 +22,7 @@ BENCH = UnitBench(
 )
 
 # cases that the model or the RTL fails, each with its reason
-STALE_BENCH = ("the testbench still drives the sfd interface of the framing-only receiver (no rate, no "
-               "accumulation count steps, records at tap 0), so the model adapter reads an empty field")
-KNOWN: dict[str, str] = {
-    "long_code_latency": STALE_BENCH,
-    "preamble_and_pattern": STALE_BENCH,
-    "preamble_and_pattern_tracked": STALE_BENCH,
-    "cir_short_rule": STALE_BENCH,
-    "cir_short_rule_tracked": STALE_BENCH,
-    "gain_steps_and_noise": STALE_BENCH,
-    "gain_steps_and_noise_tracked": STALE_BENCH,
-    "prompt_repeated": STALE_BENCH,
-    "prompt_lost": STALE_BENCH,
-}
+KNOWN: dict[str, str] = {}
 
 
 @pytest.fixture(scope="module")
@@ -43,3 +33,17 @@ def simulator():
 @pytest.mark.parametrize("case", BENCH.selected(KNOWN))
 def test_sfd_unit(simulator, case):
     BENCH.run(simulator, case)
+
+
+def test_model_seeded_restart():
+    """The model's decisions of the seeded receives against those written from the specification."""
+    sys.path.insert(0, str(BENCH.here))
+    import sfd_cases
+    from model.sfd import ItcSfd
+
+    rng = np.random.default_rng(int(sfd_cases.seed()) + 17)
+    for cfg, _, stream, _, _ in sfd_cases.seeded_frames(rng):
+        decisions, match_sym, match_cycle, _ = sfd_cases.specified_decisions(cfg, stream)
+        model, model_sym, model_cycle = ItcSfd().decide(cfg, sfd_cases.model_stream(stream))
+        assert [(d.cycle, d.sym, d.value) for d in model] == [(d.cycle, d.sym, d.value) for d in decisions]
+        assert (model_sym, model_cycle) == (match_sym, match_cycle)
