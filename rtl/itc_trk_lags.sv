@@ -64,6 +64,7 @@ module itc_trk_lags
   logic              marker_valid;
   sym_t              marker_sym;
   sym_t              since_marker;
+  logic              sequence_ended;
   logic              frozen;
   logic              decision_nonzero;
   logic              paired;
@@ -193,7 +194,19 @@ module itc_trk_lags
   end
 
   assign since_marker = sfd_trk_decision.sym - marker_sym;
-  assign frozen = marker_valid && !since_marker[SYM_W-1] && since_marker >= sym_t'(sts_blocks);
+  assign frozen = marker_valid
+      && (sequence_ended || (!since_marker[SYM_W-1] && since_marker >= sym_t'(sts_blocks)));
+
+  // sticky, so that a payload of more than 2^15 symbols never reopens the loops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_ended <= 1'b0;
+    end else if (clear) begin
+      sequence_ended <= 1'b0;
+    end else if (sfd_trk_decision.valid && frozen) begin
+      sequence_ended <= 1'b1;
+    end
+  end
 
   // weights from the decisions
   assign decision_nonzero = sfd_trk_decision.decision != TERN_ZERO;

@@ -8,6 +8,7 @@ from dataclasses import dataclass, field, fields
 import numpy as np
 
 from . import acq as acq_unit
+from . import sts
 from .acq import ItcAcq
 from .cir import ItcCir
 from .fpd import ItcFpd
@@ -316,22 +317,25 @@ class ReceiveChain:
     def run(self, cfg: RxConfig, ports: PortStream, start: int, frame: int = 1, settle_cycles: int = 8,
             abort_cycle: int | None = None, listen: ListenPhase | None = None,
             end_limit: int | None = None, detection=None, sts_blocks: int = 0, sts_cfg=None, pay_cfg=None,
-            key: int = 0, counter: int = 0) -> ReceiveOutcome:
+            key: int = 0, counter: int = 0, sts_codes=None) -> ReceiveOutcome:
         """One receive whose start pulse is in clock cycle `start` (samples of port row start - 1 first).
 
         abort_cycle is the cycle in which an abort command is judged (the receive ends there). detection,
         when given, replaces the search (search_receptions gives it for a batch without the gain loop).
-        sts_blocks is K of STS_CFG, which ends the loop updates K symbols after the marker. With sts_cfg
+        sts_blocks is K of STS_CFG, which ends the loop updates K symbols after the marker. The loops
+        despread the blocks with the codes of key and counter, or with sts_codes when given. With sts_cfg
         (sts.StsConfig) or pay_cfg (tx.PayConfig) the sequence and payload models run on the chain's units
         and leave their outcomes in units["sts"] and units["payload"].
         """
         if sts_cfg is not None:
             sts_blocks = int(sts_cfg.blocks)
+        if sts_codes is None and sts_blocks and cfg.code_len >= sts.MIN_LENGTH:
+            sts_codes = sts.frame_codes(key, counter, sts_blocks, cfg.code_len)
         limit = ports.cycles + 1 if end_limit is None else min(end_limit, ports.cycles + 1)
         lock_cycle = None
         for _ in range(LOCK_ITERATIONS):
             units = self._chain(cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection,
-                                sts_blocks)
+                                sts_blocks, sts_codes)
             new_lock = units["accumulation"].lock_cycle if units.get("accumulation") else None
             # lock freezes only the gain and the DC estimate
             if new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift):
@@ -339,8 +343,6 @@ class ReceiveChain:
             lock_cycle = new_lock
         units["start"] = start
         if sts_cfg is not None and sts_blocks:
-            from . import sts
-
             units["sts"] = sts.receive_sequence(cfg, sts_cfg, units, key, counter)
         if pay_cfg is not None:
             from . import dem
@@ -349,7 +351,7 @@ class ReceiveChain:
         return self._sequence(cfg, ports, start, frame, abort_cycle, units)
 
     def _chain(self, cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection=None,
-               sts_blocks: int = 0) -> dict:
+               sts_blocks: int = 0, sts_codes=None) -> dict:
         units: dict = {}
         rxin = self.rxin.run(cfg, ports, start, limit, lock_cycle, settle_cycles)
         units["rxin"] = rxin
@@ -368,7 +370,7 @@ class ReceiveChain:
 
         if loops_on(cfg):
             trk, framing = self.trk.track(cfg, rxin, start, detection.cycle, detection.peak_time, offset,
-                                          sts_blocks)
+                                          sts_blocks, sts_codes)
             units["trk"] = trk
             correlation = None
             units["seeded_cycle"] = framing.seeded_cycle
@@ -391,6 +393,13 @@ class ReceiveChain:
         units["fpd"] = fpd
         units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
         if loops_on(cfg):
+            marker = units["sfd"].marker_sym
+            if sts_codes and marker is not None:
+                # the prompts of the blocks are despread with the block codes
+                lanes = sts.sequence_lanes(cfg, acq, trk, marker, list(sts_codes)[:sts_blocks])
+                acq.y_i = np.where(lanes.sts, lanes.y_i, acq.y_i)
+                acq.y_q = np.where(lanes.sts, lanes.y_q, acq.y_q)
+                units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
             check_decisions(framing, units["sfd"], rxin.gap_cycle)
         return units
 

@@ -72,9 +72,15 @@ class Decider:
         self.decisions: list[Decision] = []
         self.match_sym: int | None = None
         self.match_cycle: int | None = None
+        self.seed_seen = False
 
-    def prompt(self, y_i: int, y_q: int, held: bool, sym: int, cycle: int) -> Decision:
+    def prompt(self, y_i: int, y_q: int, held: bool, sym: int, cycle: int, seeded: bool = False) -> Decision:
         """The prompt lane of one symbol; cycle is the clock cycle of its decision."""
+        # the reference restarts at the first seeded prompt
+        if seeded and not self.seed_seen:
+            self.seed_seen = True
+            self.held()
+
         if held:
             value = 0
         elif self.n == 0:
@@ -180,7 +186,7 @@ class ItcSfd:
             if lanes.size:
                 lane = int(lanes[0])
                 decider.prompt(int(acq.y_i[row, lane]), int(acq.y_q[row, lane]), bool(held[row]),
-                               int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY)
+                               int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY, bool(acq.seeded[row]))
             if held[row]:
                 decider.held()
         return decider.decisions, decider.match_sym, decider.match_cycle

@@ -191,11 +191,10 @@ class SequenceLanes:
     codes: list
 
 
-def sequence_lanes(cfg, blocks: int, acq, trk, marker_sym: int, key: int, counter: int) -> SequenceLanes:
+def sequence_lanes(cfg, acq, trk, marker_sym: int, codes) -> SequenceLanes:
     """The lanes that the correlator despreads with the block codes, for the chain to splice into its stream."""
     length = int(cfg.code_len)
-    codes = frame_codes(key, counter, blocks, length)
-    spans = block_lanes(cfg, acq, marker_sym, blocks)
+    spans = block_lanes(cfg, acq, marker_sym, len(codes))
     x_i = trk.i.reshape(-1)
     x_q = trk.q.reshape(-1)
     span = acq_unit.CHIP_SAMPLES * (length - 1)
@@ -208,8 +207,9 @@ def sequence_lanes(cfg, blocks: int, acq, trk, marker_sym: int, key: int, counte
     for block, (begin, end) in enumerate(spans):
         if end + span > x_i.size:
             break
-        y_i[begin:end] = acq_unit.correlate(codes[block], x_i[begin:end + span])
-        y_q[begin:end] = acq_unit.correlate(codes[block], x_q[begin:end + span])
+        chips = np.asarray(codes[block], dtype=np.int64)
+        y_i[begin:end] = acq_unit.correlate(chips, x_i[begin:end + span])
+        y_q[begin:end] = acq_unit.correlate(chips, x_q[begin:end + span])
         flags[begin:end] = True
         if block == 0:
             first[begin:end] = True
@@ -229,7 +229,8 @@ def receive_sequence(cfg, sts_cfg: StsConfig, units: dict, key: int, counter: in
     if blocks == 0 or sfd is None or sfd.marker_sym is None or acq is None:
         return None
     period = 8 * int(cfg.code_len)
-    lanes = sequence_lanes(cfg, blocks, acq, trk, int(sfd.marker_sym), key, counter)
+    codes = frame_codes(key, counter, blocks, int(cfg.code_len))
+    lanes = sequence_lanes(cfg, acq, trk, int(sfd.marker_sym), codes)
     tap = acq.tap.reshape(-1)
     use = (acq.use_lag & acq.valid[:, None]).reshape(-1)
     keep = lanes.sts.reshape(-1) & use & (tap < period)

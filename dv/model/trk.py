@@ -275,12 +275,13 @@ class ItcTrk:
         return self.output_cycle(start, rise_r)
 
     def track(self, cfg, rxin, start: int, detect_cycle: int, peak_time: int, acq_offset: int,
-              sts_blocks: int = 0) -> tuple[TrkStream, Framing]:
+              sts_blocks: int = 0, sts_codes=None) -> tuple[TrkStream, Framing]:
         """Closed-loop run from a detection: resampled stream, framing, records, decisions and updates.
 
-        rxin is steered in place with the carrier loop's words.
+        rxin is steered in place with the carrier loop's words. sts_codes are the chips of the sequence
+        blocks, which the correlator uses for the lags of symbols marker to marker + K - 1.
         """
-        tracker = Tracker(self, cfg, rxin, start, detect_cycle, peak_time, acq_offset, sts_blocks)
+        tracker = Tracker(self, cfg, rxin, start, detect_cycle, peak_time, acq_offset, sts_blocks, sts_codes)
         tracker.run()
         self.framing = tracker.framing
         return tracker.stream, tracker.framing
@@ -306,7 +307,7 @@ class Tracker:
     """
 
     def __init__(self, unit: ItcTrk, cfg, rxin, start: int, detect_cycle: int, peak_time: int,
-                 acq_offset: int, sts_blocks: int):
+                 acq_offset: int, sts_blocks: int, sts_codes=None):
         self.unit = unit
         self.cfg = cfg
         self.rxin = rxin
@@ -317,6 +318,7 @@ class Tracker:
         self.period = 8 * self.length
         self.peak_tap = int(cfg.peak_tap)
         self.chips = _chips(cfg)
+        self.block_chips = [np.asarray(code, dtype=np.int64) for code in (sts_codes or [])][:self.sts_blocks]
         self.cycles = rxin.cycles
         self.samples = LANES * self.cycles
 
@@ -368,6 +370,7 @@ class Tracker:
         self.seed_row_min: int | None = None
         self.seed_row: int | None = None
         self.decider = Decider(cfg)
+        self.sequence_ended = False
         self.prompt_rows: list[int] = []
 
     # front end
@@ -515,13 +518,26 @@ class Tracker:
             tap -= 1
         return tap % self.period
 
-    def _correlate(self, sample: int) -> tuple[int, int]:
+    def _correlate(self, sample: int, chips: np.ndarray | None = None) -> tuple[int, int]:
+        chips = self.chips if chips is None else chips
         span = sample + 8 * np.arange(self.length)
         # up to the next update sample nothing pending can change, so run ahead in one piece
         self._advance(max(int(span[-1]) + 1, self.update_sample))
         if self.filtered <= int(span[-1]):
             self._filter_to(self.done)
-        return int(self.chips @ self.out_i[span]), int(self.chips @ self.out_q[span])
+        return int(chips @ self.out_i[span]), int(chips @ self.out_q[span])
+
+    def _code_of(self, symbol: int) -> np.ndarray:
+        """Chips that despread the lags around the prompt of a symbol.
+
+        The prompt of symbol marker + b lies in block b on either side of s0, and s0 lies about N/2 lags
+        from p, so the early and late lags share that block.
+        """
+        if self.block_chips and self.decider.match_sym is not None:
+            block = (symbol - self.decider.match_sym - 1) & SYM_MASK
+            if block < len(self.block_chips):
+                return self.block_chips[block]
+        return self.chips
 
     # loops
 
@@ -558,10 +574,12 @@ class Tracker:
             while held_index < len(held_rows) and held_rows[held_index] < row:
                 self.decider.held()
                 held_index += 1
-            y_p = self._correlate(prompt)
+            chips = self._code_of(symbol)
+            y_p = self._correlate(prompt, chips)
             held = bool(self.acq_hold[row])
             decision_cycle = self.acq_offset + row + DECISION_DELAY
-            decision = self.decider.prompt(y_p[0], y_p[1], held, symbol & SYM_MASK, decision_cycle)
+            seeded = not self.decider.seed_seen and self._seeded_row(row)
+            decision = self.decider.prompt(y_p[0], y_p[1], held, symbol & SYM_MASK, decision_cycle, seeded)
             if held_index < len(held_rows) and held_rows[held_index] == row:
                 self.decider.held()
                 held_index += 1
@@ -573,13 +591,13 @@ class Tracker:
 
             # lags and loop updates
             early, late = self._neighbours(prompt)
-            skip = False
-            if self.decider.match_sym is not None:
+            # the first symbol past the sequence stops the loops for the rest of the receive
+            if self.decider.match_sym is not None and not self.sequence_ended:
                 marker = (self.decider.match_sym + 1) & SYM_MASK
                 distance = (symbol - marker) & SYM_MASK
-                skip = distance < (1 << 15) and distance >= self.sts_blocks
-            if not skip:
-                self._loops(symbol, prompt, y_p, early, late, decision, previous, decision_cycle)
+                self.sequence_ended = self.sts_blocks <= distance < (1 << 15)
+            if not self.sequence_ended:
+                self._loops(symbol, prompt, y_p, early, late, decision, previous, decision_cycle, chips)
             previous = (symbol, row, y_p, decision.value)
             if self.decider.match_sym is not None and not match_seen:
                 match_seen = True
@@ -616,7 +634,7 @@ class Tracker:
             late = None
         return early, late
 
-    def _loops(self, symbol, prompt, y_p, early, late, decision, previous, decision_cycle) -> None:
+    def _loops(self, symbol, prompt, y_p, early, late, decision, previous, decision_cycle, chips) -> None:
         cfg = self.cfg
         carrier_shift = int(cfg.carrier_shift)
         prop_shift = int(cfg.dll_prop_shift)
@@ -657,8 +675,8 @@ class Tracker:
         if (prop_shift or rate_shift) and early is not None and late is not None and decision.value:
             rows = (early // LANES, prompt // LANES, late // LANES)
             if all(self._seeded_row(row) for row in rows):
-                y_e = self._correlate(early)
-                y_l = self._correlate(late)
+                y_e = self._correlate(early, chips)
+                y_l = self._correlate(late, chips)
                 error = (y_l[0] - y_e[0]) * y_p[0] + (y_l[1] - y_e[1]) * y_p[1]
                 bits = (abs(y_p[0]) | abs(y_p[1])).bit_length()
                 if bits:

@@ -7,15 +7,15 @@ import zlib
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ClockCycles
 
-from itc_env import run, status_mask
+from itc_env import run, status_mask, time_difference
 from model import coding, dem, sts, tx
-from model.timebase import TIME_MASK
+from model.timebase import TB_STEP, TIME_MASK
 from test_rx import each
 from test_sts import (
     ANTENNAS,
+    BOOT_TIME,
     CODE_16,
     CODE_31,
     KEY,
@@ -27,6 +27,7 @@ from test_sts import (
     expect,
     link_of,
     model_air,
+    PLAYER_LEAD_CYCLES,
     player_start,
     receive_frame_of,
     report,
@@ -240,6 +241,41 @@ async def payload_after_k64_at_40ppm(dut):
 
 
 @cocotb.test()
+async def sequence_and_payload_across_wrap(dut):
+    """+40 ppm with the loops on, K = 4 sequence blocks and a payload in one frame, with the timebase wrapping
+    inside the sequence: CIR1, the groups and the payload bit-exact on all four instances."""
+    cfg = rx_config(code=CODE_16, peak_tap=90, **TRACKING)
+    rng = np.random.default_rng(73)
+    data = payload_of(rng, 24)
+    blocks = 4
+    symbol, gap = receive_layout(cfg, 2, blocks=blocks, margin_ns=6)
+    pay = tx.PayConfig(sym_ns=symbol, burst=2, bytes=24, burst_code=0b10, gap_ns=gap)
+    config = tx.TxConfig(code=CODE_16, preamble_symbols=40, pattern=PATTERN,
+                         sts=sts.StsConfig(blocks, **STS_DEFAULT), key=KEY, counter=5, pay=pay, payload=data)
+    link = link_of(snr_db=15.0, seed=74, clock_offset_ppm=40.0)
+    air = model_air(config, 0)
+
+    # wrap two blocks after the marker, on the grid of the timebase
+    pilot = receive_frame_of(cfg, air, link, BOOT_TIME)
+    wrap_cycle = (time_difference(pilot.marker_tx, BOOT_TIME) + 2 * 64 * cfg.period) // TB_STEP
+    player_time = ((1 << 40) - TB_STEP * wrap_cycle) & TIME_MASK
+    tb = await boot(dut, start_time=(player_time - TB_STEP * 30000) & TIME_MASK)
+    sts_cfgs = [sts.StsConfig(blocks, **STS_DEFAULT)] * ANTENNAS
+    await each(tb.antennas, lambda antenna: configure(antenna, cfg, sts_cfgs[0], KEY, 0, 5, pay))
+    await tb.cycles(time_difference(player_time, tb.time) // TB_STEP - PLAYER_LEAD_CYCLES)
+
+    frame = receive_frame_of(cfg, air, link, player_time)
+    expectations = expect(frame, sts_cfgs, [KEY] * ANTENNAS, [5] * ANTENNAS, [pay] * ANTENNAS)
+    times = frame.ports[0].tb
+    wrap_row = int(np.flatnonzero(times[1:] < times[:-1])[0]) + 1
+    for item in expectations:
+        assert item.payload.crc_ok and item.payload.data == data, "the model does not decode the payload"
+        assert item.outcome.match_cycle < wrap_row < item.sequence.done_cycle, "the wrap is not inside the sequence"
+    await run_receive(tb, frame, expectations)
+    report(await check_all(tb, frame, expectations))
+
+
+@cocotb.test()
 async def short_half_symbol_refused(dut):
     """R9: a receive whose half-symbol is shorter than 8 (B - 1) + W ns plus the decoder allowance, or whose
     channel window is empty, or whose gap does not clear the sequence and the first-path budget, is refused."""
@@ -291,11 +327,12 @@ def test_crc_failure_keeps_groups():
     run_case("crc_failure_keeps_groups")
 
 
-@pytest.mark.xfail(reason="with the loops running through the sequence, CIR bank 1 differs from the model, whose "
-                          "receive chain does not yet feed the loops the lags despread with the block codes",
-                   strict=False)
 def test_payload_after_k64_at_40ppm():
     run_case("payload_after_k64_at_40ppm")
+
+
+def test_sequence_and_payload_across_wrap():
+    run_case("sequence_and_payload_across_wrap")
 
 
 def test_short_half_symbol_refused():
