@@ -183,8 +183,10 @@ The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as nam
      - STS_CFG[6:0], [15:8], [31:16]
    * - rx_cfg.pay, tx_cfg.pay: sym_ns, burst, bytes
      - PAY_CFG0[11:0], [16:12], [23:17]
-   * - rx_cfg.pay, tx_cfg.pay: burst_code, gap_ns
-     - PAY_CFG1[15:0], [31:16]
+   * - rx_cfg.pay, tx_cfg.pay: burst_code
+     - PAY_CFG1[15:0]
+   * - rx_cfg.pay, tx_cfg.pay: gap_ns (20 bits)
+     - {PAY_CFG0[27:24], PAY_CFG1[31:16]}
    * - led_cfg.last_index, last_phase
      - N − 1 and (N − 1)·tstep from LED_CFG0, computed by itc_ctl_check
 
@@ -231,4 +233,4 @@ With ITC_ASAP7_MACROS defined, a RAM of more than 4,096 bits is built from ASAP7
 Assertions
 ----------
 
-itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, and a high-water mark that only grows between clears.
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, and a high-water mark that only grows between clears.

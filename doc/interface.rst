@@ -279,10 +279,10 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [6:0] sequence blocks K (0 to 64), 0 for a frame without sequence; [15:8] first-path tolerance in taps; [31:16] sequence peak-to-noise floor
    * - 0x0144
      - PAY_CFG0
-     - [11:0] payload symbol length in ns, 0 for a frame without payload; [16:12] burst length B (1 to 16); [23:17] payload bytes (0 to 127)
+     - [11:0] payload symbol length in ns, 0 for a frame without payload; [16:12] burst length B (1 to 16); [23:17] payload bytes (0 to 127); [27:24] bits 19:16 of the payload gap
    * - 0x0148
      - PAY_CFG1
-     - [15:0] burst code, bit b set for a −1 pulse; [31:16] gap from the ranging marker to the first payload symbol in ns
+     - [15:0] burst code, bit b set for a −1 pulse; [31:16] bits 15:0 of the payload gap, the time from the ranging marker to the first payload symbol in ns
    * - 0x0150
      - LED_CFG0
      - [9:0] Ts in ns (20 to 1,000); [14:10] tstep in ns (1 to 20); [22:16] Tw in ns (4 to 100); [29:24] PG (1 to 63)

@@ -239,7 +239,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - listen
      - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
 
-A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
+A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 
 .. list-table::
    :header-rows: 1

@@ -3,7 +3,7 @@ Transmit ports
 
 A transmit sends one frame of ternary pulses on tx_pulse_pos and tx_pulse_neg. The frame is npre preamble symbols (CODE_CFG[19:8]) of the code in the CODE window, followed by the M start-of-frame symbols of SFD_PATTERN, each of which is the code multiplied by its pattern value. Chips are 8 ns apart, so a symbol of L chips lasts 8·L ns. A chip of value 0 sends no pulse. The ranging marker is the start of the first symbol after the pattern.
 
-From the marker on, the frame carries K sequence blocks (STS_CFG[6:0]) of L chips of ±1 each with the same chip timing, drawn from AES-128 in counter mode under the key of the KEY window from the transmit starting counter (the sequence section gives the chips). When PAY_CFG0 gives a symbol length T ≠ 0, the payload follows at G = PAY_CFG1[31:16] ns after the marker: the PAY_CFG0 byte count n of TX_BUF, their CRC-32 and six tail bits, convolutionally encoded, one burst-position BPSK symbol of T ns per input bit. The burst of B pulses (PAY_CFG0[16:12]) 8 ns apart starts at the beginning of the half that the first coded bit selects, and PAY_CFG1[15:0] gives its polarities, inverted when the second coded bit is 1. The transmitter section gives the exact times, bit order and CRC. A layout must satisfy B ≥ 1, ⌊T/2⌋ ≥ 8·B and G ≥ 8·K·L. TX_BUF is read during the transmit and must not be written from the start until TX_DONE.
+From the marker on, the frame carries K sequence blocks (STS_CFG[6:0]) of L chips of ±1 each with the same chip timing, drawn from AES-128 in counter mode under the key of the KEY window from the transmit starting counter (the sequence section gives the chips). When PAY_CFG0 gives a symbol length T ≠ 0, the payload follows at G = PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16] ns after the marker: the PAY_CFG0 byte count n of TX_BUF, their CRC-32 and six tail bits, convolutionally encoded, one burst-position BPSK symbol of T ns per input bit. The burst of B pulses (PAY_CFG0[16:12]) 8 ns apart starts at the beginning of the half that the first coded bit selects, and PAY_CFG1[15:0] gives its polarities, inverted when the second coded bit is 1. The transmitter section gives the exact times, bit order and CRC. A layout must satisfy B ≥ 1, ⌊T/2⌋ ≥ 8·B and G ≥ 8·K·L. TX_BUF is read during the transmit and must not be written from the start until TX_DONE.
 
 .. list-table::
    :header-rows: 1

@@ -68,7 +68,7 @@ package itc_ctl_pkg;
       32'h00FF_FFFF,
       32'h0000_FFFF,
       32'hFFFF_FF7F,
-      32'h00FF_FFFF,
+      32'h0FFF_FFFF,
       32'hFFFF_FFFF,
       32'h0000_0000,
       32'h3F7F_7FFF,

@@ -347,7 +347,7 @@ module itc_ctl_regs
     reg_stg_rx_cfg.pay.burst          = cfg_q[CFG_PAY0][16:12];
     reg_stg_rx_cfg.pay.bytes          = cfg_q[CFG_PAY0][23:17];
     reg_stg_rx_cfg.pay.burst_code     = cfg_q[CFG_PAY1][15:0];
-    reg_stg_rx_cfg.pay.gap_ns         = cfg_q[CFG_PAY1][31:16];
+    reg_stg_rx_cfg.pay.gap_ns         = {cfg_q[CFG_PAY0][27:24], cfg_q[CFG_PAY1][31:16]};
 
     reg_stg_rx_cfg.pre_timeout        = cfg_q[CFG_PRE_TIMEOUT][TIMEOUT_W-1:0];
     reg_stg_rx_cfg.sfd_timeout        = cfg_q[CFG_SFD_TIMEOUT][TIMEOUT_W-1:0];

@@ -1,6 +1,7 @@
 module itc_dem_soft
   import itc_pkg::*;
   import itc_rxin_sin_pkg::*;
+  import itc_sincos_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,9 +18,8 @@ module itc_dem_soft
   localparam int unsigned V_MAX = (1 << (V_W - 1)) - 1;
   localparam int unsigned AMP_BITS = 7;
   localparam int unsigned AMP_SHIFT = 4;
-  localparam int unsigned TRIG_W = SIN_VALUE_W + 1;
   localparam int unsigned ROT_SHIFT = 7;
-  localparam int unsigned ROT_PROD_W = V_W + TRIG_W;
+  localparam int unsigned ROT_PROD_W = V_W + SINCOS_W;
   localparam int unsigned U_W = V_W + 1;
   localparam int unsigned L_W = U_W + 1;
   localparam int unsigned SOFT_SHIFT = 3;
@@ -29,8 +29,6 @@ module itc_dem_soft
   localparam int unsigned THETA_W = 24;
   localparam int unsigned PROP_SHIFT = 11;
   localparam int unsigned RATE_SHIFT = 7;
-  localparam int unsigned QUADRANT_W = 2;
-  localparam int unsigned TABLE_OFFSET_W = SIN_INDEX_W - QUADRANT_W;
   localparam int unsigned PHASE_STAGES = 11;
   localparam logic signed [DEM_Z_W-1:0] Z_LIMIT = DEM_Z_W'(V_MAX);
   localparam logic signed [L_W-1:0] SOFT_LIMIT = L_W'(SOFT_MAX);
@@ -86,8 +84,8 @@ module itc_dem_soft
   logic signed [ERR_W-1:0] err_s9;
   logic signed [THETA_W-1:0] rate;
   logic [THETA_W-1:0] theta;
-  logic signed [TRIG_W-1:0] cos_theta;
-  logic signed [TRIG_W-1:0] sin_theta;
+  sincos_t cos_theta;
+  sincos_t sin_theta;
 
   logic [1:0][U_W-1:0] abs_a_b;
   logic sel;
@@ -238,12 +236,12 @@ module itc_dem_soft
     if (!rst_n) begin
       rate      <= '0;
       theta     <= '0;
-      cos_theta <= TRIG_W'(SIN_QUARTER);
+      cos_theta <= SINCOS_W'(SIN_QUARTER);
       sin_theta <= '0;
     end else if (clear) begin
       rate      <= '0;
       theta     <= '0;
-      cos_theta <= TRIG_W'(SIN_QUARTER);
+      cos_theta <= SINCOS_W'(SIN_QUARTER);
       sin_theta <= '0;
     end else begin
       if (stage_valid[8]) begin
@@ -253,8 +251,8 @@ module itc_dem_soft
         theta <= theta + (THETA_W'(err_s9) << PROP_SHIFT) + rate;
       end
       if (stage_valid[10]) begin
-        cos_theta <= cos_of(theta_index);
-        sin_theta <= sin_of(theta_index);
+        cos_theta <= sincos_cos(theta_index);
+        sin_theta <= sincos_sin(theta_index);
       end
     end
   end
@@ -298,36 +296,6 @@ module itc_dem_soft
       return SOFT_W'(-SOFT_LIMIT);
     end
     return SOFT_W'(rounded);
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] quarter_value(input logic [TABLE_OFFSET_W:0] r);
-    return TRIG_W'(sin_quarter(r));
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] cos_of(input logic [SIN_INDEX_W-1:0] index);
-    logic [TABLE_OFFSET_W:0] offset;
-    logic [TABLE_OFFSET_W:0] complement;
-    offset     = {1'b0, index[TABLE_OFFSET_W-1:0]};
-    complement = (TABLE_OFFSET_W + 1)'(SIN_QUARTER) - offset;
-    unique case (index[SIN_INDEX_W-1-:QUADRANT_W])
-      2'd0: return quarter_value(complement);
-      2'd1: return -quarter_value(offset);
-      2'd2: return -quarter_value(complement);
-      default: return quarter_value(offset);
-    endcase
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] sin_of(input logic [SIN_INDEX_W-1:0] index);
-    logic [TABLE_OFFSET_W:0] offset;
-    logic [TABLE_OFFSET_W:0] complement;
-    offset     = {1'b0, index[TABLE_OFFSET_W-1:0]};
-    complement = (TABLE_OFFSET_W + 1)'(SIN_QUARTER) - offset;
-    unique case (index[SIN_INDEX_W-1-:QUADRANT_W])
-      2'd0: return quarter_value(offset);
-      2'd1: return quarter_value(complement);
-      2'd2: return -quarter_value(offset);
-      default: return -quarter_value(complement);
-    endcase
   endfunction
 
 endmodule

@@ -63,7 +63,7 @@ package itc_pkg;
   localparam int unsigned STS_TOL_W = 8;
   localparam int unsigned STS_PN_W = 16;
   localparam int unsigned PAY_SYM_W = 12;
-  localparam int unsigned PAY_GAP_W = 16;
+  localparam int unsigned PAY_GAP_W = 20;
   localparam int unsigned CHAN_LEN_W = 6;
   localparam int unsigned CHAN_LEAD = 1;
   localparam int unsigned DEM_PIPE_NS = 24;

@@ -1,8 +1,9 @@
 module itc_rxin_nco
   import itc_pkg::*;
   import itc_rxin_sin_pkg::*;
+  import itc_sincos_pkg::*;
 #(
-    parameter int unsigned TRIG_W = SIN_VALUE_W + 1
+    parameter int unsigned TRIG_W = SINCOS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,8 +29,6 @@ module itc_rxin_nco
   localparam int unsigned PRODUCT_W = NCO_W + UNIT_SHIFT;
   localparam int unsigned TOP_W = PRODUCT_W - 2 * PART_W;
   localparam int unsigned MID_W = PRODUCT_W - PART_W;
-  localparam int unsigned QUADRANT_W = 2;
-  localparam int unsigned TABLE_OFFSET_W = SIN_INDEX_W - QUADRANT_W;
   localparam logic [NCO_W-1:0] INDEX_ROUND = NCO_W'(1) << (NCO_W - SIN_INDEX_W - 1);
 
   logic        [            NCO_W-1:0]                  freq_s0;
@@ -166,40 +165,10 @@ module itc_rxin_nco
       turns_s4 <= turns_s3;
       freq_s4  <= freq_s3;
       for (int k = 0; k < LANES; k++) begin
-        cos_s4[k] <= lane_cos(index_s3[k]);
-        sin_s4[k] <= lane_sin(index_s3[k]);
+        cos_s4[k] <= TRIG_W'(sincos_cos(index_s3[k]));
+        sin_s4[k] <= TRIG_W'(sincos_sin(index_s3[k]));
       end
     end
   end
-
-  function automatic logic signed [TRIG_W-1:0] quarter_value(input logic [TABLE_OFFSET_W:0] r);
-    return TRIG_W'(sin_quarter(r));
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] lane_cos(input logic [SIN_INDEX_W-1:0] index);
-    logic [TABLE_OFFSET_W:0] offset;
-    logic [TABLE_OFFSET_W:0] complement;
-    offset     = {1'b0, index[TABLE_OFFSET_W-1:0]};
-    complement = (TABLE_OFFSET_W + 1)'(SIN_QUARTER) - offset;
-    unique case (index[SIN_INDEX_W-1-:QUADRANT_W])
-      2'd0: return quarter_value(complement);
-      2'd1: return -quarter_value(offset);
-      2'd2: return -quarter_value(complement);
-      default: return quarter_value(offset);
-    endcase
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] lane_sin(input logic [SIN_INDEX_W-1:0] index);
-    logic [TABLE_OFFSET_W:0] offset;
-    logic [TABLE_OFFSET_W:0] complement;
-    offset     = {1'b0, index[TABLE_OFFSET_W-1:0]};
-    complement = (TABLE_OFFSET_W + 1)'(SIN_QUARTER) - offset;
-    unique case (index[SIN_INDEX_W-1-:QUADRANT_W])
-      2'd0: return quarter_value(offset);
-      2'd1: return quarter_value(complement);
-      2'd2: return -quarter_value(offset);
-      default: return -quarter_value(complement);
-    endcase
-  endfunction
 
 endmodule

@@ -1,6 +1,7 @@
 itc_pkg.sv
 itc_ctl_pkg.sv
 itc_rxin_sin_pkg.sv
+itc_sincos_pkg.sv
 itc_trk_table_pkg.sv
 itc_trk_pkg.sv
 itc_rst_sync.sv

@@ -179,12 +179,19 @@
 #define ITC_PAY_CFG0_BURST_SHIFT    12u
 #define ITC_PAY_CFG0_BYTES_MASK     0x00FE0000u
 #define ITC_PAY_CFG0_BYTES_SHIFT    17u
+#define ITC_PAY_CFG0_GAP_HI_MASK    0x0F000000u
+#define ITC_PAY_CFG0_GAP_HI_SHIFT   24u
 
 #define ITC_PAY_CFG1                0x0148u
 #define ITC_PAY_CFG1_BURST_CODE_MASK  0x0000FFFFu
 #define ITC_PAY_CFG1_BURST_CODE_SHIFT 0u
 #define ITC_PAY_CFG1_GAP_MASK         0xFFFF0000u
 #define ITC_PAY_CFG1_GAP_SHIFT        16u
+#define ITC_PAY_GAP_MAX_NS          0xFFFFFu
+
+/* the gap is 20 bits, its top four in PAY_CFG0 */
+#define ITC_PAY_CFG0_GAP(gap_ns)    ITC_FIELD((unsigned long)(gap_ns) >> 16, ITC_PAY_CFG0_GAP_HI)
+#define ITC_PAY_CFG1_GAP(gap_ns)    ITC_FIELD((unsigned long)(gap_ns) & 0xFFFFu, ITC_PAY_CFG1_GAP)
 #define ITC_PAY_PIPELINE_NS         24u
 #define ITC_PAY_FIRST_PATH_NS       1200u
 

@@ -4,7 +4,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 # the whole block from its file list, or one unit with the package and the wrappers
-UNIT_FILES = $(RTL_DIR)/itc_pkg.sv $(RTL_DIR)/itc_rxin_sin_pkg.sv \
+UNIT_FILES = $(RTL_DIR)/itc_pkg.sv $(RTL_DIR)/itc_rxin_sin_pkg.sv $(RTL_DIR)/itc_sincos_pkg.sv \
   $(filter-out %/itc_rxin_sin_pkg.sv,$(wildcard $(RTL_DIR)/$(DESIGN_NAME)_pkg.sv $(RTL_DIR)/$(DESIGN_NAME)_*_pkg.sv)) \
   $(RTL_DIR)/itc_sync.sv $(RTL_DIR)/itc_clk_gate.sv $(RTL_DIR)/itc_ram_sp.sv $(RTL_DIR)/itc_ram_1r1w.sv \
   $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/$(DESIGN_NAME)_*.sv)) $(RTL_DIR)/$(DESIGN_NAME).sv
@@ -17,6 +17,10 @@ export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# ABC ran past an hour on the flattened block, so the whole block is mapped module by module
+ifeq ($(DESIGN_NAME),itc_top)
+export SYNTH_HIERARCHICAL ?= 1
+endif
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

@@ -124,6 +124,17 @@ module itc_ctl_chk
   a_key_run :
   assert property (rx_run_q || tx_run_q |=> $stable(ctl_sts_key));
 
+  // payload gap of an accepted start, all 20 bits
+  a_rx_gap_rule :
+  assert property (ctl_rx_cmd.start && ctl_rx_cfg.pay.sym_ns != '0 |->
+                   32'(ctl_rx_cfg.pay.gap_ns)
+                   >= 32'(ctl_rx_cfg.sts.blocks) * 32'(ctl_rx_cfg.code.len) * CHIP_NS
+                      + FP_LATENCY_NS);
+  a_tx_gap_rule :
+  assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
+                   32'(ctl_tx_cfg.pay.gap_ns)
+                   >= 32'(ctl_tx_cfg.sts.blocks) * 32'(ctl_tx_cfg.code.len) * CHIP_NS);
+
   // counter mark only grows between clears
   a_mark_grows :
   assert property (seen_cycle_q && !$past(key_clear) |-> mark_q >= $past(mark_q));

@@ -333,3 +333,15 @@ async def two_frames(dut):
                   amplitude=9.0, noise=2.0, phase=0.1, marker_sym=25, fp_offset=5, chan_window=7)
     seen = await run(dut, sc, rng, fresh=False)
     check(sc, seen, expect_clean=True)
+
+
+@cocotb.test()
+async def gap_above_16_bits(dut):
+    """A gap of 70,011 ns, whose bits 19:16 come from PAY_CFG0[27:24]."""
+    rng = np.random.default_rng(SEED + 8)
+    data = bytes(rng.integers(0, 256, 6, dtype=np.uint8))
+    sc = Scenario(data, PayConfig(sym_ns=100, burst=2, bytes=len(data), burst_code=0b01, gap_ns=70_011),
+                  amplitude=10.0, noise=1.0)
+    assert sc.pay.gap_ns >> 16, "the gap must need more than 16 bits"
+    seen = await run(dut, sc, rng)
+    check(sc, seen, expect_clean=True)

@@ -11,8 +11,8 @@ from unit.unit_runner import UnitBench
 BENCH = UnitBench(
     here=Path(__file__).resolve().parent,
     name="dem_top",
-    rtl=["itc_pkg.sv", "itc_rxin_sin_pkg.sv", "itc_ram_1r1w.sv", "itc_dem_comb.sv", "itc_dem_soft.sv",
-         "itc_dem_vit.sv", "itc_dem.sv"],
+    rtl=["itc_pkg.sv", "itc_rxin_sin_pkg.sv", "itc_sincos_pkg.sv", "itc_ram_1r1w.sv", "itc_dem_comb.sv",
+         "itc_dem_soft.sv", "itc_dem_vit.sv", "itc_dem.sv"],
     checkers=["itc_dem_chk.sv"],
     toplevel="itc_dem_unit_tb",
     cases_module="dem_cases",
