@@ -107,7 +107,7 @@ REGISTERS = [
     _config("RX_FRAME_TIMEOUT", 0x0138, (23, 0)),
     _config("TX_ANT_DELAY", 0x013C, (15, 0)),
     _config("STS_CFG", 0x0140, (6, 0), (15, 8), (31, 16)),
-    _config("PAY_CFG0", 0x0144, (11, 0), (16, 12), (23, 17)),
+    _config("PAY_CFG0", 0x0144, (11, 0), (16, 12), (23, 17), (27, 24)),
     _config("PAY_CFG1", 0x0148, (31, 0)),
     _config("LED_CFG0", 0x0150, (9, 0), (14, 10), (22, 16), (29, 24)),
     _config("LED_CFG1", 0x0154, (7, 0), (12, 8), (20, 16), (31, 31)),
@@ -239,7 +239,6 @@ FIELDS = {
     "SYMBOL": ("PAY_CFG0", 11, 0),
     "BURST": ("PAY_CFG0", 16, 12),
     "BYTES": ("PAY_CFG0", 23, 17),
-    "GAP": ("PAY_CFG1", 31, 16),
     "WINDOW": ("FPD_CFG0", 29, 24),
     "DE_DELAY": ("LED_CFG1", 7, 0),
     "DUMP": ("LED_CFG1", 12, 8),
@@ -247,15 +246,32 @@ FIELDS = {
 }
 
 
+# fields split over two registers, low part first
+SPLIT_FIELDS = {
+    "GAP": (("PAY_CFG1", 31, 16), ("PAY_CFG0", 27, 24)),
+}
+
+
+def field_parts(name: str) -> tuple[tuple[str, int, int], ...]:
+    return SPLIT_FIELDS.get(name) or (FIELDS[name],)
+
+
 def field(values: dict[str, int], name: str) -> int:
-    register, msb, lsb = FIELDS[name]
-    return (values.get(register, 0) >> lsb) & ((1 << (msb - lsb + 1)) - 1)
+    value = 0
+    shift = 0
+    for register, msb, lsb in field_parts(name):
+        width = msb - lsb + 1
+        value |= ((values.get(register, 0) >> lsb) & ((1 << width) - 1)) << shift
+        shift += width
+    return value
 
 
 def put_field(values: dict[str, int], name: str, value: int) -> None:
-    register, msb, lsb = FIELDS[name]
-    mask = ((1 << (msb - lsb + 1)) - 1) << lsb
-    values[register] = (values.get(register, 0) & ~mask) | ((value << lsb) & mask)
+    for register, msb, lsb in field_parts(name):
+        width = msb - lsb + 1
+        mask = ((1 << width) - 1) << lsb
+        values[register] = (values.get(register, 0) & ~mask) | (((value & ((1 << width) - 1)) << lsb) & mask)
+        value >>= width
 
 
 def chip_field(code_words, index: int) -> int:

@@ -62,13 +62,15 @@ class PayConfig:
     gap_ns: int = 0
 
     def registers(self) -> tuple[int, int]:
-        cfg0 = (self.sym_ns & 0xFFF) | (self.burst & 0x1F) << 12 | (self.bytes & 0x7F) << 17
+        cfg0 = ((self.sym_ns & 0xFFF) | (self.burst & 0x1F) << 12 | (self.bytes & 0x7F) << 17
+                | (self.gap_ns >> 16 & 0xF) << 24)
         cfg1 = (self.burst_code & 0xFFFF) | (self.gap_ns & 0xFFFF) << 16
         return cfg0, cfg1
 
     @classmethod
     def from_registers(cls, cfg0: int, cfg1: int) -> "PayConfig":
-        return cls((cfg0 & 0xFFF), (cfg0 >> 12) & 0x1F, (cfg0 >> 17) & 0x7F, cfg1 & 0xFFFF, (cfg1 >> 16) & 0xFFFF)
+        gap = (cfg0 >> 24 & 0xF) << 16 | (cfg1 >> 16) & 0xFFFF
+        return cls((cfg0 & 0xFFF), (cfg0 >> 12) & 0x1F, (cfg0 >> 17) & 0x7F, cfg1 & 0xFFFF, gap)
 
     @property
     def enabled(self) -> bool:

@@ -755,6 +755,11 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("payload gap 1456 with K 2", receive, False, payload(64, 1, 8, 1456, L=16, PEAK=0, K=2), code_16),
         ("payload gap 1455 with K 2", receive, False, payload(64, 1, 8, 1455, L=16, PEAK=0, K=2), code_16),
         ("no payload with bad layout", receive, False, payload(0, 0, 0, 0), None),
+        ("payload gap 66224 with K 64 at L 127", receive, False,
+         payload(64, 1, 8, 66224, L=127, PEAK=0, K=64), long_code),
+        ("payload gap 66223 with K 64 at L 127", receive, False,
+         payload(64, 1, 8, 66223, L=127, PEAK=0, K=64), long_code),
+        ("payload gap 1048575", receive, False, payload(64, 1, 8, 1048575), None),
         # transmit payload layout, S >= 16 B and G >= 8 L K
         ("transmit payload S 64 B 4", transmit, False, payload(64, 4), None),
         ("transmit payload S 63 B 4", transmit, False, payload(63, 4), None),
@@ -762,6 +767,8 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("transmit payload B 17", transmit, False, payload(400, 17), None),
         ("transmit payload gap 192 K 3", transmit, False, payload(64, 4, 0, 192, K=3), None),
         ("transmit payload gap 191 K 3", transmit, False, payload(64, 4, 0, 191, K=3), None),
+        ("transmit payload gap 65536 K 64 L 127", transmit, False, payload(64, 4, 0, 65536, L=127, K=64), long_code),
+        ("transmit payload gap 65023 K 64 L 127", transmit, False, payload(64, 4, 0, 65023, L=127, K=64), long_code),
         ("turnaround payload under the receive rule", transmit, True, payload(63, 1, 8, 1200), None),
         ("turnaround payload valid", transmit, True, payload(64, 1, 8, 1200), None),
     ]

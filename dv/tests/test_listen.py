@@ -658,10 +658,16 @@ async def late_timed_starts(dut):
 
 HANDOFF_CODE = msequence(5)
 HANDOFF_PATTERN = (1, -1, 1, 1, -1, -1, 1, -1)
+HANDOFF_PERIOD_NS = 8 * len(HANDOFF_CODE)
+HANDOFF_TSTEP_NS = 16
 HANDOFF_WINDOW_NS = 8
 HANDOFF_OFFSET = 100
 RECEIVE_LEAD_CYCLES = 16
 PRE_TIMEOUT_CYCLES = 3000
+RECEIVE_FRAME = 2
+CIR0 = 0x4000
+REFLECTION_NS = 48
+REFLECTION_DB = 6.0
 
 
 def handoff_bits(config, found):
@@ -670,19 +676,10 @@ def handoff_bits(config, found):
     return np.array([int(position == found) for position in positions])
 
 
-@cocotb.test()
-async def handoff_to_acquisition(dut):
-    """Listen then receive: the found phase limits acquisition to a window around it."""
-    tb, listeners = await setup(dut)
-    period_ns = 8 * len(HANDOFF_CODE)
-    # antenna 0 hands the phase of the arrivals, antenna 1 the same without hand-off, antenna 2 a phase
-    # 112 ns away, antenna 3 hands a phase but leaves the acquisition window off
-    found = [3, 3, 10, 11]
-    handoff = [True, False, True, True]
-    window = [True, True, True, False]
-    configs = [cfg(period_ns, 16, 30, 2, window=0, handoff=flag) for flag in handoff]
+async def hand_phases(tb, listeners, found, handoff):
+    """One sweep per instance, started by tb_sync, whose found position is found[i]; returns the phases."""
+    configs = [cfg(HANDOFF_PERIOD_NS, HANDOFF_TSTEP_NS, 30, 2, window=0, handoff=flag) for flag in handoff]
     bits = [handoff_bits(config, index) for config, index in zip(configs, found)]
-
     for listener, config, sweep_bits in zip(listeners, configs, bits):
         await listener.configure(config)
         await listener.prepare(sweep_bits)
@@ -700,66 +697,165 @@ async def handoff_to_acquisition(dut):
         check_strobes(listener.name, config, timing, await listener.antenna.strobes())
         await check_result(listener, config, timing)
         phases.append(outcome.result.phase_time)
+    return phases
 
-    # one preamble whose symbols arrive just after the phase handed by antenna 0
-    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=43)
-    period = UNITS_PER_NS * period_ns
-    player_time = time_add(tb.time, 200 * TB_STEP)
-    start_time = time_add(player_time, RECEIVE_LEAD_CYCLES * TB_STEP)
-    arrival = time_add(start_time, 4 * period)
-    arrival = time_add(arrival, (time_difference(phases[0], arrival) + HANDOFF_OFFSET) % period)
-    first_chip = time_add(arrival, -1000)
-    code = np.asarray(HANDOFF_CODE)
-    chips = np.concatenate([np.tile(code, 48), *[code * sign for sign in HANDOFF_PATTERN]])
-    chip_times = first_chip + 512 * np.arange(chips.size, dtype=np.int64)
-    cycles = time_difference(int(chip_times[-1]) & TIME_MASK, player_time) // TB_STEP + 1500
-    reception = link.generate(chips, chip_times, player_time, cycles)
 
-    receive_configs = [RxConfig(code=HANDOFF_CODE, preamble=48, pattern=HANDOFF_PATTERN,
-                                match_min=len(HANDOFF_PATTERN), acc_symbols=16, lock_symbols=4, peak_tap=40,
-                                noise_mult=0x30, peak_frac=0xF0, noise_log2=4, sb_window=16, agc_enable=False,
-                                gain_init=12, window_ns=HANDOFF_WINDOW_NS, window_enable=flag,
-                                pre_timeout=PRE_TIMEOUT_CYCLES) for flag in window]
+class Preamble:
+    """Preamble and pattern whose first path arrives HANDOFF_OFFSET units after a handed phase."""
 
+    def __init__(self, tb, phase, link):
+        period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+        self.player_time = time_add(tb.time, 200 * TB_STEP)
+        self.start_time = time_add(self.player_time, RECEIVE_LEAD_CYCLES * TB_STEP)
+        arrival = time_add(self.start_time, 4 * period)
+        self.arrival = time_add(arrival, (time_difference(phase, arrival) + HANDOFF_OFFSET) % period)
+        first_chip = time_add(self.arrival, -int(link.delay))
+        code = np.asarray(HANDOFF_CODE)
+        chips = np.concatenate([np.tile(code, 48), *[code * sign for sign in HANDOFF_PATTERN]])
+        chip_times = first_chip + 512 * np.arange(chips.size, dtype=np.int64)
+        self.cycles = time_difference(int(chip_times[-1]) & TIME_MASK, self.player_time) // TB_STEP + 1500
+        self.reception = link.generate(chips, chip_times, self.player_time, self.cycles)
+
+    def lag_offset(self, time: int) -> int:
+        """Time after the first-path arrival, folded into one symbol, in units."""
+        period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+        return (time_difference(time, self.arrival) + period // 2) % period - period // 2
+
+
+def handoff_config(window_enable: bool) -> RxConfig:
+    return RxConfig(code=HANDOFF_CODE, preamble=48, pattern=HANDOFF_PATTERN, match_min=len(HANDOFF_PATTERN),
+                    acc_symbols=16, lock_symbols=4, peak_tap=40, noise_mult=0x30, peak_frac=0xF0, noise_log2=4,
+                    sb_window=16, agc_enable=False, gain_init=12, window_ns=HANDOFF_WINDOW_NS,
+                    window_enable=window_enable, pre_timeout=PRE_TIMEOUT_CYCLES)
+
+
+async def receive_after_listen(tb, listeners, receive_configs, preamble: Preamble):
     async def receive(listener, receive_config):
         antenna = listener.antenna
         for address, value in receive_config.registers().items():
             await antenna.write_address(address, value)
         await antenna.write("IRQ_EN", 0)
         await antenna.write("STATUS", 0xFFFFFFFF)
-        await antenna.write_start_time(start_time)
+        await antenna.write_start_time(preamble.start_time)
         await antenna.command("RECEIVE", when="AT_TIME")
 
+    reception = preamble.reception
     for listener in listeners:
         index = listener.antenna.index
-        listener.antenna.arm_adc(reception.i[index], reception.q[index], player_time, reception.valid)
+        listener.antenna.arm_adc(reception.i[index], reception.q[index], preamble.player_time, reception.valid)
     await all_of(*[receive(listener, receive_config) for listener, receive_config in zip(listeners, receive_configs)])
-    assert time_difference(start_time, tb.time) > 0, "the receive start passed before the commands"
-    await ClockCycles(tb.clk, time_difference(player_time, tb.time) // TB_STEP + cycles + 100)
+    assert time_difference(preamble.start_time, tb.time) > 0, "the receive start passed before the commands"
+    await ClockCycles(tb.clk, time_difference(preamble.player_time, tb.time) // TB_STEP + preamble.cycles + 100)
+
+
+def handoff_model(receive_config, preamble: Preamble, index, phase, flag):
+    handed = ListenPhase(valid=flag, phase_time=phase, period_ns=HANDOFF_PERIOD_NS)
+    ports = port_stream_from_reception(preamble.reception, index)
+    return ReceiveChain().run(receive_config, ports, RECEIVE_LEAD_CYCLES + 1, frame=RECEIVE_FRAME, settle_cycles=8,
+                              listen=handed)
+
+
+async def compare_receive(listener, model, full: bool = False) -> list[str]:
+    """STATUS and the timestamp against the model, and with full the whole group and CIR0."""
+    failures = []
+    status = await listener.read("STATUS")
+    expected = status_mask(*model.events)
+    if status != expected:
+        return [f"{listener.name}: STATUS {status:#x}, model {expected:#x} {model.events}"]
+    if model.group is None:
+        return failures
+    if not full:
+        timestamp = await listener.antenna.read_time("RX_TS_LO")
+        if timestamp != model.timestamp:
+            failures.append(f"{listener.name}: RX_TS {timestamp:#x}, model {model.timestamp:#x}")
+        return failures
+    for address, value in model.group.items():
+        seen = await listener.antenna.read_address(address)
+        if seen != value:
+            failures.append(f"{listener.name}: 0x{address:04x} reads {seen:#010x}, model {value:#010x}")
+    for tap in range(HANDOFF_PERIOD_NS):
+        seen = (await listener.antenna.read_address(CIR0 + 8 * tap),
+                await listener.antenna.read_address(CIR0 + 8 * tap + 4))
+        wanted = (int(model.cir_i[tap]) & 0xFFFFFFFF, int(model.cir_q[tap]) & 0xFFFFFFFF)
+        if seen != wanted:
+            failures.append(f"{listener.name}: CIR0 tap {tap} reads {seen}, model {wanted}")
+            break
+    return failures
+
+
+@cocotb.test()
+async def handoff_to_acquisition(dut):
+    """Listen then receive: the found phase limits acquisition to a window around it."""
+    tb, listeners = await setup(dut)
+    # antenna 0 hands the phase of the arrivals, antenna 1 the same without hand-off, antenna 2 a phase
+    # 112 ns away, antenna 3 hands a phase but leaves the acquisition window off
+    found = [3, 3, 10, 11]
+    handoff = [True, False, True, True]
+    window = [True, True, True, False]
+    phases = await hand_phases(tb, listeners, found, handoff)
+
+    # one preamble whose symbols arrive just after the phase handed by antenna 0
+    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=43)
+    preamble = Preamble(tb, phases[0], link)
+    receive_configs = [handoff_config(flag) for flag in window]
+    await receive_after_listen(tb, listeners, receive_configs, preamble)
 
     failures = []
     for listener, receive_config, phase, flag in zip(listeners, receive_configs, phases, handoff):
         index = listener.antenna.index
-        handed = ListenPhase(valid=flag, phase_time=phase, period_ns=period_ns)
-        model = ReceiveChain().run(receive_config, port_stream_from_reception(reception, index),
-                                   RECEIVE_LEAD_CYCLES + 1, frame=2, settle_cycles=8, listen=handed)
-        status = await listener.read("STATUS")
-        expected = status_mask(*model.events)
-        acquired = "RX_TS" in model.events
-        dut._log.info(f"{listener.name}: handed phase {time_difference(arrival, phase) % period} units before "
-                      f"the arrivals, model {model.events}, STATUS {status:#x}")
-        if status != expected:
-            failures.append(f"{listener.name}: STATUS {status:#x}, model {expected:#x} {model.events}")
-        elif acquired:
-            timestamp = await listener.antenna.read_time("RX_TS_LO")
-            if timestamp != model.timestamp:
-                failures.append(f"{listener.name}: RX_TS {timestamp:#x}, model {model.timestamp:#x}")
+        model = handoff_model(receive_config, preamble, index, phase, flag)
+        period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+        dut._log.info(f"{listener.name}: handed phase {time_difference(preamble.arrival, phase) % period} units "
+                      f"before the arrivals, model {model.events}")
+        failures += await compare_receive(listener, model)
     # the spec alone already fixes which instances acquire
     outcomes = [await listener.read("STATUS") for listener in listeners]
     wanted = ["RX_TS", "RX_TS", "PRE_TIMEOUT", "RX_TS"]
     for listener, status, name in zip(listeners, outcomes, wanted):
         if not status & status_mask(name):
             failures.append(f"{listener.name}: expected {name}, STATUS {status:#x}")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def window_against_reflection(dut):
+    """A weak first path and a reflection 6 dB stronger 48 ns later. Windowed on the first path, acquisition hands
+    off the first path although the scan passes the reflection. Without the window, or windowed on the reflection,
+    it hands off the reflection, and a window on neither path acquires nothing. Bit-exact with the model in the
+    timestamp group and CIR0."""
+    tb, listeners = await setup(dut)
+    reflection_steps = REFLECTION_NS // HANDOFF_TSTEP_NS
+    found = [3, 3, 3 + reflection_steps, 3 + 8]
+    handoff = [True, True, True, True]
+    window = [True, False, True, True]
+    phases = await hand_phases(tb, listeners, found, handoff)
+
+    link = channel.Channel(paths=channel.two_path(float(REFLECTION_NS), REFLECTION_DB), delay=1000.0,
+                           antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=44)
+    preamble = Preamble(tb, phases[0], link)
+    receive_configs = [handoff_config(flag) for flag in window]
+
+    # the path each instance must hand off, in units after the first path, or None for no acquisition
+    reflection = UNITS_PER_NS * REFLECTION_NS
+    wanted = [0, reflection, reflection, None]
+    models = []
+    for listener, receive_config, phase, flag, target in zip(listeners, receive_configs, phases, handoff, wanted):
+        model = handoff_model(receive_config, preamble, listener.antenna.index, phase, flag)
+        detection = model.units.get("detection")
+        if target is None:
+            assert detection is None and "PRE_TIMEOUT" in model.events, (
+                f"{listener.name}: the model acquires with a window on neither path ({model.events})")
+        else:
+            assert detection is not None and "RX_TS" in model.events, f"{listener.name}: model {model.events}"
+            offset = preamble.lag_offset(detection.peak_time) - target
+            assert abs(offset) <= 2 * UNITS_PER_NS, (
+                f"{listener.name}: the model hands off {offset} units from the wanted path")
+        models.append(model)
+
+    await receive_after_listen(tb, listeners, receive_configs, preamble)
+    failures = []
+    for listener, model in zip(listeners, models):
+        failures += await compare_receive(listener, model, full=True)
     assert not failures, "; ".join(failures)
 
 
@@ -805,3 +901,7 @@ def test_late_timed_starts():
 
 def test_handoff_to_acquisition():
     run_case("handoff_to_acquisition")
+
+
+def test_window_against_reflection():
+    run_case("window_against_reflection")

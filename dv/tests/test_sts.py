@@ -3,7 +3,7 @@ counter rules, four instances against the model."""
 
 from __future__ import annotations
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
 import numpy as np
@@ -12,7 +12,7 @@ from cocotbext.apb.constants import ApbProt
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
 from itc_env import STATUS_BITS, Testbench, run, status_mask, time_add, time_difference
-from model import channel, dem, sts, tx
+from model import channel, dem, regs, sts, tx
 from model.receive import ReceiveChain, RxConfig, msequence, port_stream_from_reception
 from model.timebase import TB_STEP, TIME_MASK
 from test_rx import Frame, each, read_cir, read_group, signed32
@@ -44,6 +44,8 @@ CODE_31 = msequence(5)
 CODE_127 = msequence(7)
 PATTERN = (1, -1, 1, 1, -1, -1, 1, -1)
 STS_DEFAULT = dict(tolerance=2, pn_floor=0x0800)
+DEM_PIPE_NS = 24
+FIRST_PATH_BUDGET_NS = 1200
 
 
 def rx_config(code=CODE_127, **changes) -> RxConfig:
@@ -113,8 +115,7 @@ def link_of(delay=1000.0, **options) -> channel.Channel:
     return channel.Channel(delay=delay, antenna_delays=ANTENNA_DELAYS, **options)
 
 
-# at L = 127 the model's acquisition statistic saturates at the default ADC level and hands off a lag next to
-# the peak, unlike the scaled statistic of the RTL, so the long-code cases run at a lower level
+# ADC level of the L = 127 cases, in LSB rms
 LONG_CODE_LEVEL = 4.0
 
 
@@ -147,7 +148,7 @@ def expect(frame: Frame, sts_cfgs, keys, counters, pays=None, frame_number=1) ->
         frame_number = numbers[index]
         sts_cfg = sts_cfgs[index]
         outcome = ReceiveChain().run(frame.cfg, ports, frame.start, frame=frame_number, settle_cycles=SETTLE_CYCLES,
-                                     sts_blocks=sts_cfg.blocks)
+                                     sts_blocks=sts_cfg.blocks, key=keys[index], counter=counters[index])
         pay = pays[index] if pays else tx.PayConfig()
         sequence = payload = None
         events = list(outcome.events)
@@ -426,6 +427,62 @@ async def loop_back_l16_k64(dut):
     await loop_back(dut, 16, 64, (64, 64, 64, 64), 1 << 96, seed=53)
 
 
+@cocotb.test()
+async def payload_after_k64_at_l127(dut):
+    """G4: a 127-chip code, K = 64 and a payload at the shortest gap the receive rule allows, 66,224 ns, which
+    needs PAY_CFG0[27:24]. Sent by itc_tx and decoded by all four instances, bit-exact in the sequence group,
+    CIR1, the payload group and RX_BUF. The same layout one ns short of the rule is refused with CFG_ERR."""
+    tb = await boot(dut)
+    rng = np.random.default_rng(54)
+    counter = 1 << 64
+    blocks = 64
+    cfg = rx_config(code=CODE_127, peak_tap=int(rng.integers(0, 8 * 127)))
+    burst = 2
+    gap = 8 * 127 * blocks + FIRST_PATH_BUDGET_NS
+    pay = tx.PayConfig(sym_ns=2 * (8 * (burst - 1) + cfg.chan_window + DEM_PIPE_NS) + 4, burst=burst, bytes=6,
+                       burst_code=0b01, gap_ns=gap)
+    data = bytes(rng.integers(0, 256, pay.bytes, dtype=np.uint8).tolist())
+    assert pay.registers()[0] >> 24 & 0xF == 1, "the gap does not reach PAY_CFG0[27:24]"
+    sts_cfg = sts.StsConfig(blocks, **STS_DEFAULT)
+    config = tx.TxConfig(code=CODE_127, preamble_symbols=40, pattern=PATTERN, ant_delay=0x0123, sts=sts_cfg,
+                         key=KEY, counter=counter, pay=pay, payload=data)
+
+    chip_times, chips, _ = await transmit_from(tb, tb[0], config)
+    air = air_from_record(chip_times, chips, config)
+    model = model_air(config, int(air.times[0]) - tx.CHIP_UNITS * config.first_chip)
+    assert np.array_equal(air.times & TIME_MASK, model.times.astype(np.int64) & TIME_MASK), (
+        "the transmitted pulses differ from the model frame")
+    assert np.array_equal(air.values, model.values), "the transmitted polarities differ from the model frame"
+
+    await each(tb.antennas, lambda antenna: configure(antenna, cfg, sts_cfg, KEY, 0, counter, pay))
+    frame = receive_frame_of(cfg, air, link_of(snr_db=20.0, seed=55, adc_rms=LONG_CODE_LEVEL), player_start(tb))
+    expectations = expect(frame, [sts_cfg] * ANTENNAS, [KEY] * ANTENNAS, [counter] * ANTENNAS, [pay] * ANTENNAS,
+                          frame_number=[2, 1, 1, 1])
+    assert all(flags(expectations)), f"the model clears the flag in loop-back: {flags(expectations)}"
+    for index, item in enumerate(expectations):
+        assert item.payload.crc_ok and item.payload.data == data, f"antenna {index}: the model does not decode"
+    await run_receive(tb, frame, expectations)
+    failures = await check_all(tb, frame, expectations)
+
+    # one ns short of the receive gap rule
+    antenna = tb[1]
+    short = replace(pay, gap_ns=gap - 1)
+    values = dict(zip(("PAY_CFG0", "PAY_CFG1"), short.registers()))
+    regs.put_field(values, "L", 127)
+    regs.put_field(values, "K", blocks)
+    regs.put_field(values, "WINDOW", cfg.chan_window)
+    errors = regs.receive_payload_errors(values)
+    assert len(errors) == 1 and "gap" in errors[0], f"the model gives {errors} for the short gap"
+    await configure(antenna, cfg, sts_cfg, KEY, 0, counter + blocks, short)
+    await antenna.command("RECEIVE")
+    await ClockCycles(tb.clk, 12)
+    status = await antenna.read("STATUS")
+    if status != status_mask("CFG_ERR"):
+        failures.append(f"gap {short.gap_ns} ns: STATUS 0x{status:08x}, the receive must be refused with CFG_ERR")
+        await antenna.command("ABORT")
+    report(failures)
+
+
 async def model_case(dut, cfg: RxConfig, config: tx.TxConfig, sts_cfgs, keys, counters, ghost=None,
                      link=None, want=None, **check):
     tb = await boot(dut)
@@ -642,6 +699,10 @@ def test_loop_back_l127_k1():
 
 def test_loop_back_l16_k64():
     run_case("loop_back_l16_k64")
+
+
+def test_payload_after_k64_at_l127():
+    run_case("payload_after_k64_at_l127")
 
 
 def test_switch_on_time_with_late_peak():
