@@ -33,6 +33,8 @@ module itc_cir_chk
     input logic         [     LANES-1:0][           1:0] lane_write_buffer_s4
 );
 
+  localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
+
   logic [CIR_BANKS-1:0][CIR_WORDS-1:0] written;
   logic                                done_seen;
   logic                                seq_seen;
@@ -146,6 +148,15 @@ module itc_cir_chk
   a_apb_owned :
   assert property (ctl_cir_rd.req && (running || ctl_rx_cmd.start)
                    |-> ##2 cir_ctl_rd.err && cir_ctl_rd.data == '0);
+  a_apb_free :
+  assert property (ctl_cir_rd.req && !running && !ctl_rx_cmd.start |-> ##2 !cir_ctl_rd.err);
+
+  // a window read reaches the RAM only while no receive owns it
+  a_apb_take :
+  assert property (apb_take == (ctl_cir_rd.req && !running && !ctl_rx_cmd.start));
+  a_apb_access :
+  assert property (apb_take |-> bank_en[ctl_cir_rd.bank] && !bank_we[ctl_cir_rd.bank]
+                   && bank_addr[ctl_cir_rd.bank] == ctl_cir_rd.tap[TAP_W-1:SLOT_W]);
 
 endmodule
 

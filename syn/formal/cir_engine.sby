@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 32
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang itc_pkg.sv itc_ram_sp.sv itc_cir_lane.sv itc_cir_bank.sv itc_cir.sv itc_cir_fv.sv --top itc_cir_fv -G STREAM_RULES=1
+hierarchy -top itc_cir_fv
+cutpoint itc_cir_bank
+prep -top itc_cir_fv
+
+[files]
+rtl/itc_pkg.sv
+rtl/itc_ram_sp.sv
+rtl/itc_cir_lane.sv
+rtl/itc_cir_bank.sv
+rtl/itc_cir.sv
+syn/formal/itc_cir_fv.sv
