@@ -16,6 +16,20 @@ TEST_JOBS ?= $(shell nproc)
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 export PYTHONDONTWRITEBYTECODE := 1
 
+# COVERAGE=1 builds every model of make test with coverage and keeps the data for make coverage
+COVERAGE ?= 0
+# cocotb reads COVERAGE from the environment and would measure the Python code instead
+unexport COVERAGE
+COVERAGE_DIR := $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+export ITC_COVERAGE_DIR := $(CURDIR)/$(COVERAGE_DIR)/data
+# instrumented models are kept apart, so that switching does not rebuild the plain ones
+ITC_BUILD_ROOT ?= $(CURDIR)/$(COVERAGE_DIR)/sim
+export ITC_BUILD_ROOT
+export PYTHONPATH := $(CURDIR)/dv/coverage:$(PYTHONPATH)
+COVERAGE_PLUGIN := -p itc_coverage
+endif
+
 .PHONY: all lint elab test coverage formal mutants synth pnr model clean
 
 all: lint test elab
@@ -52,11 +66,12 @@ elab:
 # one pytest per test file, as many at once as the machine has cores; -k lets every file run
 test:
 	@mkdir -p $(BUILD)/test
+	@if [ "$(COVERAGE)" = 1 ]; then rm -rf $(COVERAGE_DIR)/data; mkdir -p $(COVERAGE_DIR)/data; touch $(COVERAGE_DIR)/data/started; fi
 	@$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) $(addprefix test-file/,$(TEST_FILES))
 
 test-file/%:
 	@echo "test: $*"
-	@$(PYTHON) -m pytest -p no:cacheprovider -q -rfEX --junitxml=$(BUILD)/test/$(subst /,.,$*).xml $*
+	@$(PYTHON) -m pytest -p no:cacheprovider $(COVERAGE_PLUGIN) -q -rfEX --junitxml=$(BUILD)/test/$(subst /,.,$*).xml $*
 
 model:
 	@test -n "$(MODEL_TESTS)" || { echo "model: no dv/tests/test_*_stats.py"; exit 1; }
@@ -65,9 +80,10 @@ model:
 mutants:
 	dv/mutants/run.sh
 
+# checks the data of the last make test COVERAGE=1 with the same BUILD
 coverage:
 	@test -x dv/coverage/run.sh || { echo "coverage: dv/coverage/run.sh is missing"; exit 1; }
-	dv/coverage/run.sh
+	dv/coverage/run.sh $(COVERAGE_DIR) $(BUILD)/test $(TEST_FILES)
 
 formal:
 	@ls syn/formal/*.sby >/dev/null 2>&1 || { echo "formal: no syn/formal/*.sby"; exit 1; }

@@ -91,7 +91,104 @@ Planned cases
    * - B1
      - Positive clock offset with an early slip inside the accumulation: the timestamp keeps the 3-unit invariant once the correlator advances the tap count by two.
 
-Cover points
-------------
+Coverage
+--------
 
-The bound checkers carry cover properties for an acquisition detection, a scan that ends without a candidate, a held correlator output, a gain update during a receive, an ADC gap and the rise of the framing's seeded flag. Coverage is not yet collected in CI, so these points are not reported, and the other units have no cover points yet.
+Code coverage is collected in the test run itself. ``make test COVERAGE=1`` builds every testbench, top level and unit, with Verilator line and branch coverage and the cover properties of the bound checkers (``--coverage-line --coverage-user``), and every simulation writes its own data file into build/coverage/data. ``make coverage`` then merges the files with verilator_coverage and checks them. Both commands must be given the same BUILD, and CI needs the suite to run only once. The pytest plugin dv/coverage/itc_coverage.py adds the options to each Verilator build and names the data file of each simulation.
+
+The figures count Verilator's points. A line point is a statement block, a case item or a process, and a branch point is one arm of an if (including an implied else) or of a conditional operator. Points are summed over instances and over the top-level and unit builds. Only the files of rtl/itc_top.f are counted, so the checkers and the testbenches are not. ``make coverage`` writes build/coverage/report.txt with the figures of every file, the largest uncovered spans and the cover points, lists every uncovered span in build/coverage/uncovered.txt, and places annotated sources in build/coverage/annotated.
+
+``make coverage`` fails in these cases:
+
+* fewer than 90% of the line points or of the branch points of the RTL are hit, in total, after exclusions
+* a cover point of the table below is missed or has no data
+* a test file has no results from the coverage run, or a simulation wrote no data file (an expected failure excepted)
+* a file of the RTL or of the checkers was changed after the run started, because its points would mix two versions
+* an exclusion does not mark exactly one line of its file or holds no point
+
+Exclusions are listed in dv/coverage/exclusions.tsv. Each row gives the file, a text found on exactly one line (the first excluded line), the number of lines and the reason.
+
+The planned cover points are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Checker
+     - Cover
+     - Reached when
+   * - ``itc_acq_chk``
+     - ``c_detect``
+     - A detection is handed to tracking.
+   * - ``itc_acq_chk``
+     - ``c_confirm_wrap_up``
+     - A scan confirms its peak on the last tap of the symbol while the window is at tap 0.
+   * - ``itc_acq_chk``
+     - ``c_confirm_wrap_down``
+     - A scan confirms its peak on tap 0 while the window is at the last tap of the symbol.
+   * - ``itc_acq_chk``
+     - ``c_scan_no_candidate``
+     - A scan ends without a candidate.
+   * - ``itc_acq_chk``
+     - ``c_hold_in_stream``
+     - The correlator stream carries a held output.
+   * - ``itc_rxin_chk``
+     - ``c_gain_step``
+     - The gain changes during a receive, after its start.
+   * - ``itc_rxin_chk``
+     - ``c_gap``
+     - An ADC gap is flagged.
+   * - ``itc_trk_chk``
+     - ``c_seeded``
+     - The seeded flag of the framing rises.
+   * - ``itc_dem_chk``
+     - ``c_payload_decoded``
+     - A payload result reports a good CRC.
+   * - ``itc_dem_chk``
+     - ``c_crc_fail``
+     - A payload result reports a failed CRC.
+   * - ``itc_dem_chk``
+     - ``c_half_open``
+     - A half-symbol window of the combiner is open.
+
+A cover property of a checker that the table does not name is reported as not planned and does not fail the run. c_final_waits of itc_dem_chk is not planned, because it is the negation of the assertion a_queue_free and can be hit only when that assertion fails.
+
+The last run of all 25 test files hit 1,339 of 1,480 line points (90.5%) and 1,443 of 1,474 branch points (97.9%), with five exclusions, and reached every planned cover point. That run did not pass ``make coverage``, because itc_pkg, itc_trk_pkg, itc_trk_delay and itc_trk_chk changed while it ran, and the itc_cir unit case idle_stream failed the assertion a_fpd_owned. Most of the missed line points (121) are rows of the reciprocal table code_len_recip in itc_trk_table_pkg. The top-level builds record no points inside package functions, so the tables of itc_trk_table_pkg, itc_sincos_pkg and itc_rxin_sin_pkg are measured by the unit testbenches alone. Verilator also leaves an if arm that ends in return at zero, even where it is taken (eps_scale_of in itc_acq returns 6 in every L = 127 case), so the missed saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay are not evidence of a gap. The misses outside functions are single arms: the DLL, loop and saturation-count limits (itc_trk_dll, itc_trk_loops, itc_rxin), a dwell that passes before its last scan and a scan cycle without valid input in itc_acq_tl, the first-path threshold limit and a negative tap move in itc_fpd, and the live first-path take in itc_ctl_res.
+
+Formal properties
+-----------------
+
+``make formal`` runs every SymbiYosys job of syn/formal/ from the repository root and fails when a proof fails or stays undecided, or when a cover statement is not reached. Each harness instantiates one unit, restates the rules of its neighbours as assumptions and asserts the properties with immediate assertions, because the Yosys front end takes no sequences. The same properties are written as concurrent SVA in the bound checkers named below, so they are also checked in every Verilator test. Beside each proof a cover job with the same harness reaches the cases that matter (a window read that times out, a turnaround start, a start while a code waits, a window read during an engine write, an accumulation write under the stream rules, the final traceback of a payload), which shows that the assumptions do not exclude them. The units have no size parameters, so the harnesses keep their full widths and make the neighbours small instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 12 30
+
+   * - Property
+     - Harness and sizes
+     - Mode and depth
+     - Left out
+   * - APB port (checker itc_ctl_apb_chk). PREADY comes at most 65 cycles after the setup cycle, never in reset and only in an access phase. PSLVERR comes only with PREADY and with zero data. Every window read issues exactly one window request, and other transfers issue none. A window read returns the answer's data, or PSLVERR and zero data after an error answer or when no answer comes within 63 cycles. Register read and write strobes come only at the completing edge, with the transfer's address
+     - itc_ctl_apb_fv, itc_ctl_apb alone. The requester follows APB (setup, access held until PREADY, address, direction and decode stable). Each window answers once, 1 to 63 cycles after its request, or never. Reset may come at any time, and an access phase may be pending across its release
+     - prove, k-induction depth 8, cover depth 72
+     - Address decode and PPROT (itc_ctl_regs), and the latency of the real window responders
+   * - Key window (checker itc_ctl_key_chk). At every judged command the three counter results equal the table of the sequence counters, evaluated against a reference mark, and the block's mark equals that reference. No counter value is loaded twice between key writes, counting both ranges of a turnaround, and no range wraps past 2^128. The active key and counters are the staging words of the accepted start
+     - itc_ctl_key_fv, itc_ctl_key with a sequencer model that accepts receive, transmit and turnaround starts on the key results and a free result of the other checks. Commands come three or more cycles after the last staging write or reset, and accepted starts are never in adjacent cycles. Full 128-bit counters, K from 0 to 127 and one free watched counter value
+     - prove, k-induction depth 4, cover depth 12
+     - The checker sees only the range that the key unit loads, so the transmit range of a turnaround is proved but not checked in simulation
+   * - Sequence code buffer (checker itc_sts_chan_chk). The counters C0 + b are issued in order for b < K, each once. Codes are offered in block order, each holding the block of its own counter, never beyond K, and each is taken once. Every issued block is in the core, waiting as the code or taken
+     - itc_sts_chan_fv, itc_sts_chan alone. The AES core is replaced by the identity with any latency and may be busy for the other channel. K from 0 to 64 and full 128-bit counters, with carries through all four words
+     - prove, k-induction depth 6, cover depth 40
+     - AES itself (unit tests against FIPS-197 and the cryptography package), the arbitration in itc_sts and the time until the next code. The checker does not compare code contents, which are AES blocks in simulation
+   * - CIR ownership (checker itc_cir_chk). A window read reaches a bank only while no receive owns the banks and no start is pulsed. It reads the addressed word and shares its cycle with no engine write, engine read or first-path read of that bank. The engine accesses a bank only while it is owned. Every window request is answered exactly two cycles later, with err and zero data when the banks were owned or start was pulsed, and without err otherwise
+     - itc_cir_fv, itc_cir at full size with the bank RAMs cut to free outputs. Stream, configuration and commands are free. First-path reads come only while the banks are owned
+     - prove, k-induction depth 4, cover depth 14
+     - Two accesses of the engine and first-path detection to one bank in one cycle, which the next row bounds, and the read data
+   * - CIR engine accesses (checker itc_cir_chk, a_one_access). A bank never sees two of engine write, engine read and window read in one cycle
+     - itc_cir_fv with STREAM_RULES set. Codes of 8 to 16 chips (N from 64 to 128), taps in order modulo N, at most one repeated tap per receive and only after a lane without use_lag, symbol starts at tap 0, framed and seeded never fall, configuration held from the start, no start while owned, no sequence lanes and no first-path reads
+     - bmc depth 32 from reset, cover depth 14
+     - Longer receives, the sequence pass, first-path reads, early slips that skip a tap, and repeated taps close together. With several repeats a few cycles apart a 24-cycle run reaches an engine write and an engine read of bank 1 in one cycle, just after the first framed cycle. Whether the stream can carry such repeats is not settled, so that case is open
+   * - Payload bytes of the Viterbi decoder (checker itc_dem_vit_chk). The data and CRC bytes leave with indices from 0 to bytes + 3 in order, each once, and the last flag marks exactly the last CRC byte. A traceback request never finds the queue taken
+     - itc_dem_vit_fv, itc_dem_vit alone with the survivor RAM cut to free outputs, so decisions and data are free. One soft pair per step at least 16 cycles apart, the step count of the layout from bytes (0 to 127) and a clear before each payload
+     - prove, k-induction depth 4, cover depth 42 with one cycle per step
+     - The decoded values and the CRC outcome (unit tests against the model), and the time to the last byte. The cover job reaches the final traceback of an empty payload but not the last byte, which lies beyond a depth that finishes in two minutes

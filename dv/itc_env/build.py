@@ -49,8 +49,18 @@ class _Verilator(cocotb_runner.Verilator):
     def _build_command(self):
         commands = super()._build_command()
         commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
-        commands[1] = [*commands[1], "OPT_FAST=-O2", "OPT_SLOW=-O1"]
+        commands[1] = [*commands[1], "OPT_FAST=-O2", f"OPT_SLOW={'-O0' if coverage_enabled() else '-O1'}"]
         return commands
+
+
+def coverage_enabled() -> bool:
+    """make test COVERAGE=1 names a data folder, and the plugin of dv/coverage adds the coverage options.
+
+    A coverage build registers the points of all four instances in one function of about 37,000
+    calls, which gcc at -O1 compiles for more than half an hour, so the run-once code is compiled
+    without optimization then.
+    """
+    return bool(os.environ.get("ITC_COVERAGE_DIR"))
 
 
 def rtl_dir() -> Path:
