@@ -151,7 +151,7 @@ The planned cover points are these.
      - ``c_half_open``
      - A half-symbol window of the combiner is open.
 
-A cover property of a checker that the table does not name is reported as not planned and does not fail the run. c_final_waits of itc_dem_chk is not planned, because it is the negation of the assertion a_queue_free and can be hit only when that assertion fails.
+A cover property of a checker that the table does not name is reported as not planned and does not fail the run.
 
 The last run of all 25 test files hit 1,339 of 1,480 line points (90.5%) and 1,443 of 1,474 branch points (97.9%), with five exclusions, and reached every planned cover point. That run did not pass ``make coverage``, because itc_pkg, itc_trk_pkg, itc_trk_delay and itc_trk_chk changed while it ran, and the itc_cir unit case idle_stream failed the assertion a_fpd_owned. Most of the missed line points (121) are rows of the reciprocal table code_len_recip in itc_trk_table_pkg. The top-level builds record no points inside package functions, so the tables of itc_trk_table_pkg, itc_sincos_pkg and itc_rxin_sin_pkg are measured by the unit testbenches alone. Verilator also leaves an if arm that ends in return at zero, even where it is taken (eps_scale_of in itc_acq returns 6 in every L = 127 case), so the missed saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay are not evidence of a gap. The misses outside functions are single arms: the DLL, loop and saturation-count limits (itc_trk_dll, itc_trk_loops, itc_rxin), a dwell that passes before its last scan and a scan cycle without valid input in itc_acq_tl, the first-path threshold limit and a negative tap move in itc_fpd, and the live first-path take in itc_ctl_res.
 

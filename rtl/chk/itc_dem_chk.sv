@@ -93,8 +93,6 @@ module itc_dem_chk
   cover property (dem_ctl_result.valid && dem_ctl_result.crc_ok);
   c_crc_fail :
   cover property (dem_ctl_result.valid && !dem_ctl_result.crc_ok);
-  c_final_waits :
-  cover property (due && queue_valid && !take_queue);
   c_half_open :
   cover property (half_open);
 
