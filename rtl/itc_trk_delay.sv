@@ -1,5 +1,6 @@
 module itc_trk_delay
   import itc_pkg::*;
+  import itc_trk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,9 @@ module itc_trk_delay
   localparam int unsigned MU_DROP = RATE_W - MU_FRAC_W;
 
   typedef logic signed [DELAY_W-1:0] delay_t;
+
+  localparam delay_t SLIP_LATE = delay_t'(3) <<< (RATE_W - 1);
+  localparam delay_t SLIP_EARLY = -(delay_t'(1) <<< (RATE_W - 1));
 
   delay_t                   delay;
   delay_t                   delay_now;
@@ -59,15 +63,15 @@ module itc_trk_delay
     end
   end
 
-  // slip on the update sample, which leaves it in [0, 1)
+  // slip with half a sample of hysteresis, leaving theta in [-1/2, 3/2)
   assign update_value = stepped[frame_update_lane];
 
   always_comb begin
     update_slip = 2'sd0;
     if (frame_update) begin
-      if (update_value[DELAY_W-1]) begin
+      if (update_value < SLIP_EARLY) begin
         update_slip = 2'sd1;
-      end else if (update_value[RATE_W]) begin
+      end else if (update_value >= SLIP_LATE) begin
         update_slip = -2'sd1;
       end
     end
@@ -143,8 +147,11 @@ module itc_trk_delay
   end
 
   function automatic logic signed [RATE_W-1:0] saturate_step(input logic signed [RATE_W:0] x);
-    if (x[RATE_W] != x[RATE_W-1]) begin
-      return x[RATE_W] ? {1'b1, (RATE_W - 1)'(1)} : {1'b0, {(RATE_W - 1) {1'b1}}};
+    if (x > (RATE_W + 1)'(STEP_LIMIT)) begin
+      return STEP_LIMIT;
+    end
+    if (x < -(RATE_W + 1)'(STEP_LIMIT)) begin
+      return -STEP_LIMIT;
     end
     return x[RATE_W-1:0];
   endfunction

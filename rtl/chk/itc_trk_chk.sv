@@ -1,5 +1,6 @@
 module itc_trk_chk
   import itc_pkg::*;
+  import itc_trk_pkg::RATE_LIMIT;
 (
     input logic clk,
     input logic rst_n,
@@ -29,8 +30,10 @@ module itc_trk_chk
   localparam int unsigned POSITION_W = 32;
   localparam int unsigned ALIGN_LEAD = 42;
   localparam int unsigned DELTA_RANGE = 2 ** 16 - ALIGN_LEAD;
-  localparam logic signed [RATE_W-1:0] RATE_LIMIT = RATE_W'(1) <<< 21;
   localparam mu_t MU_ONE = mu_t'(1) <<< MU_FRAC_W;
+  localparam mu_t MU_HALF = mu_t'(1) <<< (MU_FRAC_W - 1);
+  localparam mu_t MU_LOW = mu_t'(3) <<< (MU_FRAC_W - 2);
+  localparam mu_t MU_HIGH = mu_t'(7) <<< (MU_FRAC_W - 2);
 
   logic        [     LANES-1:0] starts;
   logic                         start_any;
@@ -201,13 +204,15 @@ module itc_trk_chk
                    |-> update_position - last_update
                    == POSITION_W'(symbol_len) - POSITION_W'(signed'(last_slip)));
 
-  a_update_leaves_unit :
+  a_update_leaves_hysteresis :
   assert property (frame_update && running
-                   |-> lane_mu[frame_update_lane] >= 0 && lane_mu[frame_update_lane] < MU_ONE);
+                   |-> lane_mu[frame_update_lane] >= -MU_HALF
+                   && lane_mu[frame_update_lane] < MU_ONE + MU_HALF);
 
+  // a symbol of up to 1,017 samples at the rate limit moves theta by less than a quarter sample
   a_mu_range :
-  assert property (running |-> lane_mu[0] >= -MU_ONE && lane_mu[1] >= -MU_ONE && lane_mu[2] >= -MU_ONE
-                   && lane_mu[0] < 2 * MU_ONE && lane_mu[1] < 2 * MU_ONE && lane_mu[2] < 2 * MU_ONE);
+  assert property (running |-> lane_mu[0] >= -MU_LOW && lane_mu[1] >= -MU_LOW && lane_mu[2] >= -MU_LOW
+                   && lane_mu[0] < MU_HIGH && lane_mu[1] < MU_HIGH && lane_mu[2] < MU_HIGH);
 
   a_rate_range :
   assert property (delay_rate <= RATE_LIMIT && delay_rate >= -RATE_LIMIT);
@@ -260,7 +265,7 @@ module itc_trk_chk
   assert property (trk_sfd_sym.valid && !last_sym_valid |-> trk_sfd_sym.sym == '0);
 
   a_record_mu :
-  assert property (trk_sfd_sym.valid |-> trk_sfd_sym.mu >= -MU_ONE && trk_sfd_sym.mu < 2 * MU_ONE);
+  assert property (trk_sfd_sym.valid |-> trk_sfd_sym.mu > -MU_ONE && trk_sfd_sym.mu < 2 * MU_ONE);
 
   // idle
   a_idle_stream :

@@ -1,4 +1,4 @@
-"""Build the testbench of the itc_trk filter and CORDIC on Verilator and run each case on its own."""
+"""Build the testbench of the itc_trk filter, CORDIC and delay ramp on Verilator and run each case on its own."""
 
 from __future__ import annotations
 
@@ -11,7 +11,8 @@ from unit.unit_runner import UnitBench
 BENCH = UnitBench(
     here=Path(__file__).resolve().parent,
     name="trk",
-    rtl=["itc_pkg.sv", "itc_trk_table_pkg.sv", "itc_trk_farrow.sv", "itc_trk_cordic.sv"],
+    rtl=["itc_pkg.sv", "itc_trk_table_pkg.sv", "itc_trk_pkg.sv", "itc_trk_farrow.sv", "itc_trk_cordic.sv",
+         "itc_trk_delay.sv"],
     checkers=[],
     toplevel="itc_trk_unit_tb",
     cases_module="trk_cases",
