@@ -29,8 +29,10 @@ MU_FRACTION = 14
 MU_SHIFT = THETA_FRACTION - MU_FRACTION
 FARROW_PAD = 8
 LOOP_DELAY = 20
-RATE_LIMIT = 1 << 21
-STEP_LIMIT = (1 << 31) - 1
+RATE_LIMIT = 1 << 20
+STEP_LIMIT = (1 << 30) - 1
+SLIP_LATE = 3 << (THETA_FRACTION - 1)
+SLIP_EARLY = -(1 << (THETA_FRACTION - 1))
 EQ_LIMIT = 4095
 EQ_FRACTION = 12
 LOOP_SCALE = 1 << 20
@@ -456,7 +458,7 @@ class Tracker:
             taken = self.pending.pop(0)
             step = max(-STEP_LIMIT, min(STEP_LIMIT, step + taken.step))
         value = self.line + step
-        slip = -1 if value >= THETA_ONE else 1 if value < 0 else 0
+        slip = -1 if value >= SLIP_LATE else 1 if value < SLIP_EARLY else 0
         self.update_values.append((n, value, self.rate))
         self.last_update = n
         self.theta[n] = value + slip * THETA_ONE

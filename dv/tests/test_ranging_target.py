@@ -88,12 +88,6 @@ def summary(errors) -> str:
             f"mean {np.mean(values):+.1f} ps, worst {worst:+.1f} ps")
 
 
-EARLY_SLIP = ("9 of the 1,000 packets end without a timestamp: in a symbol with an early slip the prompt is the "
-              "transmitter's lag p + 1 (review B1), which decides a pattern symbol 0 or, taken as the first seeded "
-              "prompt, inverts the start-of-frame reference")
-
-
-@pytest.mark.xfail(reason=EARLY_SLIP, strict=False)
 def test_ranging_rms_and_mean():
     errors = run_packets(SEED, lambda rng: channel.single_path())
     print(f"\nranging target, single path: {summary(errors)}")
@@ -125,8 +119,7 @@ async def ranging_packets_bit_exact(dut):
     await each(tb.antennas, configure, CONFIG)
     failures = []
     for number, draw in enumerate((lambda: channel.single_path(), lambda: later_path(rng))):
-        # the first draw whose model packet gives a timestamp on every instance, since an early slip at a
-        # pattern prompt loses the match in about 1% of packets (known issue)
+        # the first draw whose model packet gives a timestamp on every instance
         for _ in range(8):
             link = packet_link(rng, draw(), antennas=ANTENNAS)
             frame = make_frame(CONFIG, link, player_start(tb), lead_symbols=LEAD_SYMBOLS)

@@ -346,9 +346,6 @@ def slips_at_prompt_windows(cfg, outcome) -> list[str]:
 
 # model-only sweeps
 
-@pytest.mark.xfail(strict=False, reason="lane 1 fraction 52 lands 4.00 units early: its first seeded prompt has an "
-                                        "early slip and is the transmitter's lag p + 1 (review B1), and the seeded "
-                                        "restart of the reference decides it +1, so the DLL steps on it")
 def test_invariant_grid_model():
     """All 64 fractions on all three lanes, across a wrap inside the accumulation, within 3 units."""
     cfg = track_config()
@@ -375,6 +372,29 @@ def test_invariant_grid_model():
             failures.append(f"lane {position[0]} fraction {position[1]}: {error:+.2f} units")
     print(f"\ninvariant grid: {len(errors)} positions, error from {min(errors):+.2f} to {max(errors):+.2f} units")
     report(failures)
+
+
+def test_negative_delay_without_slip_model():
+    """Noiseless 0 ppm path 20/64 sample ahead of the acquired peak lag, so the loop settles at a delay near -0.31.
+
+    The slip hysteresis must hold the delay there without an early slip inside the accumulation.
+    """
+    cfg = track_config()
+    frame = make_frame(cfg, position_link(cfg, [(1, 44)]), BOOT_TIME, lead_symbols=LEAD_SYMBOLS)
+    outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+    assert outcome.committed, outcome.events
+    framing = outcome.units["framing"]
+    accumulation = outcome.units["accumulation"]
+    first = accumulation.first_sym
+    last = first + accumulation.count - 1
+    settled = framing.records[last].mu / (1 << 14)
+    starts = framing.starts_list
+    inside = [slip for slip in framing.slips if starts[first] <= slip[0] < starts[last + 1]]
+    error = arrival_error(frame, outcome.timestamp, 0)
+    print(f"\nnegative delay: settled mu {settled:+.3f}, slips {framing.slips}, error {error:+.2f} units")
+    assert -0.5 < settled < -0.25, f"the loop settles at mu {settled:+.3f}, outside the case"
+    assert not inside, f"slips inside the accumulation {inside}"
+    assert abs(error) <= INVARIANT_UNITS, f"timestamp {error:+.2f} units from the arrival"
 
 
 def test_loops_off_keep_the_framing():
@@ -501,7 +521,7 @@ async def invariant_positions_across_wrap(dut):
 def offset_frame(tb, cfg, ppm: float, seed: int, player_time: int | None = None,
                  peak_to_noise: float = PEAK_TO_NOISE_DB, **options):
     """Frame at a given accumulated peak-to-noise; the first of a dozen fixed seeds whose model frame commits
-    on every instance, because an early slip at a pattern prompt loses the match in some packets (known issue)."""
+    on every instance."""
     snr = peak_snr(cfg) + peak_to_noise - PEAK_TO_NOISE_DB
     for attempt in range(12):
         link = channel.Channel(delay=BASE_DELAY + 37.0 * attempt, antenna_delays=(0.0, 23.0, 58.0, 83.0),
@@ -518,9 +538,13 @@ def offset_frame(tb, cfg, ppm: float, seed: int, player_time: int | None = None,
 @cocotb.test()
 async def clock_offset_plus_40_slips_at_prompt(dut):
     """+40 ppm at L = 31 and 30 dB: CLOCK_OFFSET within 2 ppm, the stream labels of the simulator equal the
-    model's, and every slip lies at the prompt lag's window start (R6)."""
+    model's, and every slip lies at the prompt lag's window start (R6).
+
+    The preamble is 128 symbols because the slip hysteresis lets the delay drift up to a whole sample, about
+    100 symbols at this offset, before the first slip.
+    """
     tb = await boot(dut)
-    cfg = track_config(peak_frac=0x60, noise_mult=0x40)
+    cfg = track_config(peak_frac=0x60, noise_mult=0x40, preamble=128)
     await each(tb.antennas, configure, cfg)
     frame, link = offset_frame(tb, cfg, 40.0, seed=4000)
     for outcome in frame.outcomes:
@@ -744,12 +768,7 @@ TRACK_TESTS = [
     "centre_sums_restart_after_gain_step",
     "long_packet_rate_hold",
 ]
-EARLY_SLIP = ("at +40 ppm an early slip inside the accumulation labels taps p to N - 2 of its symbol one lag low "
-              "(review B1), which biases the timestamp early, and instance 0 lands 3.02 units before the arrival "
-              "in the model and in the RTL alike")
-EXPECTED_FAILURES: dict[str, str] = {
-    "long_packet_rate_hold": EARLY_SLIP,
-}
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(
