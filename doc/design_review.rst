@@ -24,12 +24,12 @@ First review
      - M = 4 with pattern (+1, 0, −1, −1). Sign changes read as π in the carrier product, the 0 symbol gives a random angle and the match fails. An accumulation that ends inside the pattern takes in pattern symbols silently.
      - high
      - Every loop update and the sfd reference are weighted by the ternary decision of their symbol and skipped at 0. At the match, an accumulated symbol at or after marker − M symbols ends the frame with CIR_SHORT.
-     - test_rx[pattern_zero_minus], test_rx[cir_short], test_rx_track.py loops_follow_weighted_pattern_decisions (make test; the last is a listed known issue)
+     - test_rx[pattern_zero_minus], test_rx[cir_short], test_rx_track.py loops_follow_weighted_pattern_decisions (make test)
    * - R3
      - 64-symbol preamble at 12 dB per symbol leaves about 1.7 mrad/µs of frequency error, so over 64 sequence blocks and a 127-byte payload the phase walks about 2 rad and polarities invert.
      - high
      - The loops keep running through the sequence, and dem tracks the residual carrier phase decision-directed.
-     - test_payload.py payload_after_k64_at_40ppm and test_rx_track.py test_loops_hold_after_sequence_blocks (model) (make test; the RTL case is a listed known issue)
+     - test_payload.py payload_after_k64_at_40ppm and sequence_and_payload_across_wrap, test_rx_track.py test_loops_hold_after_sequence_blocks (model) (make test)
    * - R4
      - L = 127, K = 64, 127-byte payload. The timestamp reaches the registers about 22,000 cycles after it is computed. STS failure returned the block to idle and left the old flag. A refused start aborted the running frame.
      - high
@@ -44,7 +44,7 @@ First review
      - 40 ppm at L = 127. A per-symbol µ step biases each correlation by about +20 ps, and a slip at tap 0 splits the prompt between two lags.
      - high
      - µ ramps per sample at the tracked rate, the integer part moves into the framing only at the prompt lag's window start, and accumulation starts after the rate is seeded.
-     - test_rx_track.py clock_offset_plus_40_slips_at_prompt (make test; a listed known issue)
+     - test_rx_track.py clock_offset_plus_40_slips_at_prompt (make test)
    * - R7
      - Ts 44, Tw 30, tstep 5, dump 2, reset 2, DE delay 8 was accepted, but on downward passes the DE sample and reset land inside the next int_plus.
      - medium
@@ -81,12 +81,12 @@ A second reading of the plan against the requirements found four more cases. Not
      - Noiseless path half a sample off the grid, DLL gains 1/8 and 1/256, 30 accumulated symbols and the marker 8 symbols later. The CIR holds the path position averaged over the accumulation (about +36 ps), the true offset at the marker is about −61 ps, so the timestamp is about 6 units late.
      - high
      - The timestamp refers the first path to the mean of symbol start plus µ over the accumulated symbols, extrapolated to the marker at the tracked clock rate, instead of the marker's own start and µ.
-     - test_rx_track.py marker_reference_half_sample_off_grid (make test; a listed known issue)
+     - test_rx_track.py marker_reference_half_sample_off_grid (make test)
    * - S2
      - 30 dB over 54 accumulated symbols. The frequency seed is off by about 0.23 rad per symbol in each instance and the loop settles during accumulation, so the CIR phase is about 12 degrees from the phase reported at the marker.
      - high
      - The block reports the NCO phase averaged over the accumulated symbols, with the centre time of the accumulation and the frequency, so that software refers all four phases to one time.
-     - test_rx_track.py first_path_phases_referred_to_one_time (make test; a listed known issue)
+     - test_rx_track.py first_path_phases_referred_to_one_time (make test)
    * - S3
      - K = 1, p = 4, a ghost 12 ns before the peak in the sequence only. Its lag lies before tap 0 of block 0, is never stored, and the flag stays set.
      - high
@@ -116,12 +116,12 @@ The fixes S1 to S4 changed the plan, so the changed plan went to a reader who ha
      - L = 127, 64 accumulated symbols, the timebase wraps after symbol 31. A plain mean of the 40-bit starts is 2^39 units off.
      - high
      - Sum signed differences from the first accumulated start and add it back modulo 2^40.
-     - dv/unit/fpd averages_tracked, test_rx_track.py clock_offset_minus_40_wrap_in_accumulation (make test; the second is a listed known issue)
+     - dv/unit/fpd averages_tracked, test_rx_track.py clock_offset_minus_40_wrap_in_accumulation (make test)
    * - F2
      - 260 kHz residual carrier at L = 127. The wrapped phase words wrap eight times in 32 symbols, so their mean is meaningless.
      - high
      - Average an unwrapped phase counter that integrates the frequency word, then reduce to one turn.
-     - dv/unit/fpd averages_tracked, test_rx_track.py clock_offset_minus_40_wrap_in_accumulation at 320 kHz and L = 31 (make test; the second is a listed known issue)
+     - dv/unit/fpd averages_tracked, test_rx_track.py clock_offset_minus_40_wrap_in_accumulation at 320 kHz and L = 31 (make test)
    * - F3
      - L = 127, p = 0. The sequence start tap 508 lies in the middle of word 63, so word 63 is half write-only and half accumulate in two different blocks.
      - high
@@ -136,22 +136,22 @@ The fixes S1 to S4 changed the plan, so the changed plan went to a reader who ha
      - 40 ppm, L = 127, K = 64. The framing slips twice during the sequence, and a fixed K·N lag count puts the path at p ± 2 in bank 1 only.
      - medium
      - Bank 1 follows the tracked framing like bank 0.
-     - test_payload.py payload_after_k64_at_40ppm (make test; a listed known issue)
+     - test_payload.py payload_after_k64_at_40ppm (make test)
    * - F6
      - 1,024-symbol packet with the accumulation 990 symbols before the marker. A rate one step of 2^−8 off gives 3.9 units.
      - medium
      - Hold the rate to 2^−12 unit per symbol and test the long packet at 40 ppm.
-     - test_rx_track.py long_packet_rate_hold and test_long_packet_rate_hold_model (make test; the RTL case is a listed known issue)
+     - test_rx_track.py long_packet_rate_hold and test_long_packet_rate_hold_model (make test)
    * - F7
      - 100 kHz NCO word, 32 symbols, centre 20.5 symbols before the marker. The marker phase differs from the average by 30 degrees.
      - medium
      - Report the phase at the accumulation centre, computed from the marker phase and the constant frequency until the loop exists.
-     - dv/unit/fpd averages_tracked, test_rx_track.py centre_phase_of_fixed_word (make test; the second is a listed known issue)
+     - dv/unit/fpd averages_tracked, test_rx_track.py centre_phase_of_fixed_word (make test)
    * - F8
      - A gain step at accumulated symbol 10 of 32 leaves symbols 0 to 9 in the sums, and a mean over 48 symbols needs a divider whose rounding was not stated.
      - low
      - Restart the sums with bank 0 and divide by shift-subtract with round-half-up.
-     - dv/unit/fpd averages_tracked, test_rx_track.py centre_sums_restart_after_gain_step (make test; the second is a listed known issue)
+     - dv/unit/fpd averages_tracked, test_rx_track.py centre_sums_restart_after_gain_step (make test)
    * - F9
      - Transmit at counter 1000 and then at 0. Overlap alone must accept this and remember both ranges, which needs unbounded state.
      - medium
@@ -191,7 +191,7 @@ Acquisition was changed so that the first lag to pass the Trigg-Leach test only 
      - Receiver started ten symbols before a noiseless packet. With y = 0 every lag has e_f = e_a = 0, and 0 ≥ λ·0 passes, so acquisition locks on silence.
      - high
      - Already handled: a lag passes only with e_f > 0 as well as 16·e_f ≥ λ·e_a, in the first pass and in the dwell, so a silent lag never passes.
-     - dv/unit/acq (noise and hold cases); no top-level case with all-zero input yet, listed
+     - dv/unit/acq (noise and hold cases), test_acq_handoff.py long_silence_before_packet (make test)
    * - A3
      - First pass at p − 1 at high SNR. The first dwell lags around the candidate are returned in the same or next cycle as the last scan lag, before the candidate is registered.
      - medium
@@ -201,12 +201,12 @@ Acquisition was changed so that the first lag to pass the Trigg-Leach test only 
      - Listen window of 64 lags at L = 127. Counting only window lags makes the scan last 16 symbols, while scanning all lags can pick a stronger reflection outside the window.
      - medium
      - The scan lasts one symbol of returned lags, and only lags inside the listen window can become the candidate. A scan without such a lag resumes the search.
-     - sidelobe_first and scan_dropped in dv/unit/acq
+     - sidelobe_first and scan_dropped in dv/unit/acq, test_listen.py window_against_reflection and handoff_to_acquisition (make test)
    * - A5
      - A 12 dB gain step inside the scan at the target SNR picks a noise lag in 7 of 300 runs.
      - low
      - A held cycle during the scan drops it, and the search waits for the next arm, as in the dwell.
-     - scan_dropped in dv/unit/acq
+     - scan_dropped in dv/unit/acq, test_acq_handoff.py gain_step_in_scan (make test)
 
 Code review of the receive, listen and transmit paths
 -----------------------------------------------------
@@ -236,7 +236,7 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - A receiver opened on the first preamble symbol loses the scan symbol (review A1).
      - high
      - The detector keeps the maximum of the last complete block of N lags, and a scan winner at that tap that hits counts as the first dwell symbol.
-     - test_acq_opening.py (model, both openings at L = 8 and 127), scan_end_dwell in dv/unit/acq (make test). Opened at the first symbol, 458 of 500 preambles acquire within 8 symbols at L = 127 and none at L = 8, so the target is still missed there (see G1)
+     - test_acq_opening.py (model, both openings), scan_end_dwell in dv/unit/acq (make test). With this change alone, 458 of 500 preambles opened at the first symbol acquired within 8 symbols at L = 127 and none at L = 8. The target is met with G1's fix
    * - C4
      - With odd PG the last int_minus ends after T0 + 2·PG·N·Ts, and a late timed listen start began at once.
      - medium
@@ -250,8 +250,8 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C6
      - The whole block was to be synthesized once after C1 and C2.
      - low
-     - None yet. make synth on the whole block after C1 and C2 did not finish (ABC mapping of the flattened block ran past an hour). Every unit was synthesized alone with make synth UNIT=..., and none misses 3.0 ns at the slow corner before placement.
-     - make synth UNIT=itc_acq and the other units; the whole block is a listed known issue
+     - The flattened block kept ABC busy past an hour, so the whole block is now mapped module by module (hierarchical synthesis in syn/config.mk). It has 526,393 cells and meets 3.0 ns at the slow corner before placement with +615 ps on the data paths. The reset recovery paths are not buffered before placement and are not counted.
+     - make synth
 
 Review of the third changed plan
 --------------------------------
@@ -270,8 +270,8 @@ The changes C1 to C4 and the new loops, interpolation, sequence and payload spec
    * - G1
      - L = 8 with W = 4, V = 2 and the receiver opened at sample 0 of the preamble. The fill takes 1.5 symbols, the first armed peak comes in symbol 5 or 6, and a confirmed scan still closes the dwell in symbol k + 3, so a path in the first half of the symbol needs 9 symbols. This holds at every L up to 11.
      - medium
-     - None yet. The figures of both openings at L = 8 and 127 are measured and the miss at short codes is in the known-issues list.
-     - test_acq_opening.py (model)
+     - The recommended settings depend on the code length (W = 2 at every L, V = 1 at L = 8 and V = 2 from L = 9), and a scan winner on the look-back tap or a tap next to it counts as confirmed (J1 to J4). Opened at the first symbol, 500 of 500 preambles acquire within 7 symbols at L = 8, 9 and 16 and within 6 at L = 127, with no false alarm in 1e7 noise lags at each setting.
+     - test_acq_opening.py and test_rx_acq_target.py (model, L = 8, 9, 16 and 127, both openings), scan_confirm_wrap in dv/unit/acq (make test)
    * - G2
      - The gated clock of the correlator replaces explicit load enables, and its insertion delay on paths from the ungated coefficient registers is not in the pre-placement slack.
      - medium
@@ -285,8 +285,103 @@ The changes C1 to C4 and the new loops, interpolation, sequence and payload spec
    * - G4
      - PAY_CFG1 holds a gap of at most 65,535 ns, but the payload rule G ≥ 8·L·K + 1,200 needs 66,224 ns at L = 127 and K = 64, so such a receive with a payload is refused although both fields are legal.
      - low
-     - None yet. Listed as a known issue.
+     - PAY_CFG0[27:24] holds bits 19:16 of the gap, so G reaches 1,048,575 ns.
+     - test_control.py config_checks_refuse (66,224, 66,223 and 1,048,575 ns), test_sts.py payload_after_k64_at_l127, gap_above_16_bits in dv/unit/dem (make test)
+
+Review of the reference restart and the payload gap
+---------------------------------------------------
+
+Two changes went to a reader who had no part in them and was given only the requirements and the changed plan: the start-of-frame reference restarts at the first prompt taken after the loops are seeded (the reference built before the seed stopped matching the prompts at large clock offsets, so about 13% of ranging packets gave no timestamp), and the payload gap gains four bits in PAY_CFG0 (G4). The reader found no fault in the gap change and worked the restart through a gain step in the seed cycle, a gain step before the match, the loops off, an abort and a restart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - 16-symbol preamble, L = 127, 0 ppm, M = 8, match_min = 8, pattern starting with −1. The seed comes from prompts 11 to 15, so the first seeded prompt is pattern symbol 0. It is decided +1, the reference comes out inverted and the pattern never matches, so the receive ends by the SFD timeout instead of CIR_SHORT.
+     - medium
+     - None in the design. doc/sfd.rst states the outcome and that the preamble must hold the acquisition, the seed and the accumulation.
+     - none, listed
+   * - H2
+     - Two receives back to back. If the first seeded prompt were found from a remembered seeded bit, the second receive would never restart its reference.
+     - low
+     - The restart flag is cleared by start and abort, and the checker allows one restart per receive.
+     - seeded_restart in dv/unit/cir/test_sfd.py (four receives on one bench), a_restart_once in itc_sfd_chk
+   * - H3
+     - The architecture said the reference starts at the first symbol after the seed, doc/sfd.rst at the first seeded prompt, which differ by one symbol when the seed rises between the symbol start and the prompt.
+     - low
+     - Both say the first prompt taken after the seed.
+     - the documents
+   * - H4
+     - L = 8, K = 0, a 127-byte payload at 1,000 ns per symbol and G = 1,048,575 ns. The last payload symbol lies 32,837 symbols after the marker, so the 16-bit test (k − M) mod 2^16 < 2^15 lets the loops update again on payload decisions.
+     - medium
+     - The sequence end is sticky until the next start or abort, in itc_trk and the model.
+     - none, listed (no test runs 2^15 symbols past the marker)
+
+Review of the neighbour-tap confirmation
+----------------------------------------
+
+To meet the acquisition target with the receiver opened at the first symbol, the recommended settings became W = 2 at every code length and V = 1 at L = 8, and a scan winner on the look-back tap or a tap next to it modulo N counts as confirmed. Opened at the first symbol the first path falls between taps N − 1 and 0, which lie in different blocks, so an exact tap match failed in 125 of 500 preambles at L = 8 and 88 of 500 at L = 127. The change went to a reader who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - The target is met at L = 8 without the tolerance as well, so no target run would notice a neighbour computed without the wrap (b = 63 giving 64, never tap 0).
+     - medium
+     - A unit case with a noiseless first path split over the wrap in both directions and a winner two taps away that must not confirm, and cover points for a confirmation across the wrap.
+     - scan_confirm_wrap in dv/unit/acq (make test)
+   * - J2
+     - At L = 9 to 16 with W = 2 and V = 2 an unconfirmed scan lands exactly on symbol 8, and a front-end hold of 17 cycles instead of 13 at L = 9 pushes it to symbol 9.
+     - low
+     - L = 9 and 16 are measured with both openings, and doc/acq.rst gives the hold for which the settings hold (32 cycles at L = 8, 16 at L = 9, 53 at L = 16 and 645 at L = 127).
+     - test_acq_opening.py (model)
+   * - J3
+     - L = 8 with one ADC cycle without valid between the look-back block and the scan. The taps count lanes, so the split peak reappears on taps 3 and 4 and the scan is not confirmed.
+     - low
+     - None. doc/acq.rst states the cost, which is one dwell symbol.
      - none
+   * - J4
+     - The failure rates of the exact match given with the change disagreed with its own figures.
+     - low
+     - The measured counts are used.
+     - the documents
+
+Review of the slip hysteresis
+-----------------------------
+
+With the reference restart in place, an early slip on the first seeded prompt or slips that alternated late and early around a delay near a sample boundary made one noiseless invariant position read −4.00 units and cost 9 of 1,000 ranging packets their timestamp (review B1 names the cause). The slip rule first gained a hysteresis of a quarter sample. The reader who had no part in it found two faults, and the rule that was built is the fix of both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Hysteresis of 1/4, L = 127, dll_prop_shift = 1, rate −2^21. The update sample leaves θ at 1.24, the next base is 1.736 and a step of 0.293 gives v = 2.029, which wraps the 34-bit θ to −1.97 and turns a late slip into an early one. The record mu overflows.
+     - medium
+     - The pending DLL step saturates at ±(2^30 − 1) (below a quarter sample) and the rate at ±2^20 (244 ppm), so v stays inside (−1, 2).
+     - the bound checker's θ, mu and rate rules in every test with the loops on
+   * - K2
+     - Noiseless, 0 ppm, L = 31, path 20/64 sample ahead of the acquired peak lag. The DLL pulls in only after the seed, so to reach θ = −0.31 it crosses −1/4 and takes an early slip inside the accumulation, with the mislabel of B1.
+     - high
+     - The hysteresis is half a sample. A pull-in from 0 to any target in (−1/2, 1/2] then takes no slip, and a steady clock offset slips as often as before.
+     - test_rx_track.py test_invariant_grid_model (model) and the invariant positions through the RTL
 
 Findings while building
 -----------------------
@@ -303,8 +398,8 @@ Findings while building
    * - B1
      - After an early slip, taps p to N − 2 of that one symbol are labelled one lag low, which biases the timestamp early at a positive clock offset (2.5 to 5.5 units at +200 ppm and L = 31).
      - high
-     - None yet. The correlator needs a lane flag that advances the tap count by two. Listed as a known issue.
-     - test_rx_track.py clock_offset_plus_40_slips_at_prompt
+     - In part. The half-sample slip hysteresis (K2) keeps a converged loop from slipping, so the mislabel is left only for the slips that a clock offset forces, about one symbol in 25 at 40 ppm and L = 127. A full fix moves the early slip one sample ahead and gives the correlator a lane flag that advances the tap count by two, so tap p − 1 misses that symbol and the DLL skips one update. It is not built and is a listed known issue.
+     - test_rx_track.py clock_offset_plus_40_slips_at_prompt, test_invariant_grid_model and test_negative_delay_without_slip_model (model), test_ranging_target.py (model)
    * - B2
      - A carrier seed weighted by the pattern decisions aliases above 31 ppm.
      - high
@@ -340,3 +435,8 @@ Findings while building
      - medium
      - Any start clears the other direction's channel.
      - channel_restart_and_abort in dv/unit/sts
+   * - B9
+     - On the model, about 13% of the ranging packets at up to ±40 ppm gave no timestamp. The start-of-frame reference was summed over prompts that the clock offset turned from symbol to symbol before the carrier seed, so after the seed the decisions came out 0 or with the wrong sign and the pattern was never found.
+     - high
+     - The reference restarts at the first prompt taken after the loops are seeded (reviewed as H1 to H4).
+     - test_ranging_target.py (model), test_rx_track.py clock_offset_plus_40_slips_at_prompt and clock_offset_minus_40_wrap_in_accumulation, seeded_restart in dv/unit/cir/test_sfd.py (make test)

@@ -38,13 +38,15 @@ The register map and the port behaviour are in doc/interface.rst, and the units 
 
 ## Running
 
-The test command is `make lint test elab mutants`, which `.ci/run` runs after installing the Python packages it needs. Verilator, slang, Yosys and the OpenROAD flow are expected on the machine.
+The test command is `make lint`, `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and `make mutants`, which `.ci/run` runs in that order after installing the Python packages it needs. Verilator, slang, Yosys, SymbiYosys with Yices and the OpenROAD flow are expected on the machine.
 
 | Target | What it runs |
 |---|---|
 | make lint | Verilator -Wall and slang on every build list, waivers in dv/lint/waivers.vlt |
 | make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per test file and as many at once as the machine has cores: unit testbenches, top-level tests, model-only target tests |
 | make elab | Yosys with read_slang, failing on a latch, a combinational loop, an undriven or a multiply driven net |
+| make coverage | line and branch coverage of the RTL and the planned cover points from the data of the last `make test COVERAGE=1`, failing below 90%, on a missed cover point or on missing data; exclusions with their reasons in dv/coverage/exclusions.tsv |
+| make formal | the SymbiYosys proofs of syn/formal/, failing on a failed or undecided proof |
 | make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching test |
 | make model | the model-only statistical tests |
 | make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit |
@@ -59,31 +61,33 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Listen decision time, PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns | 40 µs after the sweep start plus at most 64 cycles | 39,969 ns | make test (test_listen.py, target_one_decision_time) |
 | Listen sweep length at PG 1, 2, 7 and 63 | every pair exactly once, every edge inside 2·PG·N·Ts | met at every PG | make test (test_listen.py, odd_and_full_gain_sweeps) |
 | Listen statistics, Tw 80 ns, Ts 200 ns, tstep 5 ns, 2,000 sweeps at PG 8 and 12, x from 0.5 to 2.5 | chi-square at 1% against eq. 11, max-detection rate within 0.03 of eq. 15 | all 10 settings pass | make test (test_listen_stats.py, model) |
-| Acquisition at the SNR of Pd 0.8, Pfa 1e-6, receiver listening before the preamble | 99% of 500 within 8 symbols, at most 10 false alarms in 1e7 noise lags | L = 127: 500 of 500; L = 8: 500 of 500; 0 false alarms in 1.02e7 lags at L = 127 and in 1.00e7 at L = 8 | make test (test_acq_opening.py, model) |
-| The same, receiver opened exactly at the first preamble symbol | as above | L = 127: 458 of 500 (91.6%), missed; L = 8: 0 of 500, needs 9 to 11 symbols, missed | make test (test_acq_opening.py, model, xfail) |
+| Acquisition at the SNR of Pd 0.8, Pfa 1e-6, receiver listening before the preamble, settings of doc/acq.rst per code length | 99% of 500 within 8 symbols, at most 10 false alarms in 1e7 noise lags | 500 of 500 at L = 127, 16, 9 and 8 (at most 7 symbols); 0 false alarms in 1.02e7 lags at L = 127 and in 1.00e7 at L = 16, 9 and 8 | make test (test_acq_opening.py, model) |
+| The same, receiver opened exactly at the first preamble symbol | as above | 500 of 500 at L = 127 (at most 6 symbols), 16, 9 and 8 (at most 7 symbols) | make test (test_acq_opening.py, model) |
 | Noiseless L = 127 acquisition hand-off | the peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
-| 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −3.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
-| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 868 of 1,000 packets give a timestamp; on those RMS 38.1 ps, mean −13.3 ps, worst −140.3 ps. Missed, because 132 packets give none | make test (test_ranging_target.py, model, xfail) |
-| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 860 of 1,000 (86.0%); RMS 180.5 ps, mean +27.5 ps, worst +674.5 ps. Missed | make test (test_ranging_target.py, model, xfail) |
+| 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
+| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp; RMS 31.9 ps, mean −1.3 ps, worst −100.3 ps | make test (test_ranging_target.py, model) |
+| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 997 of 1,000 (99.7%); 3 packets give no timestamp; RMS 182.0 ps, mean +34.6 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Delayed transmit, all 192 slot and fine-delay values and across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
-| Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
+| Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | not measured in this state: the run after the changes did not finish (ABC mapping of the flattened block ran past an hour); the last finished run, before the loops, the sequence and the payload, gave +113 ps and 251,392 cells | make synth |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +615 ps on the data paths, 526,393 cells (74,592 µm²), mapped module by module; the reset recovery paths (−1,252 ps) are not buffered before placement and are not counted. Run before the last changes to itc_sfd, itc_trk, itc_acq and itc_ctl, which moved their unit cell counts by less than 1.3% | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
-| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes | lint, test and elab 16 minutes, with other runs sharing the machine; the mutants of that run had not finished when this was written | .ci/run |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.5% of lines, 97.9% of branches, 11 of 11 cover points, on a run while the RTL was still being edited | make test COVERAGE=1, make coverage |
+| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output and the CIR ownership | proved at small sizes | 12 of 12 jobs pass (five proofs by induction, one bounded at depth 32, six cover jobs) in 2.4 minutes | make formal |
+| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | the last run took 38 minutes in all, before coverage and formal joined it; an instrumented test run alone took 44 minutes with three jobs | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was not synthesized alone):
 
 | Unit | Cells | Worst slack |
 |---|---|---|
-| itc_acq | 96,312 (132,532 before the correlator's clock gate) | +195 ps |
-| itc_trk | 79,819 | +248 ps |
+| itc_acq | 96,621 (132,532 before the correlator's clock gate) | +262 ps |
+| itc_trk | 80,785 | +245 ps |
 | itc_fpd | 64,206 | +498 ps |
 | itc_dem | 58,075 | +975 ps |
-| itc_sfd | 56,382 | +269 ps |
+| itc_sfd | 56,570 | +157 ps |
 | itc_cir | 39,694 | +1,002 ps |
-| itc_ctl | 38,419 | +734 ps |
+| itc_ctl | 38,313 | +729 ps |
 | itc_sts | 19,508 | worst path 2.01 ns |
 | itc_led | 8,611 | +1,084 ps |
 | itc_tx | 6,838 | +656 ps (after layout) |
@@ -92,25 +96,22 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
-1. With the loops on, the top level follows the model bit for bit at 0 ppm (the invariant positions, the marker reference, the phase differences of the four instances and the centre phase pass), but five cases of test_rx_track.py are xfail: at ±40 ppm (and in the pattern-weighting and long-packet cases, which run at 40 ppm) the model's start-of-frame reference, built before the carrier seed, stops matching the prompts, and after a gain step inside the accumulation the RTL and the model part.
-2. After an early slip, taps p to N − 2 of that one symbol are labelled one lag low (review B1), which biases the timestamp early at a positive clock offset (2.5 to 5.5 units at +200 ppm and L = 31). The correlator needs a lane flag that advances the tap count by two.
-3. The ranging target is not met on the model (figures above). At 35 ppm and more the start-of-frame reference is built before the carrier seed and stops matching the prompts, so about 13% of packets give no timestamp.
-4. The CLOCK_OFFSET accuracy of 2 ppm in doc/trk.rst comes from a floating-point symbol-level simulation, not from the bit-exact model.
-5. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
-6. test_payload.py payload_after_k64_at_40ppm is xfail: with the loops on, the model does not yet feed the loops the block-code lags during the sequence, so CIR1 differs.
-7. Acquisition with the receiver opened exactly at the first preamble symbol misses the 99% target at both code lengths (review G1, figures above).
-8. PAY_CFG1 holds a gap of at most 65,535 ns, so a receive with a payload after K = 64 blocks of L ≥ 126 is refused although both fields are legal (review G4).
-9. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
-10. dv/unit/cir/test_sfd.py: nine of its twelve cases are xfail, because the testbench still drives the interface of the framing-only receiver. itc_sfd is exercised at the top level and its averaging by dv/unit/fpd/test_sfd_avg.py.
-11. The units add up to far more cells than the plan's 100,000 for the whole block (table above), and the whole-block synthesis after the changes did not finish. Layout was run for itc_tx only in this state of the design, and the timing after clock-tree synthesis of the gated correlator (review G2) has not been run.
-12. Coverage and formal proofs are not in CI, although every unit now runs at the top level.
-13. The mutant table has 28 of its 30 rows. The two replacement rows of itc_trk are drawn once its top-level loop tests pass, because no passing test exercises the loops yet. Rows 4 and 8 are waived as equivalent, with their reasons in dv/mutants/waivers.tsv.
-14. The CI time is over the ten-minute aim (figure above). test_agreement.py, test_rx.py, test_payload.py and test_listen.py take 9 to 14 minutes each on a loaded machine.
-15. Review A2: silent input is refused by the e_f > 0 term of the Trigg-Leach test, but no top-level test opens the receiver long before a noiseless packet.
-16. Review A4 and A5: the listen window and a gain step inside the acquisition scan are tested in the unit testbench only.
-17. A tap-p lane ahead of the first symbol start is ignored by itc_sfd. The case that found it runs on the model only, and with the tracking latency its stimulus no longer reaches that condition (test_rx.py test_prompt_ahead_of_first_symbol, xfail).
-18. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
-19. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
-20. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
-21. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
-22. The quarter-wave sine and cosine functions of itc_rxin_nco are repeated in itc_dem_soft. They belong in one hand-written package beside the generated table.
+1. After an early slip that a clock offset forces, the prompt of that symbol is the transmitter's lag p + 1 and taps p to N − 2 are labelled one lag low (review B1). The half-sample hysteresis keeps a converged loop from slipping, so this touches one symbol in about 25 at 40 ppm and L = 127, but it still biases the timestamp early at large positive offsets (2.5 to 5.5 units at +200 ppm and L = 31, measured before the hysteresis). A fix is drafted and not built: the early slip moves one sample ahead, the correlator gets a lane flag that advances the tap count by two, tap p − 1 misses that symbol and the DLL skips its update.
+2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). Their cause has not been analysed.
+3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference, so the receive ends by the SFD timeout instead of CIR_SHORT (review H1). No test runs this case.
+4. The sticky end of the sequence for the loops (review H4) is not reached by any test, because none runs 2^15 symbols past the marker.
+5. The CLOCK_OFFSET accuracy of 2 ppm in doc/trk.rst comes from a floating-point symbol-level simulation, not from the bit-exact model. No test drives the loops to the new ±2^20 rate limit or the step saturation at the top level; dv/unit/trk checks them on itc_trk_delay.
+6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
+7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
+8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
+9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, the timing after clock-tree synthesis of the gated correlator (review G2) has not been run, and the whole-block synthesis figure predates the last small changes of four units.
+11. Coverage reaches 90.5% of lines, close to the 90% floor, and Verilator records no points inside package functions at the top level, so the generated table of itc_trk_table_pkg counts as 121 missed lines. Verilator 5.052 also reports an if arm that ends in return as missed when it runs. The figure above comes from a run during which four RTL files changed.
+12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs, the CIR engine proof is bounded at 32 cycles with at most one repeated tap per receive, and the harness assumes that first-path reads come only while a receive owns the banks, which no simulation assertion checks. A 24-cycle trace with several repeated taps a few cycles apart gives an engine write and read of bank 1 in one cycle. Repeats come only from late slips, which are at least one symbol apart, so it is not reachable, but no proof shows that.
+13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
+14. The CI time is over the aims (figure above). test_rx_track.py, test_sts.py, test_agreement.py and test_rx.py take 17 to 22 minutes each when run with coverage on three jobs.
+15. A tap-p lane ahead of the first symbol start is ignored by itc_sfd. The case that found it runs on the model only, and with the tracking latency its stimulus no longer reaches that condition (test_rx.py test_prompt_ahead_of_first_symbol, xfail). A turnaround start without an abort could carry a prompt already in the pipeline into the next receive, and no test covers it.
+16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
+17. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
+18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
+19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
