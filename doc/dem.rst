@@ -280,6 +280,8 @@ Checks
 
 rtl/chk/itc_dem_chk.sv is bound to itc_dem. It checks that consecutive symbols are at least 16 cycles apart, that half values leave only while a half is open, that every soft pair follows its half values by nine cycles, that a traceback request never finds the queue taken, that the traceback reads only steps that have been written and not yet overwritten, that dem_ctl_byte indices rise by one from 0 and stay below the byte count, and that dem_ctl_result pulses at most once per receive, after every data byte, with the configured byte count.
 
+rtl/chk/itc_dem_vit_chk.sv is bound to itc_dem_vit. It checks that the decoded byte indices run from 0 to bytes + 3 in order, each once, and that the output queue is never overwritten, which make formal also proves with the survivor RAM cut.
+
 Unit testbenches
 ----------------
 

@@ -132,6 +132,8 @@ Checker
 
 rtl/chk/itc_sts_chk.sv is bound to itc_sts. It checks that each take comes with a valid code, that a valid code belongs to a running operation, carries the number of blocks taken so far and a block below K, and holds until take, abort or a start, that valid falls after a take, that block 0 is ready at the start-of-frame match, that the receive key and counter are stable while blocks remain, and that a result is a one-cycle pulse three cycles after fpd_sts_result.valid and only within a receive.
 
+rtl/chk/itc_sts_chan_chk.sv is bound to the code channel itc_sts_chan. It checks that the block codes are offered for the counters C0 + b in order and that each is taken exactly once, which make formal also proves with the AES core replaced by the identity.
+
 Unit testbench
 --------------
 
