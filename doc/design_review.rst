@@ -250,7 +250,7 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C6
      - The whole block was to be synthesized once after C1 and C2.
      - low
-     - The flattened block kept ABC busy past an hour, so the whole block is now mapped module by module (hierarchical synthesis in syn/config.mk). It has 526,393 cells and meets 3.0 ns at the slow corner before placement with +615 ps on the data paths. The reset recovery paths are not buffered before placement and are not counted.
+     - The flattened block kept ABC busy past an hour, so the whole block is now mapped module by module (hierarchical synthesis in syn/config.mk). It has 525,477 cells and meets 3.0 ns at the slow corner before placement with +616 ps on the data paths. The reset recovery paths are not buffered before placement and are not counted.
      - make synth
 
 Review of the third changed plan

@@ -71,7 +71,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +615 ps on the data paths, 526,393 cells (74,592 µm²), mapped module by module; the reset recovery paths (−1,252 ps) are not buffered before placement and are not counted. Run before the last changes to itc_sfd, itc_trk, itc_acq and itc_ctl, which moved their unit cell counts by less than 1.3% | make synth |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output and the CIR ownership | proved at small sizes | 12 of 12 jobs pass (five proofs by induction, one bounded at depth 32, six cover jobs) in 2.4 minutes | make formal |
@@ -105,7 +105,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, the timing after clock-tree synthesis of the gated correlator (review G2) has not been run, and the whole-block synthesis figure predates the last small changes of four units.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, and the timing after clock-tree synthesis of the gated correlator (review G2) has not been run.
 11. Coverage reaches 90.4% of lines, close to the 90% floor, and Verilator records no points inside package functions at the top level, so the generated table of itc_trk_table_pkg counts as 123 missed lines. Verilator 5.052 also reports an if arm that ends in return as missed when it runs. The saturation arms of the tracking loops at the ±2^20 rate limit are not reached by any test.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs, the CIR engine proof is bounded at 32 cycles with at most one repeated tap per receive, and the harness assumes that first-path reads come only while a receive owns the banks, which no simulation assertion checks. A 24-cycle trace with several repeated taps a few cycles apart gives an engine write and read of bank 1 in one cycle. Repeats come only from late slips, which are at least one symbol apart, so it is not reachable, but no proof shows that.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
