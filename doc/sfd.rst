@@ -95,7 +95,7 @@ For the prompt value y of a symbol:
 
 All products are exact. The test places the threshold at half the expected projection of a ±1 symbol on the reference, because S has about n times the prompt amplitude. S, n and P are those left by the previous decision. The first prompt of a reference is taken as +1, because it lies in the preamble: acquisition, seeding and accumulation all need preamble symbols after it.
 
-sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 3 cycles after the acq_sfd_stream cycle of the prompt lane. The reference enters the product already scaled by 2n, so the prompt value is multiplied in the first cycle and the projection is summed in the second.
+sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 3 cycles after the acq_sfd_stream cycle of the prompt lane. The prompt lane is selected in the first cycle. In the second its value is multiplied by the reference, already scaled by 2n, and the projection is summed, so one pair of multipliers serves all three lanes.
 
 Pattern match
 -------------

@@ -23,8 +23,7 @@ module itc_sfd
   localparam int unsigned REF_LOG2 = 6;
   localparam int unsigned COUNT_W = REF_LOG2 + 1;
   localparam int unsigned SCALED_REF_W = REF_W + COUNT_W + 1;
-  localparam int unsigned PROD_W = CORR_W + SCALED_REF_W;
-  localparam int unsigned DOT_W = PROD_W + 1;
+  localparam int unsigned DOT_W = CORR_W + SCALED_REF_W + 1;
   localparam int unsigned POWER_W = 2 * REF_W;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
@@ -61,10 +60,6 @@ module itc_sfd
   corr_t                             y_s1;
 
   // decision pipeline
-  logic signed   [       PROD_W-1:0] lane_prod_i      [LANES];
-  logic signed   [       PROD_W-1:0] lane_prod_q      [LANES];
-  logic signed   [       PROD_W-1:0] prod_i_s1;
-  logic signed   [       PROD_W-1:0] prod_q_s1;
   logic                              prompt_s2;
   logic                              held_s2;
   logic                              clear_s2;
@@ -225,25 +220,16 @@ module itc_sfd
     end
   end
 
-  // s1: products with the reference scaled by 2n on every lane, so the lane select follows the multiply
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_prod_i[l] = PROD_W'(acq_sfd_stream.lane[l].y.i) * PROD_W'(scaled_ref_i);
-      lane_prod_q[l] = PROD_W'(acq_sfd_stream.lane[l].y.q) * PROD_W'(scaled_ref_q);
-    end
-  end
-
+  // s1: prompt lane select
   always_ff @(posedge clk) begin
     if (acq_sfd_stream.valid && prompt_any) begin
-      held_s1   <= acq_sfd_stream.hold;
-      sym_s1    <= acq_sfd_stream.sym + sym_t'(prompt_next);
-      y_s1      <= acq_sfd_stream.lane[prompt_lane].y;
-      prod_i_s1 <= lane_prod_i[prompt_lane];
-      prod_q_s1 <= lane_prod_q[prompt_lane];
+      held_s1 <= acq_sfd_stream.hold;
+      sym_s1  <= acq_sfd_stream.sym + sym_t'(prompt_next);
+      y_s1    <= acq_sfd_stream.lane[prompt_lane].y;
     end
   end
 
-  // s2: projection on the reference
+  // s2: projection on the reference scaled by 2n
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prompt_s2  <= 1'b0;
@@ -261,7 +247,7 @@ module itc_sfd
       held_s2 <= held_s1;
       sym_s2  <= sym_s1;
       y_s2    <= y_s1;
-      dot_s2  <= DOT_W'(prod_i_s1) + DOT_W'(prod_q_s1);
+      dot_s2  <= DOT_W'(y_s1.i) * DOT_W'(scaled_ref_i) + DOT_W'(y_s1.q) * DOT_W'(scaled_ref_q);
     end
   end
 
