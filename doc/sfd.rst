@@ -93,7 +93,7 @@ For the prompt value y of a symbol:
      d = -1   when 2*n*z < -P
      d =  0   otherwise
 
-All products are exact. The test places the threshold at half the expected projection of a ±1 symbol on the reference, because S has about n times the prompt amplitude. S, n and P are those left by the previous decision. The first prompt of a reference is taken as +1, because it lies in the preamble: acquisition, seeding and accumulation all need preamble symbols after it.
+All products are exact. The test places the threshold at half the expected projection of a ±1 symbol on the reference, because S has about n times the prompt amplitude. S, n and P are those left by the previous decision. P and the scaled reference 2n·S are formed by one multiplier that takes their four products in turn, so they settle 6 cycles after an update of S or n. Prompt lanes lie at least 20 cycles apart (a symbol of N − 1 samples at L = 8), so every decision sees the settled values. The first prompt of a reference is taken as +1, because it lies in the preamble: acquisition, seeding and accumulation all need preamble symbols after it.
 
 sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 3 cycles after the acq_sfd_stream cycle of the prompt lane. The prompt lane is selected in the first cycle. In the second its value is multiplied by the reference, already scaled by 2n, and the projection is summed, so one pair of multipliers serves all three lanes.
 
@@ -232,4 +232,4 @@ start clears the reference, the flag of the seeded restart, the decision history
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that a decision against a reference is taken at least 6 cycles after the last update of S or n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.

@@ -38,6 +38,13 @@ module itc_sfd
   localparam int unsigned EXTRA_W = X_W;
   localparam logic [COUNT_W-1:0] REF_FULL = COUNT_W'(1 << REF_LOG2);
 
+  typedef enum logic [1:0] {
+    REF_POWER_I,
+    REF_POWER_Q,
+    REF_SCALE_I,
+    REF_SCALE_Q
+  } ref_term_e;
+
   logic                              rx_start;
   logic                              rx_abort;
   logic                              running;
@@ -78,6 +85,10 @@ module itc_sfd
   logic          [      POWER_W-1:0] power_i;
   logic          [      POWER_W-1:0] power_q;
   logic          [      POWER_W-1:0] power;
+  ref_term_e                         ref_term;
+  logic signed   [        REF_W-1:0] term_a;
+  logic signed   [        REF_W-1:0] term_b;
+  logic signed   [      POWER_W-1:0] term_product;
   logic signed   [ SCALED_REF_W-1:0] scaled_ref_i;
   logic signed   [ SCALED_REF_W-1:0] scaled_ref_q;
   logic signed   [        REF_W-1:0] base_i;
@@ -333,14 +344,48 @@ module itc_sfd
     end
   end
 
-  // reference power and 2n times the reference, settled three cycles after an update
+  // reference power and 2n times the reference
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_term <= REF_POWER_I;
+    end else if (running) begin
+      ref_term <= ref_term_e'(ref_term + 1'b1);
+    end
+  end
+
+  always_comb begin
+    unique case (ref_term)
+      REF_POWER_I: begin
+        term_a = ref_i;
+        term_b = ref_i;
+      end
+      REF_POWER_Q: begin
+        term_a = ref_q;
+        term_b = ref_q;
+      end
+      REF_SCALE_I: begin
+        term_a = ref_i;
+        term_b = REF_W'({ref_count, 1'b0});
+      end
+      REF_SCALE_Q: begin
+        term_a = ref_q;
+        term_b = REF_W'({ref_count, 1'b0});
+      end
+    endcase
+  end
+
+  assign term_product = POWER_W'(term_a) * POWER_W'(term_b);
+
+  // the four terms share one multiplier and settle six cycles after an update, long before the next prompt
   always_ff @(posedge clk) begin
     if (running) begin
-      power_i      <= POWER_W'(ref_i * ref_i);
-      power_q      <= POWER_W'(ref_q * ref_q);
-      power        <= power_i + power_q;
-      scaled_ref_i <= SCALED_REF_W'(ref_i) * SCALED_REF_W'($signed({1'b0, ref_count, 1'b0}));
-      scaled_ref_q <= SCALED_REF_W'(ref_q) * SCALED_REF_W'($signed({1'b0, ref_count, 1'b0}));
+      unique case (ref_term)
+        REF_POWER_I: power_i <= term_product;
+        REF_POWER_Q: power_q <= term_product;
+        REF_SCALE_I: scaled_ref_i <= SCALED_REF_W'(term_product);
+        REF_SCALE_Q: scaled_ref_q <= SCALED_REF_W'(term_product);
+      endcase
+      power <= power_i + power_q;
     end
   end
 

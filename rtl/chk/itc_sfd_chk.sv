@@ -3,25 +3,30 @@
 module itc_sfd_chk
   import itc_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input cmd_t                ctl_rx_cmd,
-    input fpd_result_t         fpd_sfd_result,
-    input sfd_decision_t       sfd_trk_decision,
-    input logic                sfd_ctl_match,
-    input sfd_result_t         sfd_ctl_result,
+    input cmd_t                 ctl_rx_cmd,
+    input fpd_result_t          fpd_sfd_result,
+    input sfd_decision_t        sfd_trk_decision,
+    input logic                 sfd_ctl_match,
+    input sfd_result_t          sfd_ctl_result,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                running,
-    input logic          [6:0] ref_count,
-    input logic                ref_empty,
-    input logic                ref_restart,
-    input logic                restart_s2,
-    input logic                prompt_s2,
-    input logic                sum_event,
-    input logic                avg_missing,
-    input logic                avg_ready
+    input logic                 running,
+    input logic          [ 6:0] ref_count,
+    input logic signed   [20:0] ref_i,
+    input logic signed   [20:0] ref_q,
+    input logic                 held_s2,
+    input logic                 ref_empty,
+    input logic                 ref_restart,
+    input logic                 restart_s2,
+    input logic                 prompt_s2,
+    input logic                 sum_event,
+    input logic                 avg_missing,
+    input logic                 avg_ready
 );
+
+  localparam int unsigned SETTLE_AGE = 4;
 
   logic matched;
   logic reported;
@@ -29,6 +34,9 @@ module itc_sfd_chk
   logic decided;
   logic restarted;
   sym_t last_decision;
+  logic [2:0] ref_age;
+  logic [48:0] ref_last;
+  logic ref_fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,6 +76,23 @@ module itc_sfd_chk
     end
   end
 
+  // age of the reference, for the settling of its shared products
+  assign ref_fresh = {ref_i, ref_q, ref_count} != ref_last;
+
+  always_ff @(posedge clk) begin
+    ref_last <= {ref_i, ref_q, ref_count};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_age <= '0;
+    end else if (ref_fresh) begin
+      ref_age <= '0;
+    end else if (ref_age != '1) begin
+      ref_age <= ref_age + 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -96,6 +121,9 @@ module itc_sfd_chk
   a_restart_decision :
   assert property (ref_restart && !ctl_rx_cmd.abort
                    |=> sfd_trk_decision.valid && sfd_trk_decision.decision != TERN_MINUS);
+  a_reference_settled :
+  assert property (prompt_s2 && !held_s2 && !ref_empty && !ref_restart
+                   |-> !ref_fresh && ref_age >= 3'(SETTLE_AGE));
   a_sum_found :
   assert property (sum_event |-> !avg_missing);
   a_averages_first :
@@ -113,6 +141,9 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .sfd_ctl_result  (sfd_ctl_result),
     .running         (running),
     .ref_count       (ref_count),
+    .ref_i           (ref_i),
+    .ref_q           (ref_q),
+    .held_s2         (held_s2),
     .ref_empty       (ref_empty),
     .ref_restart     (ref_restart),
     .restart_s2      (restart_s2),
