@@ -33,9 +33,8 @@ module itc_sfd_div #(
   logic        [ DEN_W-1:0] divisor;
   logic        [ DEN_W-1:0] remainder;
   logic        [   DEN_W:0] trial;
-  logic        [WIDE_W-1:0] quotient;
 
-  // floor((2 S + A) / (2 A)) on magnitudes: a negative dividend is biased by 2A - 1 first
+  // (2S + A) / 2A
   assign rounded = (WIDE_W'(sum) <<< 1) + WIDE_W'($signed({1'b0, count}));
   assign trial   = {remainder, dividend[WIDE_W-1]} - (DEN_W + 1)'(divisor);
 
@@ -76,32 +75,27 @@ module itc_sfd_div #(
     end
   end
 
+  // a negative r is divided as ~r and the quotient inverted, as floor(r / D) = ~floor(~r / D)
+  // quotient bits shift into the dividend as its bits leave
   always_ff @(posedge clk) begin
     if (start && state == DIV_IDLE) begin
-      negative <= rounded < 0;
+      negative <= rounded[WIDE_W-1];
       divisor  <= {count, 1'b0};
-      if (rounded < 0) begin
-        dividend <= WIDE_W'(-rounded + $signed({1'b0, WIDE_W'({count, 1'b0})}) - 1);
-      end else begin
-        dividend <= WIDE_W'(rounded);
-      end
+      dividend <= rounded[WIDE_W-1] ? ~rounded : rounded;
     end
     if (state == DIV_PREPARE) begin
       remainder <= '0;
-      quotient  <= '0;
     end
     if (state == DIV_STEP) begin
-      dividend <= dividend << 1;
+      dividend <= {dividend[WIDE_W-2:0], !trial[DEN_W]};
       if (!trial[DEN_W]) begin
         remainder <= trial[DEN_W-1:0];
-        quotient  <= {quotient[WIDE_W-2:0], 1'b1};
       end else begin
         remainder <= {remainder[DEN_W-2:0], dividend[WIDE_W-1]};
-        quotient  <= {quotient[WIDE_W-2:0], 1'b0};
       end
     end
     if (state == DIV_SIGN) begin
-      mean <= NUM_W'(negative ? -$signed(quotient) : $signed(quotient));
+      mean <= NUM_W'(negative ? ~dividend : dividend);
     end
   end
 

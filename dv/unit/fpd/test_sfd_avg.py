@@ -1,4 +1,5 @@
-"""Build the testbench of the itc_sfd accumulation averages on Verilator and run each case on its own."""
+"""Build the testbenches of the itc_sfd accumulation averages and their divider on Verilator and run each case on
+its own."""
 
 from __future__ import annotations
 
@@ -19,6 +20,17 @@ BENCH = UnitBench(
     cases_variable="SFD_AVG_CASES",
 )
 
+DIVIDER = UnitBench(
+    here=Path(__file__).resolve().parent,
+    name="sfd_div",
+    rtl=["itc_pkg.sv", "itc_sfd_div.sv"],
+    checkers=[],
+    toplevel="itc_sfd_div_unit_tb",
+    cases_module="sfd_div_cases",
+    seed_variable="SFD_DIV_SEED",
+    cases_variable="SFD_DIV_CASES",
+)
+
 # cases that the model or the RTL fails, each with its reason
 KNOWN: dict[str, str] = {}
 
@@ -31,3 +43,13 @@ def simulator():
 @pytest.mark.parametrize("case", BENCH.selected(KNOWN))
 def test_sfd_avg_unit(simulator, case):
     BENCH.run(simulator, case)
+
+
+@pytest.fixture(scope="module")
+def divider():
+    return DIVIDER.simulator()
+
+
+@pytest.mark.parametrize("case", DIVIDER.selected(KNOWN))
+def test_sfd_div_unit(divider, case):
+    DIVIDER.run(divider, case)
