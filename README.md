@@ -85,7 +85,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_trk | 80,785 | +245 ps |
 | itc_fpd | 64,206 | +498 ps |
 | itc_dem | 58,075 | +975 ps |
-| itc_sfd | 56,570 | +157 ps |
+| itc_sfd | 42,280 (56,570 before its multipliers were shared and its dividers trimmed) | +565 ps |
 | itc_cir | 39,694 | +1,002 ps |
 | itc_ctl | 38,313 | +729 ps |
 | itc_sts | 19,508 | worst path 2.01 ns |
