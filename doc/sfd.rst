@@ -93,14 +93,14 @@ For the prompt value y of a symbol:
      d = -1   when 2*n*z < -P
      d =  0   otherwise
 
-All products are exact. The test places the threshold at half the expected projection of a ±1 symbol on the reference, because S has about n times the prompt amplitude. S, n and P are those left by the previous decision. P and the scaled reference 2n·S are formed by one multiplier that takes their four products in turn, so they settle 6 cycles after an update of S or n. Prompt lanes lie at least 20 cycles apart (a symbol of N − 1 samples at L = 8), so every decision sees the settled values. The first prompt of a reference is taken as +1, because it lies in the preamble: acquisition, seeding and accumulation all need preamble symbols after it.
+All products are exact. The test places the threshold at half the expected projection of a ±1 symbol on the reference, because S has about n times the prompt amplitude. S, n and P are those left by the previous decision. P and the scaled reference 2n·S are formed by one multiplier that takes their four products in turn. They settle 6 cycles after an update of S or n, and prompt lanes lie at least 20 cycles apart (a symbol of N − 1 samples at L = 8). The first prompt of a reference is taken as +1, because it lies in the preamble: acquisition, seeding and accumulation all need preamble symbols after it.
 
-sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 3 cycles after the acq_sfd_stream cycle of the prompt lane. The prompt lane is selected in the first cycle. In the second its value is multiplied by the reference, already scaled by 2n, and the projection is summed, so one pair of multipliers serves all three lanes.
+sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS, TERN_ZERO, TERN_MINUS), 3 cycles after the acq_sfd_stream cycle of the prompt lane. The prompt lane is selected in the first cycle. In the second its value is multiplied by the reference, already scaled by 2n, and the projection is summed. One pair of multipliers therefore serves all three lanes.
 
 Pattern match
 -------------
 
-Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane. The coefficient switch of the sequence check is timed from this pulse, as the acquisition specification gives under Switch latency. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
 
 Timestamp
 ---------
