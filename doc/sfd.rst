@@ -232,4 +232,4 @@ start clears the reference, the flag of the seeded restart, the decision history
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that a decision against a reference is taken at least 6 cycles after the last update of S or n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match and the result pulse at most once per receive and the result only after the match, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.

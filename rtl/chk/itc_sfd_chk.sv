@@ -17,6 +17,9 @@ module itc_sfd_chk
     input logic signed   [20:0] ref_i,
     input logic signed   [20:0] ref_q,
     input logic                 held_s2,
+    input logic          [41:0] power,
+    input logic signed   [28:0] scaled_ref_i,
+    input logic signed   [28:0] scaled_ref_q,
     input logic                 ref_empty,
     input logic                 ref_restart,
     input logic                 restart_s2,
@@ -26,17 +29,17 @@ module itc_sfd_chk
     input logic                 avg_ready
 );
 
-  localparam int unsigned SETTLE_AGE = 4;
-
   logic matched;
   logic reported;
   logic first_path;
   logic decided;
   logic restarted;
   sym_t last_decision;
-  logic [2:0] ref_age;
-  logic [48:0] ref_last;
-  logic ref_fresh;
+  logic signed [8:0] count_twice;
+  logic [41:0] power_expected;
+  logic signed [28:0] scaled_i_expected;
+  logic signed [28:0] scaled_q_expected;
+  logic scaled_settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,21 +79,15 @@ module itc_sfd_chk
     end
   end
 
-  // age of the reference, for the settling of its shared products
-  assign ref_fresh = {ref_i, ref_q, ref_count} != ref_last;
+  // shared reference products against the reference itself
+  assign count_twice       = {1'b0, ref_count, 1'b0};
+  assign power_expected    = 42'(ref_i) * 42'(ref_i) + 42'(ref_q) * 42'(ref_q);
+  assign scaled_i_expected = 29'(ref_i) * 29'(count_twice);
+  assign scaled_q_expected = 29'(ref_q) * 29'(count_twice);
 
+  // the scaled reference is read one cycle ahead of the power
   always_ff @(posedge clk) begin
-    ref_last <= {ref_i, ref_q, ref_count};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_age <= '0;
-    end else if (ref_fresh) begin
-      ref_age <= '0;
-    end else if (ref_age != '1) begin
-      ref_age <= ref_age + 1'b1;
-    end
+    scaled_settled <= scaled_ref_i == scaled_i_expected && scaled_ref_q == scaled_q_expected;
   end
 
   default clocking cb @(posedge clk);
@@ -123,7 +120,7 @@ module itc_sfd_chk
                    |=> sfd_trk_decision.valid && sfd_trk_decision.decision != TERN_MINUS);
   a_reference_settled :
   assert property (prompt_s2 && !held_s2 && !ref_empty && !ref_restart
-                   |-> !ref_fresh && ref_age >= 3'(SETTLE_AGE));
+                   |-> power == power_expected && scaled_settled);
   a_sum_found :
   assert property (sum_event |-> !avg_missing);
   a_averages_first :
@@ -144,6 +141,9 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .ref_i           (ref_i),
     .ref_q           (ref_q),
     .held_s2         (held_s2),
+    .power           (power),
+    .scaled_ref_i    (scaled_ref_i),
+    .scaled_ref_q    (scaled_ref_q),
     .ref_empty       (ref_empty),
     .ref_restart     (ref_restart),
     .restart_s2      (restart_s2),
