@@ -255,8 +255,8 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C7
      - itc_sfd multiplied the outputs of all three lanes by the scaled reference in every cycle and selected the prompt lane afterwards, so six 14 × 29-bit multipliers served one prompt per symbol. Four more multipliers formed the reference power and the scaled reference, which change at most once per symbol, and each of the three mean dividers negated its dividend and its quotient with full-width adders and held the quotient beside the dividend.
      - medium
-     - The prompt lane is selected first and only its value is multiplied, in the next cycle, so one multiplier pair remains and the match still comes 3 cycles after the prompt lane, which keeps the switch path at 14 cycles against 19 at L = 16. One multiplier forms the two squares and the two scaled terms of the reference in turn and settles 6 cycles after an update, against at least 20 cycles between prompts. The divider takes a negative dividend as its complement and inverts the quotient, and the quotient bits shift into the dividend register. Every result at the ports is unchanged. itc_sfd fell from 56,570 to 42,280 cells. Its worst path is still the marker rate product from the configuration input, which was not changed, and its slack moved from +157 ps to +565 ps with the new mapping. The projection path has +1,184 ps.
-     - make synth UNIT=itc_sfd before and after, test_sfd.py and test_sfd_avg.py with the new divider cases against floor division, a_reference_settled in the bound checker, test_sts.py switch_on_time_with_late_peak, test_rx.py pattern_zero_minus and cir_short, test_rx_track.py centre_sums_restart_after_gain_step
+     - The prompt lane is selected first and only its value is multiplied, in the next cycle, so one multiplier pair remains and the match still comes 3 cycles after the prompt lane, which keeps the switch path at 14 cycles against 19 at L = 16. One multiplier forms the two squares and the two scaled terms of the reference in turn and settles 6 cycles after an update, against at least 20 cycles between prompts. The divider takes a negative dividend as its complement and inverts the quotient, and the quotient bits shift into the dividend register. Every port keeps its values and cycles, and the cases listed compare them with the model. itc_sfd fell from 56,570 to 42,280 cells. Its worst path is still the marker rate product from the configuration input, which was not changed, and its slack moved from +157 ps to +565 ps with the new mapping. The projection path has +1,184 ps.
+     - make synth UNIT=itc_sfd before and after, test_sfd.py and test_sfd_avg.py with the new divider cases against floor division, a_reference_settled in the bound checker (it fired on a copy with a wrong square), test_sts.py switch_on_time_with_late_peak, test_rx.py pattern_zero_minus and cir_short, test_rx_track.py centre_sums_restart_after_gain_step
 
 Review of the third changed plan
 --------------------------------
