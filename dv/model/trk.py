@@ -3,6 +3,7 @@ symbol records, the seeded flag, and the delay-lock and carrier loops closed aro
 
 from __future__ import annotations
 
+import bisect
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -510,7 +511,8 @@ class Tracker:
                 and row + self.span_cycles <= self.cycles)
 
     def _symbol_of(self, sample: int) -> int:
-        return int(np.searchsorted(self.starts, sample, side="right")) - 1
+        # bisect on the list itself, because np.searchsorted would copy the whole list for every lag
+        return bisect.bisect_right(self.starts, sample) - 1
 
     def _tap(self, sample: int) -> int:
         symbol = self._symbol_of(sample)
