@@ -49,6 +49,21 @@ Tests in place
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
      - dv/tests/test_ranging_target.py
+   * - Two-path packets without a timestamp
+     - the three later-path packets of the ranging target that give no timestamp on the model, the pattern symbol each one loses and the early slip in it, the same packets without noise and with another noise draw, and each packet through the RTL against the model
+     - dv/tests/test_rx_twopath.py
+   * - Timestamp latency
+     - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol just before the pattern and at L = 127 with the first path almost a symbol ahead of the peak, against 600 cycles
+     - dv/tests/test_ts_latency.py
+   * - Clock offset
+     - CLOCK_OFFSET on the model at 0, ±10 and ±40 ppm at 30 dB with L = 127, and packets at +10 and −40 ppm through the RTL
+     - dv/tests/test_clock_offset.py
+   * - Back-to-back receives
+     - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
+     - dv/tests/test_rx_b2b.py
+   * - Sequence end
+     - the loops held past marker + 2^15 on the model with L = 8 and K = 0, in the reviewed layout (127 bytes at 1,000 ns per symbol after a gap of 1,048,575 ns) and in a layout whose payload bursts fall on the prompt lag
+     - dv/tests/test_sequence_end.py
    * - Acquisition hand-off and opening
      - noiseless L = 127 hand-off lag exact; target 4 with the receiver listening before the preamble and opened at its first symbol, at L = 8 and 127
      - dv/tests/test_acq_handoff.py, dv/tests/test_acq_opening.py
@@ -62,7 +77,7 @@ Tests in place
      - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
      - dv/tests/test_agreement.py
    * - Tracking arithmetic
-     - Farrow filter and CORDIC against the model
+     - Farrow filter and CORDIC against the model, delay ramp, and itc_trk with a stand-in correlator and start-of-frame unit run 2^15 symbols past the marker with the NCO word and CLOCK_OFFSET held
      - dv/unit/trk
    * - First path
      - 8x FIR and interpolation at all 64 positions, random multipath, tap-0 wrap, rising lobe at the window end, channel window, bank 1 with a ghost, abort, averaging over a wrap, a restart and slips

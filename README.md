@@ -67,6 +67,10 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
 | Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp; RMS 31.9 ps, mean −1.3 ps, worst −100.3 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 997 of 1,000 (99.7%); 3 packets give no timestamp; RMS 182.0 ps, mean +34.6 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
+| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 97.7 cycles at L = 8 with the last accumulated symbol just before the pattern, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
+| CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.454 ppm. Worst per offset +0.403 ppm at 0, +0.348 at +10, +0.430 at −10, −0.454 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.152 ppm, mean within 0.013 ppm. 989 of the 1,000 packets give a timestamp (199 at 0 ppm, 190 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
+| CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, the timestamp group bit-exact with the model on all eight | make test (test_clock_offset.py) |
+| Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past marker + 2^15 with 92 word changes before the marker, and on the model in the reviewed layout (no payload decision past the limit is other than 0 there) and in a layout with 156 decisions other than 0 past the limit | make test (dv/unit/trk, test_sequence_end.py) |
 | Delayed transmit, all 192 slot and fine-delay values and across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
 | Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
@@ -97,10 +101,10 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
 1. After an early slip that a clock offset forces, the prompt of that symbol is the transmitter's lag p + 1 and taps p to N − 2 are labelled one lag low (review B1). The half-sample hysteresis keeps a converged loop from slipping, so this touches one symbol in about 25 at 40 ppm and L = 127, but it still biases the timestamp early at large positive offsets (2.5 to 5.5 units at +200 ppm and L = 31, measured before the hysteresis). A fix is drafted and not built: the early slip moves one sample ahead, the correlator gets a lane flag that advances the tap count by two, tap p − 1 misses that symbol and the DLL skips its update.
-2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). Their cause has not been analysed.
+2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). In each of them an early slip falls in a pattern symbol, so the prompt of that symbol is the transmitter's lag p + 1 (issue 1) at 0.3 to 0.5 of the median prompt amplitude. The noise takes it below half the reference, the symbol is decided 0 and the 8-of-8 match is never found. The same packets commit without noise and with another noise draw. At +40 ppm and L = 127 the CLOCK_OFFSET run loses 10 of 200 packets, 9 of them in the same way and one to noise alone on a symbol without a slip. The specification accepts it until the early-slip fix of issue 1 is built, and the first-path target of 95% is met. test_rx_twopath.py keeps the three packets: test_packet_gives_timestamp is an expected failure on the model for this reason, and each packet runs through the RTL bit-exact with the model.
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference, so the receive ends by the SFD timeout instead of CIR_SHORT (review H1). No test runs this case.
-4. The sticky end of the sequence for the loops (review H4) is not reached by any test, because none runs 2^15 symbols past the marker.
-5. The CLOCK_OFFSET accuracy of 2 ppm in doc/trk.rst comes from a floating-point symbol-level simulation, not from the bit-exact model. No test drives the loops to the new ±2^20 rate limit or the step saturation at the top level; dv/unit/trk checks them on itc_trk_delay.
+4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. No top-level test runs that long, which takes about 700,000 cycles at L = 8.
+5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. No test drives the loops to the new ±2^20 rate limit or the step saturation at the top level; dv/unit/trk checks them on itc_trk_delay.
 6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
@@ -110,7 +114,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs, the CIR engine proof is bounded at 32 cycles with at most one repeated tap per receive, and the harness assumes that first-path reads come only while a receive owns the banks, which no simulation assertion checks. A 24-cycle trace with several repeated taps a few cycles apart gives an engine write and read of bank 1 in one cycle. Repeats come only from late slips, which are at least one symbol apart, so it is not reachable, but no proof shows that.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
-15. A tap-p lane ahead of the first symbol start is ignored by itc_sfd. The case that found it runs on the model only, and with the tracking latency its stimulus no longer reaches that condition (test_rx.py test_prompt_ahead_of_first_symbol, xfail). A turnaround start without an abort could carry a prompt already in the pipeline into the next receive, and no test covers it.
+15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (83 cycles at L = 31) before the model. Its accumulation therefore starts a symbol early, and the CIR, the first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differ from the model, while the start and end cycles, the framing and STATUS agree (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A flush or tag of the tracking stream at each start is planned. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
