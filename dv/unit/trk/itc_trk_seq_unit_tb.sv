@@ -62,12 +62,12 @@ module itc_trk_seq_unit_tb
 
   // configuration
   always_comb begin
-    rx_cfg                     = '0;
-    rx_cfg.code.len            = CODE_LEN_W'(CODE_LEN);
-    rx_cfg.cir.peak_tap        = tap_t'(PEAK_TAP);
-    rx_cfg.trk.carrier_shift   = carrier_shift;
-    rx_cfg.trk.rate_ratio      = RATE_RATIO;
-    rx_cfg.sts.blocks          = '0;
+    rx_cfg                   = '0;
+    rx_cfg.code.len          = CODE_LEN_W'(CODE_LEN);
+    rx_cfg.cir.peak_tap      = tap_t'(PEAK_TAP);
+    rx_cfg.trk.carrier_shift = carrier_shift;
+    rx_cfg.trk.rate_ratio    = RATE_RATIO;
+    rx_cfg.sts.blocks        = '0;
   end
 
   // receive front end and commands
@@ -88,22 +88,23 @@ module itc_trk_seq_unit_tb
   end
 
   always_comb begin
-    rx_cmd              = '0;
-    rx_cmd.start        = run && !running;
-    rxin_stream         = '0;
-    rxin_stream.valid   = running;
-    rxin_stream.tag     = tag;
-    detect              = '0;
-    detect.valid        = running && cycle == DETECT_CYCLE;
-    detect.peak_time    = tag;
+    rx_cmd            = '0;
+    rx_cmd.start      = run && !running;
+    rxin_stream       = '0;
+    rxin_stream.valid = running;
+    rxin_stream.tag   = tag;
+    detect            = '0;
+    detect.valid      = running && cycle == DETECT_CYCLE;
+    detect.peak_time  = tag;
   end
 
-  // correlator stand-in: the labels of trk_acq_stream ACQ_DELAY cycles later, with a prompt that turns by
-  // turn_step/2^16 of a turn per symbol
-  trk_stream_t delayed[ACQ_DELAY];
-  logic [15:0] starts_seen;
-  logic        framing_seen;
-  tap_t        last_tap;
+  // correlator stand-in
+  // The labels of trk_acq_stream come back ACQ_DELAY cycles later, and every lane carries a prompt that turns by
+  // turn_step/2^16 of a turn per symbol, so that every carrier update moves the word.
+  trk_stream_t        delayed      [ACQ_DELAY];
+  logic        [15:0] starts_seen;
+  logic               framing_seen;
+  tap_t               last_tap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,10 +129,10 @@ module itc_trk_seq_unit_tb
   logic        next_framing;
 
   always_comb begin
-    trk_stream_t source;
-    logic [15:0] count;
-    logic        seen;
-    tap_t        tap;
+    trk_stream_t        source;
+    logic        [15:0] count;
+    logic               seen;
+    tap_t               tap;
     source = delayed[ACQ_DELAY-1];
     count  = starts_seen;
     seen   = framing_seen;
@@ -144,13 +145,13 @@ module itc_trk_seq_unit_tb
       end else if (source.valid) begin
         tap = tap_t'((int'(tap) + int'(source.lane[k].use_lag)) % PERIOD);
       end
-      lane_sym[k]    = count - 1;
-      lane_tap[k]    = tap;
+      lane_sym[k] = count - 1;
+      lane_tap[k] = tap;
       lane_prompt[k] = source.valid && source.framed && seen && source.lane[k].use_lag
                        && tap == tap_t'(PEAK_TAP);
     end
-    next_starts  = count;
-    next_framing = seen;
+    next_starts       = count;
+    next_framing      = seen;
 
     acq_stream        = '0;
     acq_stream.valid  = source.valid;
