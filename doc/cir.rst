@@ -204,7 +204,11 @@ The pass ends at the first lane without sts after an sts lane, in stream order a
 Word schedule
 -------------
 
-Each visit makes at most one read and one write of its word, on a fixed schedule relative to its lanes. The engine registers the stream (stage s0), decodes the lanes (s1) and updates a lane in two stages (s3, s4). The read of a visit that is not a first visit is issued when its first lane is in s1, so the word arrives in time for s3. The write of a visit is issued when its last lane is in s8, from one of four word buffers. Seven cycles between the read stage and the write stage keep every read and write of a bank in separate cycles for contiguous visits of 7, 8 and 9 lanes, which covers symbols of N − 1, N or N + 1 samples with one slip per symbol at a fixed tap. A shorter distance fails for some of these framings. With L ≥ 8 a word is visited again at the earliest 63 lanes later, after its write. The bound checker asserts that no bank sees two accesses in one cycle, and the unit testbench runs framings with random slips at early and late slip taps under it.
+Each visit makes at most one read and one write of its word. The engine registers the stream (stage s0), decodes the lanes (s1) and updates a lane in two stages (s3, s4). The read of a visit that is not a first visit is issued when its first lane is in s1, so the word arrives in time for s3. Its cycle is fixed by the stream, so a read always has the bank port.
+
+The write of a visit is issued from one of four word buffers when its last lane is in s7. When an engine read of the same bank or a moved write falls in that cycle, the write moves to the next cycle (s8), where it takes the port ahead of every other access. Only one engine write is issued per cycle, so a single write path serves both banks. The buffer is complete once the last lane has left s4 and is loaded again only by the fourth visit after, so it still holds the word in s8.
+
+A visit of a word spans 8 lanes, 9 or more when taps repeat and 7 when a slip skips a tap label. As long as every visit spans at least 6 lanes, no bank sees two engine accesses in one cycle, whatever the order and spacing of the slips. Two reads of a bank in adjacent cycles, a moved write that meets a read, or two writes in one cycle each need a visit of 5 lanes or fewer. A fixed distance between read and write fails for some patterns. At seven cycles, for example, two 9-lane visits in a row or three 7-lane visits in a row put a write and a read of one bank in the same cycle. With L ≥ 8 a word is visited again at the earliest 63 lanes later, long after its write.
 
 Read ports
 ----------
@@ -212,7 +216,7 @@ Read ports
 First-path port
 ~~~~~~~~~~~~~~~
 
-A request on fpd_cir_rd (req high for one cycle, bank, word address) in cycle c is answered on cir_fpd_rd in cycle c + CIR_RD_LATENCY = c + 2 with valid high and the whole word. Requests can be issued every cycle. First-path detection reads bank 0 only after acc_done and bank 1 only after sts_done, when the engine no longer uses them. A request to a bank in a cycle in which the engine accesses that bank is an error that the bound checker reports.
+A request on fpd_cir_rd (req high for one cycle, bank, word address) in cycle c is answered on cir_fpd_rd in cycle c + CIR_RD_LATENCY = c + 2 with valid high and the whole word. Requests can be issued every cycle. First-path detection reads bank 0 only after acc_done and bank 1 only after sts_done, when the engine no longer uses them, and only while the receive owns the banks. A request while the banks are not owned, or to a bank in a cycle in which the engine accesses that bank, is an error that the bound checker reports.
 
 APB port
 ~~~~~~~~
@@ -234,6 +238,6 @@ start clears the mode, the accumulation state, the count, lock, the sequence pas
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.
 
 The same checker also holds the ownership properties that make formal proves with the RAMs cut: a window read reaches a bank only while no receive owns the banks and no start is pulsed, it reads the addressed word and shares its cycle with no other access to that bank, and a window request while the banks are owned is answered with err and zero data two cycles later.

@@ -24,7 +24,8 @@ module itc_cir
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
   localparam int unsigned BUFFERS = 4;
   localparam int unsigned BUFFER_W = $clog2(BUFFERS);
-  localparam int unsigned WRITE_STAGE = 8;
+  localparam int unsigned WRITE_STAGE = 7;
+  localparam int unsigned LATE_STAGE = 8;
   localparam int unsigned DONE_STAGE = 9;
   localparam int unsigned ACC_SHIFT_FREE = 1024;
   localparam logic BANK_ACC = 1'b0;
@@ -156,7 +157,8 @@ module itc_cir
   logic                                         read_bank_s1;
   logic        [CIR_ADDR_W-1:0]                 read_word_s1;
   logic                                         read_bank_s2;
-  access_t     [ WRITE_STAGE:2]                 write_pipe;
+  access_t     [  LATE_STAGE:2]                 write_pipe;
+  logic                                         write_defer;
   logic        [  DONE_STAGE:1]                 done_pipe;
   logic        [  DONE_STAGE:1]                 seq_done_pipe;
 
@@ -564,11 +566,15 @@ module itc_cir
   end
 
   assign cir_acq_tl.valid = valid_s5;
-  assign cir_acq_tl.tag   = tag_s5;
-  assign cir_acq_tl.sym   = sym_s5;
-  assign cir_acq_tl.lane  = tl_s5;
+  assign cir_acq_tl.tag = tag_s5;
+  assign cir_acq_tl.sym = sym_s5;
+  assign cir_acq_tl.lane = tl_s5;
 
-  // write schedule: seven cycles after the read stage keeps reads and writes apart
+  // write schedule: a write that meets an engine read of its bank or a moved write goes on to
+  // s8 instead of s7. With visits of six or more lanes the bank is then free in s8.
+  assign write_defer = write_pipe[WRITE_STAGE].valid && (write_pipe[LATE_STAGE].valid
+      || (read_valid_s1 && read_bank_s1 == write_pipe[WRITE_STAGE].bank));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pipe    <= '0;
@@ -588,8 +594,10 @@ module itc_cir
         write_pipe[s]       <= write_pipe[s-1];
         write_pipe[s].valid <= write_pipe[s-1].valid && !rx_abort;
       end
-      done_pipe[1] <= running && acc_finish && !rx_abort;
-      seq_done_pipe[1] <= seq_end && !rx_abort;
+      write_pipe[LATE_STAGE]       <= write_pipe[WRITE_STAGE];
+      write_pipe[LATE_STAGE].valid <= write_defer && !rx_abort;
+      done_pipe[1]                 <= running && acc_finish && !rx_abort;
+      seq_done_pipe[1]             <= seq_end && !rx_abort;
       for (int s = 2; s <= DONE_STAGE; s++) begin
         done_pipe[s] <= done_pipe[s-1] && !rx_abort;
         seq_done_pipe[s] <= seq_done_pipe[s-1] && !rx_abort;
@@ -597,17 +605,23 @@ module itc_cir
     end
   end
 
-  assign write_data = word_buffer[write_pipe[WRITE_STAGE].buffer];
+  assign write_data = word_buffer[write_pipe[LATE_STAGE].valid ? write_pipe[LATE_STAGE].buffer
+      : write_pipe[WRITE_STAGE].buffer];
 
   // bank ports
-  assign apb_take   = ctl_cir_rd.req && !running && !ctl_rx_cmd.start;
+  assign apb_take = ctl_cir_rd.req && !running && !ctl_rx_cmd.start;
 
   always_comb begin
     for (int b = 0; b < CIR_BANKS; b++) begin
       bank_en[b]   = 1'b0;
       bank_we[b]   = 1'b0;
       bank_addr[b] = '0;
-      if (write_pipe[WRITE_STAGE].valid && write_pipe[WRITE_STAGE].bank == b[0]) begin
+      if (write_pipe[LATE_STAGE].valid && write_pipe[LATE_STAGE].bank == b[0]) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = write_pipe[LATE_STAGE].word;
+      end else if (write_pipe[WRITE_STAGE].valid && !write_defer
+          && write_pipe[WRITE_STAGE].bank == b[0]) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
         bank_addr[b] = write_pipe[WRITE_STAGE].word;

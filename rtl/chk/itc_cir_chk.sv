@@ -30,16 +30,30 @@ module itc_cir_chk
     input logic         [     LANES-1:0]                 capture_s2,
     input logic         [     LANES-1:0][           1:0] capture_buffer_s2,
     input logic         [     LANES-1:0]                 lane_write_s4,
-    input logic         [     LANES-1:0][           1:0] lane_write_buffer_s4
+    input logic         [     LANES-1:0][           1:0] lane_write_buffer_s4,
+    input logic         [           8:2][          10:0] write_pipe,
+    input logic                                          write_defer
 );
 
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
+  localparam int unsigned WRITE_STAGE = 7;
+  localparam int unsigned LATE_STAGE = 8;
 
-  logic [CIR_BANKS-1:0][CIR_WORDS-1:0] written;
-  logic                                done_seen;
-  logic                                seq_seen;
-  logic                                seq_done_seen;
-  logic [CIR_BANKS-1:0][          3:0] users;
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;
+    logic [CIR_ADDR_W-1:0] word;
+    logic [1:0]            buffer;
+  } access_t;
+
+  access_t [ LATE_STAGE:2]                writes;
+  logic    [          3:0]                pending;
+
+  logic    [CIR_BANKS-1:0][CIR_WORDS-1:0] written;
+  logic                                   done_seen;
+  logic                                   seq_seen;
+  logic                                   seq_done_seen;
+  logic    [CIR_BANKS-1:0][          3:0] users;
 
   // words written since the pass began
   always_ff @(posedge clk or negedge rst_n) begin
@@ -77,6 +91,18 @@ module itc_cir_chk
       if (seq_enter) seq_seen <= 1'b1;
       if (cir_unit_status.sts_done) seq_done_seen <= 1'b1;
     end
+  end
+
+  // buffers still waiting for their write. Stage 2 is left out because it can hold the write of
+  // the visit being loaded, when that visit starts and ends in one cycle.
+  assign writes = write_pipe;
+
+  always_comb begin
+    pending = '0;
+    for (int s = 3; s < WRITE_STAGE; s++) begin
+      if (writes[s].valid) pending[writes[s].buffer] = 1'b1;
+    end
+    if (write_defer) pending[writes[WRITE_STAGE].buffer] = 1'b1;
   end
 
   // requesters of each bank in this cycle
@@ -122,6 +148,8 @@ module itc_cir_chk
       assert property (
         !(capture_s2[l] && lane_write_s4[k] && capture_buffer_s2[l] == lane_write_buffer_s4[k]));
     end
+    a_buffer_written :
+    assert property (capture_s2[l] |-> !pending[capture_buffer_s2[l]]);
   end
 
   // accumulation
@@ -137,6 +165,8 @@ module itc_cir_chk
   assert property (cir_unit_status.owned == running);
 
   // read ports
+  a_fpd_owned :
+  assert property (fpd_cir_rd.req |-> running);
   a_fpd_answer :
   assert property (fpd_cir_rd.req |-> ##2 cir_fpd_rd.valid);
   a_fpd_no_extra :
@@ -186,5 +216,7 @@ bind itc_cir itc_cir_chk u_cir_chk (
     .capture_s2          (capture_s2),
     .capture_buffer_s2   (capture_buffer_s2),
     .lane_write_s4       (lane_write_s4),
-    .lane_write_buffer_s4(lane_write_buffer_s4)
+    .lane_write_buffer_s4(lane_write_buffer_s4),
+    .write_pipe          (write_pipe),
+    .write_defer         (write_defer)
 );

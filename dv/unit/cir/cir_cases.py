@@ -313,6 +313,15 @@ class Bench:
         self.dut.go_request.value = self.go
         await ClockCycles(self.dut.clk, stream.cycles + 4)
 
+    async def own(self) -> None:
+        """A start with an empty stream, so the banks are owned and keep what they hold."""
+        self.dut.length.value = 0
+        self.dut.go_idle.value = 0
+        self.go ^= 1
+        self.dut.go_request.value = self.go
+        await ClockCycles(self.dut.clk, 3)
+        assert owned(self.dut) == 1, "not owned after a start"
+
     async def abort(self) -> None:
         self.stop ^= 1
         self.dut.stop_request.value = self.stop
@@ -619,7 +628,8 @@ async def idle_stream(dut):
     expected = await run_receive(bench, rng, cfg, plan)
     await play_idle("after abort")
 
-    # both banks still hold the receive, on both ports
+    # both banks still hold the receive, on both ports; word reads need an owner
+    await bench.own()
     for bank in (0, 1):
         words = await bench.read_words(bank, cfg.code_len)
         for w, value in enumerate(words):
@@ -629,6 +639,7 @@ async def idle_stream(dut):
                 if expected.bank_i[bank][tap] is not None:
                     want = tap_fields(expected, bank, tap)
                     assert got[k] == want, f"bank {bank} tap {tap} on the word port: expected {want}, seen {got[k]}"
+    await bench.abort()
     for bank in (0, 1):
         for tap in range(cfg.period):
             if expected.bank_i[bank][tap] is None:
