@@ -8,7 +8,7 @@ smtbmc yices
 [script]
 read_slang itc_pkg.sv itc_ram_sp.sv itc_cir_lane.sv itc_cir_bank.sv itc_cir.sv itc_cir_fv.sv --top itc_cir_fv
 hierarchy -top itc_cir_fv
-cutpoint itc_cir_bank
+cutpoint w:u_dut.bank_rdata
 prep -top itc_cir_fv
 
 [files]

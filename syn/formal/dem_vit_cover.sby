@@ -8,7 +8,7 @@ smtbmc yices
 [script]
 read_slang itc_pkg.sv itc_ram_1r1w.sv itc_dem_vit.sv itc_dem_vit_fv.sv --top itc_dem_vit_fv -G STEP_GAP_MIN=1
 hierarchy -top itc_dem_vit_fv
-cutpoint itc_ram_1r1w
+cutpoint w:u_dut.u_survivor.rdata
 prep -top itc_dem_vit_fv
 
 [files]

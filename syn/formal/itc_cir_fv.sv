@@ -65,26 +65,36 @@ module itc_cir_fv
     if (fpd_cir_rd.req) assume (cir_unit_status.owned);
   end
 
-  // stream rules: taps in order modulo N with one repeat per receive after a lane without
-  // use_lag, a symbol start at tap 0, framed and seeded never fall, codes of 8 to 16 chips,
-  // configuration held from the start, no start while owned, no sequence or first-path reads
-  rx_cfg_t cfg_q;
-  tap_t    last_tap_q;
-  logic    last_use_q;
-  logic    last_repeat_q;
-  logic    repeat_seen_q;
-  logic [LANES-1:0] repeat_lane;
-  logic    stream_seen_q;
-  logic    framed_q;
-  logic    seeded_q;
-  tap_t    taps;
+  // stream rules: taps in order modulo N, a tap repeated after a lane without use_lag, a tap
+  // skipped at most once in four lanes, a symbol start where the tap wraps, framed and seeded
+  // never fall, codes of 8 to 16 chips, configuration held from the start, no start while owned,
+  // no sequence or first-path reads
+  rx_cfg_t             cfg_q;
+  tap_t                last_tap_q;
+  logic                last_use_q;
+  logic                last_repeat_q;
+  logic    [LANES-1:0] last_skip_q;
+  logic    [LANES-1:0] repeat_lane;
+  logic    [LANES-1:0] skip_lane;
+  logic                stream_seen_q;
+  logic                framed_q;
+  logic                seeded_q;
+  tap_t                taps;
 
   assign taps = {ctl_rx_cfg.code.len, {SLOT_W{1'b0}}};
 
+  function automatic tap_t tap_next(input tap_t tap, input tap_t count);
+    return (tap == count - 1'b1) ? '0 : tap + 1'b1;
+  endfunction
+
   always_comb begin
     repeat_lane[0] = stream_seen_q && acq_cir_stream.lane[0].tap == last_tap_q;
+    skip_lane[0] = stream_seen_q &&
+        acq_cir_stream.lane[0].tap == tap_next(tap_next(last_tap_q, taps), taps);
     for (int l = 1; l < LANES; l++) begin
       repeat_lane[l] = acq_cir_stream.lane[l].tap == acq_cir_stream.lane[l-1].tap;
+      skip_lane[l] = acq_cir_stream.lane[l].tap ==
+          tap_next(tap_next(acq_cir_stream.lane[l-1].tap, taps), taps);
     end
   end
 
@@ -93,7 +103,7 @@ module itc_cir_fv
     last_tap_q <= acq_cir_stream.lane[LANES-1].tap;
     last_use_q <= acq_cir_stream.lane[LANES-1].use_lag;
     last_repeat_q <= repeat_lane[LANES-1];
-    repeat_seen_q <= (repeat_seen_q || (acq_cir_stream.valid && |repeat_lane)) && !ctl_rx_cmd.start;
+    last_skip_q <= acq_cir_stream.valid ? skip_lane : '0;
     stream_seen_q <= acq_cir_stream.valid && !ctl_rx_cmd.abort;
     framed_q <= acq_cir_stream.framed;
     seeded_q <= acq_cir_stream.seeded;
@@ -102,8 +112,8 @@ module itc_cir_fv
   function automatic logic tap_follows(input tap_t tap, input tap_t previous,
                                        input logic previous_used, input logic previous_repeat,
                                        input tap_t count);
-    return tap == ((previous == count - 1'b1) ? '0 : previous + 1'b1)
-        || (!previous_used && !previous_repeat && tap == previous);
+    return tap == tap_next(previous, count) || tap == tap_next(tap_next(previous, count), count) ||
+        (!previous_used && !previous_repeat && tap == previous);
   endfunction
 
   always_comb begin
@@ -113,9 +123,14 @@ module itc_cir_fv
       if (ctl_rx_cmd.start || cir_unit_status.owned) assume (ctl_rx_cfg == cfg_q);
       assume (!fpd_cir_rd.req);
       assume (acq_cir_stream.valid == (cir_unit_status.owned || ctl_rx_cmd.start));
-      if (repeat_seen_q || init_q) assume (!(acq_cir_stream.valid && |repeat_lane));
-      assume ($countones(repeat_lane & {LANES{acq_cir_stream.valid}}) <= 1);
       if (acq_cir_stream.valid) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (skip_lane[l]) begin
+            for (int k = 0; k < LANES; k++) begin
+              assume (!(k < l ? skip_lane[k] : last_skip_q[k]));
+            end
+          end
+        end
         for (int l = 0; l < LANES; l++) begin
           assume (!acq_cir_stream.lane[l].sts && acq_cir_stream.lane[l].tap < taps);
         end
@@ -134,11 +149,11 @@ module itc_cir_fv
               repeat_lane[l-1],
               taps
           ));
-          assume (acq_cir_stream.lane[l].sym_start == (acq_cir_stream.lane[l].tap == '0
-                  && acq_cir_stream.lane[l-1].tap != '0));
+          assume (acq_cir_stream.lane[l].sym_start
+              == (acq_cir_stream.lane[l].tap < acq_cir_stream.lane[l-1].tap));
         end
-        assume (acq_cir_stream.lane[0].sym_start == (acq_cir_stream.lane[0].tap == '0
-                && (!stream_seen_q || last_tap_q != '0)));
+        assume (acq_cir_stream.lane[0].sym_start == (stream_seen_q
+            ? acq_cir_stream.lane[0].tap < last_tap_q : acq_cir_stream.lane[0].tap == '0));
       end
     end
   end
@@ -152,15 +167,17 @@ module itc_cir_fv
     owned_q2 <= owned_q1;
   end
 
-  // requesters of each bank
-  logic [CIR_BANKS-1:0][3:0] users;
+  // requesters of each bank: engine write at s7 or s8, engine read, first path, window
+  logic [CIR_BANKS-1:0][4:0] users;
 
   always_comb begin
     for (int b = 0; b < CIR_BANKS; b++) begin
-      users[b][0] = u_dut.write_pipe[8].valid && u_dut.write_pipe[8].bank == b[0];
+      users[b][0] = u_dut.write_pipe[7].valid && !u_dut.write_defer
+          && u_dut.write_pipe[7].bank == b[0];
       users[b][1] = u_dut.read_valid_s1 && u_dut.read_bank_s1 == b[0];
       users[b][2] = fpd_cir_rd.req && fpd_cir_rd.bank == b[0];
       users[b][3] = u_dut.apb_take && ctl_cir_rd.bank == b[0];
+      users[b][4] = u_dut.write_pipe[8].valid && u_dut.write_pipe[8].bank == b[0];
     end
   end
 
@@ -168,9 +185,9 @@ module itc_cir_fv
     if (rst_n && !init_q) begin
       // the RAM never serves two requesters in one cycle, and the engine only while owned
       for (int b = 0; b < CIR_BANKS; b++) begin
-        if (users[b][3]) assert (users[b][2:0] == '0);
+        if (users[b][3]) assert (users[b][4] == 1'b0 && users[b][2:0] == '0);
         if (STREAM_RULES) assert ($countones(users[b]) <= 1);
-        if (users[b][0] || users[b][1]) assert (cir_unit_status.owned);
+        if (users[b][0] || users[b][1] || users[b][4]) assert (cir_unit_status.owned);
         if (users[b][3]) begin
           assert (u_dut.bank_en[b] && !u_dut.bank_we[b]);
           assert (u_dut.bank_addr[b] == ctl_cir_rd.tap[TAP_W-1:SLOT_W]);
