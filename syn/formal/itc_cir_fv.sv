@@ -68,7 +68,7 @@ module itc_cir_fv
   // stream rules: taps in order modulo N, a tap repeated after a lane without use_lag, a tap
   // skipped at most once in four lanes, a symbol start where the tap wraps, framed and seeded
   // never fall, codes of 8 to 16 chips, configuration held from the start, no start while owned,
-  // no sequence or first-path reads
+  // no sequence lanes, first-path reads of bank 0 only from acc_done on
   rx_cfg_t             cfg_q;
   tap_t                last_tap_q;
   logic                last_use_q;
@@ -79,6 +79,7 @@ module itc_cir_fv
   logic                stream_seen_q;
   logic                framed_q;
   logic                seeded_q;
+  logic                done_seen_q;
   tap_t                taps;
 
   assign taps = {ctl_rx_cfg.code.len, {SLOT_W{1'b0}}};
@@ -105,6 +106,8 @@ module itc_cir_fv
     last_repeat_q <= repeat_lane[LANES-1];
     last_skip_q <= acq_cir_stream.valid ? skip_lane : '0;
     stream_seen_q <= acq_cir_stream.valid && !ctl_rx_cmd.abort;
+    done_seen_q <= (done_seen_q || cir_unit_status.acc_done) && rst_n && !ctl_rx_cmd.start
+        && !ctl_rx_cmd.abort;
     framed_q <= acq_cir_stream.framed;
     seeded_q <= acq_cir_stream.seeded;
   end
@@ -121,7 +124,9 @@ module itc_cir_fv
       assume (ctl_rx_cfg.code.len >= 8 && ctl_rx_cfg.code.len <= 16);
       if (ctl_rx_cmd.start) assume (!cir_unit_status.owned && !ctl_rx_cmd.abort);
       if (ctl_rx_cmd.start || cir_unit_status.owned) assume (ctl_rx_cfg == cfg_q);
-      assume (!fpd_cir_rd.req);
+      if (fpd_cir_rd.req) begin
+        assume (fpd_cir_rd.bank == 1'b0 && (done_seen_q || cir_unit_status.acc_done));
+      end
       assume (acq_cir_stream.valid == (cir_unit_status.owned || ctl_rx_cmd.start));
       if (acq_cir_stream.valid) begin
         for (int l = 0; l < LANES; l++) begin
@@ -201,6 +206,21 @@ module itc_cir_fv
       if (cir_ctl_rd.valid) begin
         assert (cir_ctl_rd.err == owned_q2);
         if (owned_q2) assert (cir_ctl_rd.data == '0);
+      end
+    end
+  end
+
+  // after acc_done the accumulation stays done and the engine has nothing left for bank 0
+  if (STREAM_RULES) begin : g_done_kept
+    always_comb begin
+      if (rst_n && !init_q && done_seen_q) begin
+        assert (u_dut.acc_state == 2'd2);
+        for (int l = 0; l < LANES; l++) begin
+          assert (!(u_dut.ctl_s1[l].engaged && u_dut.bank_s1 == 1'b0));
+        end
+        for (int s = 2; s <= 8; s++) begin
+          assert (!(u_dut.write_pipe[s].valid && u_dut.write_pipe[s].bank == 1'b0));
+        end
       end
     end
   end
