@@ -252,6 +252,26 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - low
      - The flattened block kept ABC busy past an hour, so the whole block is now mapped module by module (hierarchical synthesis in syn/config.mk). It has 525,477 cells and meets 3.0 ns at the slow corner before placement with +616 ps on the data paths. The reset recovery paths are not buffered before placement and are not counted.
      - make synth
+   * - C7
+     - The CIR proofs assume that first-path detection reads the banks only while a receive owns them, and no simulation check held it. The itc_cir unit testbench broke it by reading the banks on the word port after abort.
+     - low
+     - itc_cir_chk asserts it (a_fpd_owned), and the unit case idle_stream reads the words under a start with an empty stream.
+     - every test that binds itc_cir_chk. dv/unit/cir (all cases), test_rx.py searchback_wrap and noiseless_l127_peak (make test)
+   * - C8
+     - With repeated taps in two visits in a row, or a skipped tap label in three visits in a row, the fixed seven-cycle write distance puts an engine write and an engine read of bank 1 in the same cycle, and the write wins. A 24-cycle formal trace reached it. Late slips at least one symbol apart never produce the pattern, but nothing enforced that.
+     - medium
+     - The write is issued at s7 and moves to s8 when an engine read or a moved write uses its bank in that cycle. Every visit of 6 or more lanes then keeps the bank ports free, whatever the spacing of slips, and a word buffer still holds its word at s8. The checker also asserts that no buffer is loaded while an earlier write from it waits (a_buffer_written).
+     - make formal (cir_engine, k-induction with repeats and skips at any spacing). With the write fixed at s7 or at s8 the induction fails on a bank collision
+   * - C9
+     - The engine proof was bounded at 32 cycles from reset. Reads begin only after the first symbol (at least 21 cycles), so it checked about ten cycles of traffic and at most one repeated tap, and it had no first-path reads.
+     - low
+     - The proof is by k-induction at depth 12, which holds for receives of any length, and first-path detection may read bank 0 from the acc_done cycle on.
+     - make formal (cir_engine)
+   * - C10
+     - The CIR and Viterbi harnesses cut their RAMs by module name, but read_slang flattens the design, so the cut matched nothing and the proofs ran with the RAMs modelled. Yosys warned and the jobs passed.
+     - low
+     - The jobs cut the read data of the banks (u_dut.bank_rdata) and of the survivor RAM (u_dut.u_survivor.rdata) instead.
+     - make formal, with no warning in the model logs
 
 Review of the third changed plan
 --------------------------------

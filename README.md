@@ -74,7 +74,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points | make test COVERAGE=1, make coverage (.ci/run) |
-| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output and the CIR ownership | proved at small sizes | 12 of 12 jobs pass (five proofs by induction, one bounded at depth 32, six cover jobs) in 2.4 minutes | make formal |
+| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 6.0 minutes on a machine loaded about three times over, the CIR engine proof by k-induction at depth 12 in 39 seconds | make formal |
 | CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | 60 minutes in all on the final tree: lint, the instrumented test run, elab and coverage 18 minutes, formal 3 minutes and the 30 mutant rows 39 minutes | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was not synthesized alone):
@@ -107,7 +107,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, and the timing after clock-tree synthesis of the gated correlator (review G2) has not been run.
 11. Coverage reaches 90.4% of lines, close to the 90% floor, and Verilator records no points inside package functions at the top level, so the generated table of itc_trk_table_pkg counts as 123 missed lines. Verilator 5.052 also reports an if arm that ends in return as missed when it runs. The saturation arms of the tracking loops at the ±2^20 rate limit are not reached by any test.
-12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs, the CIR engine proof is bounded at 32 cycles with at most one repeated tap per receive, and the harness assumes that first-path reads come only while a receive owns the banks, which no simulation assertion checks. A 24-cycle trace with several repeated taps a few cycles apart gives an engine write and read of bank 1 in one cycle. Repeats come only from late slips, which are at least one symbol apart, so it is not reachable, but no proof shows that.
+12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
 15. A tap-p lane ahead of the first symbol start is ignored by itc_sfd. The case that found it runs on the model only, and with the tracking latency its stimulus no longer reaches that condition (test_rx.py test_prompt_ahead_of_first_symbol, xfail). A turnaround start without an abort could carry a prompt already in the pipeline into the next receive, and no test covers it.
