@@ -260,8 +260,8 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C8
      - With repeated taps in two visits in a row, or a skipped tap label in three visits in a row, the fixed seven-cycle write distance puts an engine write and an engine read of bank 1 in the same cycle, and the write wins. A 24-cycle formal trace reached it. Late slips at least one symbol apart never produce the pattern, but nothing enforced that.
      - medium
-     - The write is issued at s7 and moves to s8 when an engine read or a moved write uses its bank in that cycle. Every visit of 6 or more lanes then keeps the bank ports free, whatever the spacing of slips, and a word buffer still holds its word at s8. The checker also asserts that no buffer is loaded while an earlier write from it waits (a_buffer_written).
-     - make formal (cir_engine, k-induction with repeats and skips at any spacing). With the write fixed at s7 or at s8 the induction fails on a bank collision
+     - The write is issued at s7 and moves to s8 when an engine read of its bank or a moved write falls in that cycle. Every visit of 6 or more lanes then keeps the bank ports free, whatever the spacing of slips, and a word buffer still holds its word at s8. The checker also asserts that no buffer is loaded while an earlier write from it waits (a_buffer_written).
+     - make formal (cir_engine, k-induction with repeats at any spacing and skipped tap labels at least four lanes apart). With the write fixed at s7 or at s8 the induction fails on a bank collision
    * - C9
      - The engine proof was bounded at 32 cycles from reset. Reads begin only after the first symbol (at least 21 cycles), so it checked about ten cycles of traffic and at most one repeated tap, and it had no first-path reads.
      - low
