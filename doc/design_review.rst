@@ -257,6 +257,26 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - medium
      - The prompt lane is selected first and only its value is multiplied, in the next cycle, so one multiplier pair remains and the match still comes 3 cycles after the prompt lane, which keeps the switch path at 14 cycles against 19 at L = 16. One multiplier forms the two squares and the two scaled terms of the reference in turn and settles 6 cycles after an update, against at least 20 cycles between prompts. The divider takes a negative dividend as its complement and inverts the quotient, and the quotient bits shift into the dividend register. Every port keeps its values and cycles, and the cases listed compare them with the model. itc_sfd fell from 56,570 to 42,280 cells. Its worst path is still the marker rate product from the configuration input, which was not changed, and its slack moved from +157 ps to +565 ps with the new mapping. The projection path has +1,184 ps.
      - make synth UNIT=itc_sfd before and after, test_sfd.py and test_sfd_avg.py with the new divider cases against floor division, a_reference_settled in the bound checker (it fired on a copy with a wrong square), test_sts.py switch_on_time_with_late_peak, test_rx.py pattern_zero_minus and cir_short, test_rx_track.py centre_sums_restart_after_gain_step
+   * - C8
+     - The CIR proofs assume that first-path detection reads the banks only while a receive owns them, and no simulation check held it. The itc_cir unit testbench broke it by reading the banks on the word port after abort.
+     - low
+     - itc_cir_chk asserts it (a_fpd_owned), and the unit case idle_stream reads the words under a start with an empty stream.
+     - every test that binds itc_cir_chk. dv/unit/cir (all cases), test_rx.py searchback_wrap and noiseless_l127_peak (make test)
+   * - C9
+     - With repeated taps in two visits in a row, or a skipped tap label in three visits in a row, the fixed seven-cycle write distance puts an engine write and an engine read of bank 1 in the same cycle, and the write wins. A 24-cycle formal trace reached it. Late slips at least one symbol apart never produce the pattern, but nothing enforced that.
+     - medium
+     - The write is issued at s7 and moves to s8 when an engine read of its bank or a moved write falls in that cycle. Every visit of 6 or more lanes then keeps the bank ports free, whatever the spacing of slips, and a word buffer still holds its word at s8. The checker also asserts that no buffer is loaded while an earlier write from it waits (a_buffer_written).
+     - make formal (cir_engine, k-induction with repeats at any spacing and skipped tap labels at least four lanes apart). With the write fixed at s7 or at s8 the induction fails on a bank collision
+   * - C10
+     - The engine proof was bounded at 32 cycles from reset. Reads begin only after the first symbol (at least 21 cycles), so it checked about ten cycles of traffic and at most one repeated tap, and it had no first-path reads.
+     - low
+     - The proof is by k-induction at depth 12, which holds for receives of any length, and first-path detection may read bank 0 from the acc_done cycle on.
+     - make formal (cir_engine)
+   * - C11
+     - The CIR and Viterbi harnesses cut their RAMs by module name, but read_slang flattens the design, so the cut matched nothing and the proofs ran with the RAMs modelled. Yosys warned and the jobs passed.
+     - low
+     - The jobs cut the read data of the banks (u_dut.bank_rdata) and of the survivor RAM (u_dut.u_survivor.rdata) instead.
+     - make formal, with no warning in the model logs
 
 Review of the third changed plan
 --------------------------------
