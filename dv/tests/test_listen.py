@@ -22,6 +22,11 @@ LATE_IRQ_CYCLES = 7
 STATUS_ALL = 0xFFFFFFFF
 # irq follows the commit of the listen group by one cycle
 RESULT_SLACK_CYCLES = 1
+# comparator models of the DE player and the smallest DE sample delay of each
+CHANGE_LAST_MINUS = 0
+CHANGE_SEEN_END = 1
+CHANGE_FIRST_CLEAR = 2
+SHORTEST_DE_DELAY = {CHANGE_LAST_MINUS: 2, CHANGE_SEEN_END: 3, CHANGE_FIRST_CLEAR: 5}
 
 
 def cfg(ts, tstep, tw, pg, de_delay=5, dump=2, reset=2, window=6, handoff=False):
@@ -66,8 +71,12 @@ class Listener:
         await self.antenna.write_address(address, value)
         self.model.write(address, value)
 
+    def set_comparator(self, mode):
+        self.antenna.de.change_mode.value = mode
+
     async def configure(self, config, start_time=None):
         self.model.write_listen_config(config)
+        self.antenna.de.de_delay_ns.value = config.de_delay_ns
         await self.antenna.write_address(REGISTERS["LED_CFG0"].address, config.cfg0())
         await self.antenna.write_address(REGISTERS["LED_CFG1"].address, config.cfg1())
         await self.antenna.write_address(REGISTERS["LED_CFG2"].address, config.cfg2())
@@ -114,6 +123,35 @@ def start_timing(when, command_time, start_time=None, sync_time=None):
     if when == 2:
         return listen.immediate_start(sync_time)
     return listen.immediate_start(unit_tb)
+
+
+def de_shown(config, start_lane, mode):
+    """Per pair, whether the player shows the bit by its capture edge.
+
+    A pair whose int_minus ends in lane e of cycle c is captured at the edge that ends
+    cycle c + (e + Dde) // 3, and the player shows its bit from cycle c + wait.
+    """
+    shown = []
+    for edges in listen.schedule(config, start_lane):
+        lane = (edges.int_minus + config.tw_ns + start_lane) % LANES
+        if mode == CHANGE_SEEN_END:
+            wait = 1
+        elif mode == CHANGE_FIRST_CLEAR:
+            wait = 1 if lane == 0 else 2
+        else:
+            wait = 0 if lane == 0 else 1
+        shown.append(wait <= (lane + config.de_delay_ns) // LANES)
+    return shown
+
+
+def de_captured(bits, shown):
+    """The value at each capture edge, the bit of the pair or else the inverse of the previous bit."""
+    captured = []
+    for pair, visible in enumerate(shown):
+        bit = int(bits[pair]) if pair < len(bits) else 0
+        previous = int(bits[pair - 1]) if 0 < pair <= len(bits) else 0
+        captured.append(bit if visible else (1 - previous if pair else 0))
+    return np.array(captured, dtype=int)
 
 
 def sweep_cycles(config):
@@ -208,8 +246,13 @@ async def check_result(listener, config, timing):
     assert ade == expected, f"{name}: ADE {ade}, model {expected}"
 
 
-async def run_sweep(listener, config, bits, when=0, start_time=None, check_time=True):
-    """One sweep from command to result, checked against the model; returns (timing, outcome, irq time)."""
+async def run_sweep(listener, config, bits, when=0, start_time=None, check_time=True, mode=CHANGE_LAST_MINUS):
+    """One sweep from command to result, checked against the model; returns (timing, outcome, irq time).
+
+    Below the smallest DE delay of the comparator model some bits are not shown by their
+    capture edge, and the model is given the values that the player drives at those edges.
+    """
+    listener.set_comparator(mode)
     if callable(start_time):
         await listener.configure(config)
         await listener.prepare(bits)
@@ -225,7 +268,15 @@ async def run_sweep(listener, config, bits, when=0, start_time=None, check_time=
         wait += max(0, time_difference(timing.start_time, command_time)) // TB_STEP
     await listener.wait_irq(wait)
 
-    outcome = listener.model.listen(bits, timing)
+    shown = de_shown(config, timing.start_lane, mode)
+    late = shown.count(False)
+    assert int(listener.antenna.de.late_count.value) == late, (
+        f"{listener.name}: the DE player missed {int(listener.antenna.de.late_count.value)} capture edges, "
+        f"expected {late}")
+    assert not late or config.de_delay_ns < SHORTEST_DE_DELAY[mode], (
+        f"{listener.name}: {late} bits late at DE delay {config.de_delay_ns} ns")
+    captured = de_captured(bits, shown) if late else bits
+    outcome = listener.model.listen(captured, timing)
     assert outcome.accepted, f"{listener.name}: the model refused {config}"
     record = await listener.antenna.strobes()
     check_strobes(listener.name, config, timing, record)
@@ -442,6 +493,57 @@ async def gap_rule_boundaries(dut):
         refused(listeners[0], cfg(44, 5, 30, 3, de_delay=8, dump=2, reset=2)),
         refused(listeners[1], cfg(44, 2, 30, 3, de_delay=6, dump=2, reset=2)),
     )
+
+
+@cocotb.test()
+async def shortest_de_delay(dut):
+    tb, listeners = await setup(dut)
+    # tstep 1 ns and timed starts put the int_minus end in every lane
+    rounds = [
+        [(cfg(30, 1, 10, 2, de_delay=2, window=2), CHANGE_LAST_MINUS),
+         (cfg(31, 1, 9, 2, de_delay=3, window=2), CHANGE_SEEN_END),
+         (cfg(40, 1, 12, 3, de_delay=5, window=3), CHANGE_FIRST_CLEAR),
+         # Ts - Tw - 2 tstep = 7 = DE delay 2 + reset 2 + 3
+         (cfg(44, 2, 33, 3, de_delay=2, dump=2, reset=2, window=2), CHANGE_LAST_MINUS)],
+        [(cfg(100, 5, 30, 10, de_delay=2, window=6), CHANGE_LAST_MINUS),
+         (cfg(47, 1, 20, 2, de_delay=2, reset=5, window=1), CHANGE_LAST_MINUS),
+         (cfg(35, 2, 11, 4, de_delay=3, reset=3, window=2), CHANGE_SEEN_END),
+         (cfg(50, 1, 25, 2, de_delay=5, reset=1, dump=1, window=4), CHANGE_FIRST_CLEAR)],
+    ]
+    rng = np.random.default_rng(44)
+    for round_index, configs in enumerate(rounds):
+        jobs = []
+        for index, (listener, (config, mode)) in enumerate(zip(listeners, configs)):
+            seed = 800 + 10 * round_index + index
+            if round_index and not index:
+                bits = de_gen.ImpulseDeGenerator(100, 5, 30, 10, 2.0, 47.5, seed=seed).sweep()
+            else:
+                bits = de_gen.random_bits(config.pairs, seed=seed)
+            if index % 2:
+                start_time = time_add(tb.time, 600 * TB_STEP + int(rng.integers(0, 192)))
+                jobs.append(run_sweep(listener, config, bits, when=1, start_time=start_time, mode=mode))
+            else:
+                jobs.append(run_sweep(listener, config, bits, mode=mode))
+        await all_of(*jobs)
+
+
+@cocotb.test()
+async def de_delay_below_comparator_limit(dut):
+    tb, listeners = await setup(dut)
+    cases = [
+        (cfg(30, 1, 10, 2, de_delay=1, window=2), CHANGE_LAST_MINUS),
+        (cfg(30, 1, 10, 2, de_delay=0, window=2), CHANGE_LAST_MINUS),
+        (cfg(31, 1, 9, 2, de_delay=2, window=2), CHANGE_SEEN_END),
+        (cfg(40, 1, 12, 3, de_delay=4, window=3), CHANGE_FIRST_CLEAR),
+    ]
+    jobs = [run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=900 + index), mode=mode)
+            for index, (listener, (config, mode)) in enumerate(zip(listeners, cases))]
+    results = await all_of(*jobs)
+
+    # each case must have met the stale value at some capture edge
+    for listener, (config, mode), (timing, _, _) in zip(listeners, cases, results):
+        late = de_shown(config, timing.start_lane, mode).count(False)
+        assert late, f"{listener.name}: no bit was late at DE delay {config.de_delay_ns} ns"
 
 
 @cocotb.test()
@@ -877,6 +979,14 @@ def test_range_ends():
 
 def test_gap_rule_boundaries():
     run_case("gap_rule_boundaries")
+
+
+def test_shortest_de_delay():
+    run_case("shortest_de_delay")
+
+
+def test_de_delay_below_comparator_limit():
+    run_case("de_delay_below_comparator_limit")
 
 
 def test_abort_mid_sweep():
