@@ -252,6 +252,21 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - low
      - The flattened block kept ABC busy past an hour, so the whole block is now mapped module by module (hierarchical synthesis in syn/config.mk). It has 525,477 cells and meets 3.0 ns at the slow corner before placement with +616 ps on the data paths. The reset recovery paths are not buffered before placement and are not counted.
      - make synth
+   * - C7
+     - Line coverage stood at 90.4%, with 123 missed lines in the generated table itc_trk_table_pkg, and no test reached the rate limit of ±2^20.
+     - medium
+     - The top-level builds record no point inside a package function, and the unit build that does has no itc_trk_carrier, so the reciprocal table is excluded with that reason and compared row by row with the model. New cases hold the rate at both limits through itc_top and saturate the pending step at both signs on the trk unit testbench. The DLL integrator case fails (C9).
+     - test_rate_limits.py, test_trk_table.py, dv/unit/trk/test_trk_limits.py, make coverage
+   * - C8
+     - The DE player of the testbench held each bit until the next pair, so a capture one or more cycles late went unseen, and the listen tests ran at a DE sample delay of 5 ns or more.
+     - medium
+     - The player follows each of the three comparator models of the listen specification, shows the bit until the capture edge and its inverse afterwards, and counts the bits that missed their edge. The listen tests run at 2, 3 and 5 ns, the smallest delay of each model, and one nanosecond below, where the previous value must be captured.
+     - test_listen.py shortest_de_delay and de_delay_below_comparator_limit (make test)
+   * - C9
+     - At −300 ppm with dll_rate_shift 8 and carrier_shift 4 (L = 31), the first DLL update has eq = −519. The model takes Rd to +2^20 and the rate to +2^20, but the RTL takes Rd to −2^20, so the symbol record shows a rate of −176,055.
+     - high
+     - Not fixed. In itc_trk_dll the conditional that selects the rate step mixes the unsigned '0 with the shifted error, so the shift is logical and a negative error gives a large positive step. Casting the shifted value, as the proportional step does, would keep it arithmetic.
+     - test_rate_limits.py dll_integrator_at_limit (xfail)
 
 Review of the third changed plan
 --------------------------------

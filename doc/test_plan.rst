@@ -32,7 +32,7 @@ Tests in place
      - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, far targets that must wait, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround
      - dv/tests/test_tx.py
    * - Listen
-     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, hand-off to acquisition
+     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, hand-off to acquisition, the smallest DE sample delay of each comparator model in the listen specification (2, 3 and 5 ns) and one below it, where the block must capture the value held before
      - dv/tests/test_listen.py
    * - Listen statistics
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
@@ -62,8 +62,14 @@ Tests in place
      - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
      - dv/tests/test_agreement.py
    * - Tracking arithmetic
-     - Farrow filter and CORDIC against the model
+     - Farrow filter and CORDIC against the model, the pending step saturated at both signs
      - dv/unit/trk
+   * - Tracking limits
+     - the rate held at +2^20 and −2^20 by a carrier rate beyond the limit (±400 ppm with the NCO preset), and the DLL integrator saturated on its first update (−300 ppm), with the symbol records and results against the model
+     - dv/tests/test_rate_limits.py
+   * - Tracking tables
+     - every row of the arctangent and code-length reciprocal tables against the model
+     - dv/tests/test_trk_table.py
    * - First path
      - 8x FIR and interpolation at all 64 positions, random multipath, tap-0 wrap, rising lobe at the window end, channel window, bank 1 with a ghost, abort, averaging over a wrap, a restart and slips
      - dv/unit/fpd
@@ -76,6 +82,8 @@ Tests in place
    * - Mutants
      - one-line faults from dv/mutants/mutants.tsv, each against its catching test
      - make mutants
+
+The DE player of the testbench follows one of the three comparator models in the DE table of the listen specification, chosen by the test. It drives the bit of a pair from the edge its model gives until the capture edge and the inverse of that bit afterwards, so a capture one cycle late reads the wrong value. It also counts the pairs whose bit was not shown by their capture edge, and every listen sweep checks that count against the schedule.
 
 Planned cases
 -------------
@@ -154,6 +162,8 @@ The planned cover points are these.
 A cover property of a checker that the table does not name is reported as not planned and does not fail the run.
 
 The last run of all 25 test files hit 1,339 of 1,480 line points (90.5%) and 1,443 of 1,474 branch points (97.9%), with five exclusions, and reached every planned cover point. That run did not pass ``make coverage``, because itc_pkg, itc_trk_pkg, itc_trk_delay and itc_trk_chk changed while it ran, and the itc_cir unit case idle_stream failed the assertion a_fpd_owned. Most of the missed line points (121) are rows of the reciprocal table code_len_recip in itc_trk_table_pkg. The top-level builds record no points inside package functions, so the tables of itc_trk_table_pkg, itc_sincos_pkg and itc_rxin_sin_pkg are measured by the unit testbenches alone. Verilator also leaves an if arm that ends in return at zero, even where it is taken (eps_scale_of in itc_acq returns 6 in every L = 127 case), so the missed saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay are not evidence of a gap. The misses outside functions are single arms: the DLL, loop and saturation-count limits (itc_trk_dll, itc_trk_loops, itc_rxin), a dwell that passes before its last scan and a scan cycle without valid input in itc_acq_tl, the first-path threshold limit and a negative tap move in itc_fpd, and the live first-path take in itc_ctl_res.
+
+The reciprocal table code_len_recip of itc_trk_table_pkg is excluded, because the top-level builds record no point inside a package function and the trk unit testbench, whose build records its rows, has no itc_trk_carrier. Its rows are compared with the model by test_trk_table.py. A coverage run of test_rate_limits.py alone reached both arms of the rate limit in itc_trk_loops and the −2^20 arm of the DLL rate in itc_trk_dll, the last only in the failing case. The +2^20 arm of the DLL rate cannot be reached while the rate step is shifted logically (review C9). No run of all test files has been made since these changes.
 
 Formal properties
 -----------------

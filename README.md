@@ -73,7 +73,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points | make test COVERAGE=1, make coverage (.ci/run) |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the tracking-limit or DE-delay cases. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output and the CIR ownership | proved at small sizes | 12 of 12 jobs pass (five proofs by induction, one bounded at depth 32, six cover jobs) in 2.4 minutes | make formal |
 | CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | 60 minutes in all on the final tree: lint, the instrumented test run, elab and coverage 18 minutes, formal 3 minutes and the 30 mutant rows 39 minutes | .ci/run |
 
@@ -100,18 +100,19 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). Their cause has not been analysed.
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference, so the receive ends by the SFD timeout instead of CIR_SHORT (review H1). No test runs this case.
 4. The sticky end of the sequence for the loops (review H4) is not reached by any test, because none runs 2^15 symbols past the marker.
-5. The CLOCK_OFFSET accuracy of 2 ppm in doc/trk.rst comes from a floating-point symbol-level simulation, not from the bit-exact model. No test drives the loops to the new ±2^20 rate limit or the step saturation at the top level; dv/unit/trk checks them on itc_trk_delay.
+5. The CLOCK_OFFSET accuracy of 2 ppm in doc/trk.rst comes from a floating-point symbol-level simulation, not from the bit-exact model. test_rate_limits.py holds the rate at both limits of ±2^20 through itc_top, and dv/unit/trk saturates the pending step at both signs on itc_trk_delay.
 6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, and the timing after clock-tree synthesis of the gated correlator (review G2) has not been run.
-11. Coverage reaches 90.4% of lines, close to the 90% floor, and Verilator records no points inside package functions at the top level, so the generated table of itc_trk_table_pkg counts as 123 missed lines. Verilator 5.052 also reports an if arm that ends in return as missed when it runs. The saturation arms of the tracking loops at the ±2^20 rate limit are not reached by any test.
+11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the new tracking-limit and DE-delay cases, and no full instrumented run has been made since. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs, the CIR engine proof is bounded at 32 cycles with at most one repeated tap per receive, and the harness assumes that first-path reads come only while a receive owns the banks, which no simulation assertion checks. A 24-cycle trace with several repeated taps a few cycles apart gives an engine write and read of bank 1 in one cycle. Repeats come only from late slips, which are at least one symbol apart, so it is not reachable, but no proof shows that.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
 15. A tap-p lane ahead of the first symbol start is ignored by itc_sfd. The case that found it runs on the model only, and with the tracking latency its stimulus no longer reaches that condition (test_rx.py test_prompt_ahead_of_first_symbol, xfail). A turnaround start without an abort could carry a prompt already in the pipeline into the next receive, and no test covers it.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
-17. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
+17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
+20. With the DLL rate integrator on (dll_rate_shift not 0), an early path (eq < 0) moves Rd the wrong way, because the rate step in itc_trk_dll is shifted logically (review C9). test_rate_limits.py dll_integrator_at_limit fails and is marked xfail. The recommended setting keeps the integrator off.
