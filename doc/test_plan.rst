@@ -38,7 +38,7 @@ Tests in place
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
      - dv/tests/test_listen_stats.py
    * - Correlator
-     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops
+     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
      - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match
