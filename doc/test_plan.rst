@@ -25,6 +25,9 @@ Tests in place
    * - Receive
      - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays, the first front-end cycles of a receive against the model
      - dv/tests/test_rx.py
+   * - Saturation count
+     - noise far above the ADC range in a 72-symbol L = 127 receive, so the count in RX_DIAG stops at 65,535, with the group against the model
+     - dv/tests/test_rx_saturation.py
    * - Acquisition target
      - 500 preambles at the SNR of Pd 0.8 and Pfa 1e-6, 1e7 noise-only lags
      - dv/tests/test_rx_acq_target.py
