@@ -74,7 +74,7 @@ Tests in place
      - every row of the arctangent and code-length reciprocal tables against the model
      - dv/tests/test_trk_table.py
    * - First path
-     - 8x FIR and interpolation at all 64 positions, random multipath, tap-0 wrap, rising lobe at the window end, channel window, bank 1 with a ghost, abort, averaging over a wrap, a restart and slips, the noise threshold at its limit of 2^25 − 1
+     - 8x FIR and interpolation at all 64 positions, random multipath, tap-0 wrap, rising lobe at the window end, channel window, bank 1 with a ghost, abort, averaging over a wrap, a restart and slips, the noise threshold at its limit of 2^25 − 1, a first path refined from searchback tap 0 to tap N − 1
      - dv/unit/fpd
    * - Sequence generator and transmitter
      - FIPS-197 Appendix B and C.1 vectors, random blocks against the cryptography package, both code channels, hand-over of the core in mid-job, the consistency check, every transmit pulse against the model

@@ -1,4 +1,4 @@
-"""itc_fpd with the noise threshold at its limit, on the unit testbench of test_fpd.py."""
+"""itc_fpd at the limit of the noise threshold and below tap 0, on the unit testbench of test_fpd.py."""
 
 from __future__ import annotations
 
