@@ -73,7 +73,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the tracking-limit or DE-delay cases. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the limit, gap and DE-delay cases added since. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output and the CIR ownership | proved at small sizes | 12 of 12 jobs pass (five proofs by induction, one bounded at depth 32, six cover jobs) in 2.4 minutes | make formal |
 | CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | 60 minutes in all on the final tree: lint, the instrumented test run, elab and coverage 18 minutes, formal 3 minutes and the 30 mutant rows 39 minutes | .ci/run |
 
@@ -106,7 +106,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, and the timing after clock-tree synthesis of the gated correlator (review G2) has not been run.
-11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the new tracking-limit and DE-delay cases, and no full instrumented run has been made since. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
+11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs, the CIR engine proof is bounded at 32 cycles with at most one repeated tap per receive, and the harness assumes that first-path reads come only while a receive owns the banks, which no simulation assertion checks. A 24-cycle trace with several repeated taps a few cycles apart gives an engine write and read of bank 1 in one cycle. Repeats come only from late slips, which are at least one symbol apart, so it is not reachable, but no proof shows that.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
