@@ -77,7 +77,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points | make test COVERAGE=1, make coverage (.ci/run) |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the limit, gap and DE-delay cases added since. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 6.0 minutes on a machine loaded about three times over, the CIR engine proof by k-induction at depth 12 in 39 seconds | make formal |
 | CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | 60 minutes in all on the final tree: lint, the instrumented test run, elab and coverage 18 minutes, formal 3 minutes and the 30 mutant rows 39 minutes | .ci/run |
 
@@ -104,18 +104,19 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). In each of them an early slip falls in a pattern symbol, so the prompt of that symbol is the transmitter's lag p + 1 (issue 1) at 0.3 to 0.5 of the median prompt amplitude. The noise takes it below half the reference, the symbol is decided 0 and the 8-of-8 match is never found. The same packets commit without noise and with another noise draw. At +40 ppm and L = 127 the CLOCK_OFFSET run loses 10 of 200 packets, 9 of them in the same way and one to noise alone on a symbol without a slip. The specification accepts it until the early-slip fix of issue 1 is built, and the first-path target of 95% is met. test_rx_twopath.py keeps the three packets: test_packet_gives_timestamp is an expected failure on the model for this reason, and each packet runs through the RTL bit-exact with the model.
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference, so the receive ends by the SFD timeout instead of CIR_SHORT (review H1). No test runs this case.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. No top-level test runs that long, which takes about 700,000 cycles at L = 8.
-5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. No test drives the loops to the new ±2^20 rate limit or the step saturation at the top level; dv/unit/trk checks them on itc_trk_delay.
+5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. test_rate_limits.py holds the rate at both limits of ±2^20 through itc_top, and dv/unit/trk saturates the pending step at both signs on itc_trk_delay.
 6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). Layout was run for itc_tx only in this state of the design, and the timing after clock-tree synthesis of the gated correlator (review G2) has not been run.
-11. Coverage reaches 90.4% of lines, close to the 90% floor, and Verilator records no points inside package functions at the top level, so the generated table of itc_trk_table_pkg counts as 123 missed lines. Verilator 5.052 also reports an if arm that ends in return as missed when it runs. The saturation arms of the tracking loops at the ±2^20 rate limit are not reached by any test.
+11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
 15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (83 cycles at L = 31) before the model. Its accumulation therefore starts a symbol early, and the CIR, the first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differ from the model, while the start and end cycles, the framing and STATUS agree (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A flush or tag of the tracking stream at each start is planned. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
-17. The testbench's DE player changes led_de one cycle after int_minus ends, so the listen tests use a DE sample delay of 5 ns or more.
+17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
+20. With the DLL rate integrator on (dll_rate_shift not 0), an early path (eq < 0) moves Rd the wrong way, because the rate step in itc_trk_dll is shifted logically (review C14). test_rate_limits.py dll_integrator_at_limit fails and is marked xfail. The recommended setting keeps the integrator off.
