@@ -82,7 +82,7 @@ A lane is engaged when it belongs to the current pass of the active operator (de
 
 A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, lock).
 
-Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it); only the lane with use_lag set updates the tap.
+Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it), and only the lane with use_lag set updates the tap. A tap that the framing passed over with a skip lane has no lane in that symbol and keeps its value, so its sum holds one symbol fewer.
 
 Trigg-Leach operator
 --------------------
@@ -130,13 +130,13 @@ Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane
      - Action
    * - WAIT
      - valid, framed, seeded, sym_start, not held
-     - Enter RUN with C = 0, clear the visited flags of bank 0. The lane is engaged as tap 0 of the first symbol
+     - Enter RUN with C = 0, clear the visited flags of bank 0. The lane is engaged with its own tap as the first lane of the first symbol
    * - RUN
      - valid and held
      - Restart: the accumulation is discarded, C = 0, enter WAIT. The lane is not engaged
    * - RUN
      - sym_start
-     - The symbol ends: C ← C + 1 and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols, enter DONE and the lane is not engaged. Otherwise the lane is engaged as tap 0 of the next symbol
+     - The symbol ends: C ← C + 1 and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols, enter DONE and the lane is not engaged. Otherwise the lane is engaged with its own tap (0, or 1 after an early slip at p = 1) as the first lane of the next symbol
    * - RUN
      - any other lane
      - Engaged (when its tap is below N)
@@ -204,7 +204,7 @@ The pass ends at the first lane without sts after an sts lane, in stream order a
 Word schedule
 -------------
 
-Each visit makes at most one read and one write of its word, on a fixed schedule relative to its lanes. The engine registers the stream (stage s0), decodes the lanes (s1) and updates a lane in two stages (s3, s4). The read of a visit that is not a first visit is issued when its first lane is in s1, so the word arrives in time for s3. The write of a visit is issued when its last lane is in s8, from one of four word buffers. Seven cycles between the read stage and the write stage keep every read and write of a bank in separate cycles for contiguous visits of 7, 8 and 9 lanes, which covers symbols of N − 1, N or N + 1 samples with one slip per symbol at a fixed tap. A shorter distance fails for some of these framings. With L ≥ 8 a word is visited again at the earliest 63 lanes later, after its write. The bound checker asserts that no bank sees two accesses in one cycle, and the unit testbench runs framings with random slips at early and late slip taps under it.
+Each visit makes at most one read and one write of its word, on a fixed schedule relative to its lanes. The engine registers the stream (stage s0), decodes the lanes (s1) and updates a lane in two stages (s3, s4). The read of a visit that is not a first visit is issued when its first lane is in s1, so the word arrives in time for s3. The write of a visit is issued when its last lane is in s8, from one of four word buffers. Seven cycles between the read stage and the write stage keep every read and write of a bank in separate cycles for contiguous visits of 7, 8 and 9 lanes in which no two of any three consecutive visits are both short or both long. A read of a visit and the write of an earlier one fall in one cycle only when the visit starts 19 to 23 lanes after the earlier one ends. Three visits back that distance is at most 19, reached only by two visits of 9 lanes in a row, and four visits back it is at least 24 with at most one visit of 7 lanes among the three between. Slips come at most once per symbol, at least N − 1 ≥ 63 lanes apart, so a symbol holds at most one visit of 7 lanes (the word of the tap that an early slip skips, or the last word when p = 0) or one of 9 lanes (the word of tap p, or word 0 when p = 0). A shorter distance fails for some of these framings. With L ≥ 8 a word is visited again at the earliest 63 lanes later, after its write. The bound checker asserts that no bank sees two accesses in one cycle, and the unit testbench runs framings with random early and late slips at p = 0, 1, N/2, N − 2 and N − 1 under it.
 
 Read ports
 ----------
@@ -229,7 +229,7 @@ Bank 0 holds a valid preamble CIR after a receive whose timestamp group committe
 Start, abort and reset
 ----------------------
 
-start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, and sets owned. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
+start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start, so no lane or visit of an earlier receive reaches a bank after a start that follows it without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
 
 Checks
 ------

@@ -197,7 +197,7 @@ STATUS bits. Every bit is set by the hardware, cleared by writing one and raises
      - The frame did not end within RX_FRAME_TIMEOUT
    * - 20
      - CIR_SHORT
-     - An accumulated symbol lies at or after the first start-of-frame symbol
+     - The preamble was too short: an accumulated symbol lies at or after the first start-of-frame symbol, or the start-of-frame pattern was found negated
    * - 21
      - TX_LATE
      - A delayed transmit could not start at its time; nothing was sent

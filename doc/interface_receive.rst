@@ -62,6 +62,8 @@ CIR short
 
 The accumulated symbols must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last accumulated symbol is at or after the first pattern symbol (marker symbol − M). The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the two seed symbols and the accumulation.
 
+CIR_SHORT is also raised when the negated start-of-frame pattern is found before the pattern itself, which happens when the loops are seeded on the first pattern symbol and it is −1. The threshold of the negated match is max(match_min, n + 1), with n the number of −1 symbols of the pattern, so a noiseless preamble never reaches it. When both patterns reach their thresholds on the same symbol the pattern wins. A pattern whose nonzero symbols are all −1 cannot be told from its negation, and a receive seeded inside such a pattern ends by SFD_TIMEOUT. A seed on a later pattern symbol ends as CIR_SHORT only when enough of the window follows it, and otherwise by SFD_TIMEOUT. The result of a negated match comes 8 cycles after its decision, and an SFD timeout that expires in those cycles ends the receive as SFD_TIMEOUT.
+
 CIR windows
 ~~~~~~~~~~~
 

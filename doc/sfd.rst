@@ -58,7 +58,7 @@ Ports
 Prompt values
 -------------
 
-The prompt lane of a symbol is the lowest lane of acq_sfd_stream with tap = p and use_lag set, in a cycle that is valid and framed, once a lane with sym_start has been seen in this receive at or before it. A tap-p lane in the first framed cycle ahead of the first sym_start lane belongs to no framed symbol and is ignored. Its symbol number follows the lane rule of the stream (sym, plus one when a lane after lane 0 and at or before the prompt lane has sym_start). y = (y_I, y_Q) is its 14-bit correlator output. Every prompt lane produces exactly one decision, so a symbol that loses its prompt lag (a symbol of N − 1 samples with p = N − 1) gets no decision and shifts the match window by one.
+The prompt lane of a symbol is the lowest lane of acq_sfd_stream with tap = p and use_lag set, in a cycle that is valid and framed, once a lane with sym_start has been seen in this receive at or before it. A tap-p lane in the first framed cycle ahead of the first sym_start lane belongs to no framed symbol and is ignored. Its symbol number follows the lane rule of the stream (sym, plus one when a lane after lane 0 and at or before the prompt lane has sym_start). y = (y_I, y_Q) is its 14-bit correlator output. Every prompt lane produces exactly one decision. The symbol framing keeps a lane at tap p in every symbol, also after a slip, so every framed symbol has one decision.
 
 Reference
 ---------
@@ -73,7 +73,7 @@ The reference is a complex sum S = (S_I, S_Q) of REF_W = 21 bits signed per comp
 
 so S is the running sum of the decision-weighted prompt values over the first 64 weighted symbols and then a moving average with the same scale (64 times the prompt amplitude). >>> is an arithmetic shift right, and no update can leave the 21-bit range because no prompt component exceeds 8,128 in magnitude. From the ranging marker on the reference is frozen.
 
-The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1, the reference is inverted, the pattern is not found and the receive ends by the SFD timeout. The preamble must therefore hold the acquisition, the seed and the accumulation.
+The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and the pattern match below finds the negated pattern and ends the receive as CIR short. The preamble must hold the acquisition, the seed and the accumulation.
 
 A framed, valid and held cycle of acq_sfd_stream before the match clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
 
@@ -100,7 +100,15 @@ sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS
 Pattern match
 -------------
 
-Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, which leaves N/6 − 3 cycles of the sequence check's budget (7 at L = 8) to the correlator's coefficient switch. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. The negated count over the same window is the number of m for which the decision equals −s(m), and the negated pattern is found at the first k whose negated count is at least sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, which leaves N/6 − 3 cycles of the sequence check's budget (7 at L = 8) to the correlator's coefficient switch. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+
+.. code-block:: text
+
+   T_neg = max(match_min, n_neg + 1)
+
+where n_neg is the number of pattern symbols equal to −1. A window of preamble symbols decided +1 agrees with the negated pattern at exactly those n_neg symbols, so T_neg lies above what the preamble gives. When the count and the negated count reach their thresholds at the same decision, the pattern wins and the receive goes on as a normal match. A negated match is taken only while the pattern has not been found. It ends the search without a match: sfd_ctl_match and sfd_trk_match do not pulse, no marker is set, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle of the decision that completed the negated match on sfd_trk_decision.
+
+A reference that restarts on pattern symbol 0 with s(0) = −1 decides every pattern symbol as −s(m), so the negated count reaches M and the receive ends as CIR short. A restart on a later pattern symbol m0 with s(m0) = −1 is found only when the M − m0 decisions from it, with the earlier decisions that happen to agree, reach T_neg, and otherwise the receive ends by the SFD timeout. A pattern whose nonzero symbols are all −1 has T_neg = M + 1, which is never reached, because its negation is the preamble itself. The same thresholds hold in noise, and the pattern and match_min must be chosen so that no window of the preamble or of the preamble followed by the first pattern symbols reaches either threshold.
 
 Timestamp
 ---------
@@ -189,7 +197,7 @@ with d = fp_offset and fraction = fp_frac of the preamble first-path result. Wit
 CIR short
 ~~~~~~~~~
 
-At the match, the frame has a short CIR when accumulation has not signalled acc_done in an earlier cycle of this receive, or when last_sym lies at or after the first pattern symbol:
+At a negated match the frame has a short CIR. At the match, the frame has a short CIR when accumulation has not signalled acc_done in an earlier cycle of this receive, or when last_sym lies at or after the first pattern symbol:
 
 .. code-block:: text
 
@@ -200,7 +208,7 @@ An accumulation that runs into the pattern cannot have ended before the match, s
 Result
 ~~~~~~
 
-sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
+sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. After a negated match it pulses in cycle m + 8, with m the cycle of the decision that completed it, because no marker record is needed. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
 
 .. list-table::
    :header-rows: 1
@@ -215,9 +223,9 @@ sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match,
    * - centre_time, centre_phase, centre_freq
      - As above, 0 when cir_short is set
    * - marker_sym
-     - k + 1
+     - k + 1, 0 after a negated match
    * - marker
-     - The marker symbol record as received from tracking
+     - The marker symbol record as received from tracking, 0 after a negated match
 
 Latency
 ~~~~~~~
@@ -227,7 +235,7 @@ With the first-path result and the means in, the result pulses max(m + 8, r + 9)
 Start, abort and reset
 ----------------------
 
-start clears the reference, the flag of the seeded restart, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state. abort returns the unit to idle and clears the flag of the seeded restart, and no decision, match or result is issued until the next start. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
+start clears the reference, the flag of the seeded restart, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state, and every valid flag of the decision and result pipelines. abort returns the unit to idle and clears the flag of the seeded restart, and no decision, match or result is issued until the next start. acq_sfd_stream, trk_sfd_sym and cir_sfd_status are ignored in the cycle of start or abort, so a prompt lane, record or accumulation count that was in flight when a receive ended or restarted never reaches the new receive. The first prompt lane of a receive is the first one after a sym_start lane of its own stream, and its symbol number comes from the tap and symbol counters that itc_acq restarted with it. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
 
 Checks
 ------
