@@ -100,7 +100,9 @@ sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS
 Pattern match
 -------------
 
-Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. The negated count over the same window is the number of m for which the decision equals −s(m), and the negated pattern is found at the first k whose negated count is at least sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, which leaves N/6 − 3 cycles of the sequence check's budget (7 at L = 8) to the correlator's coefficient switch. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, which leaves N/6 − 3 cycles of the sequence check's budget (7 at L = 8) to the correlator's coefficient switch. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+
+The negated count over the same window is the number of m for which the decision equals −s(m). The negated pattern is found at the first k whose negated count is at least
 
 .. code-block:: text
 
