@@ -83,7 +83,7 @@ Ports
 Sample numbering
 ----------------
 
-Sample n of the receive stream is lane n mod 3 of the cycle that presents it on trk_acq_stream, and x(n) is its 7-bit complex value. Lag t is the correlation window that starts at sample t. A sample is part of the operation when it is presented in the start cycle or later and before the abort cycle. Samples outside the operation count as invalid, not held, not framed and not seeded.
+Sample n of the receive stream is lane n mod 3 of the cycle that presents it on trk_acq_stream, and x(n) is its 7-bit complex value. Lag t is the correlation window that starts at sample t. A sample is part of the operation when it is presented after the start cycle and before the abort cycle. Samples outside the operation count as invalid, not held, not framed and not seeded.
 
 Correlator
 ----------
@@ -112,7 +112,7 @@ computed separately for I and Q. The delay line holds 337 words of three samples
 
 Tap slot s of lane j reads the sample 8s + 2 − j places behind the newest sample of the line.
 
-The delay line, the adder trees and the data registers of the output stages have no load enable. They are clocked by a gated clock (itc_clk_gate, the ASAP7 integrated clock gate in the ASAP7 build) that runs from the start cycle up to and including the abort cycle, so they load in exactly the cycles in which the ungated design would. The use_lag, sym_start and skip flags stay in the line words. They are needed D cycles after the sample enters, and D depends on L, so a separate delay would hold the same number of flops. With the gated clock, make synth UNIT=itc_acq maps the unit to 96,621 cells (16,057 µm²) with 262 ps of slack at the slow corner before placement, against 132,532 cells (18,581 µm²) with load enables.
+The delay line, the adder trees and the data registers of the output stages have no load enable. They are clocked by a gated clock (itc_clk_gate, the ASAP7 integrated clock gate in the ASAP7 build) that runs from the start cycle up to and including the abort cycle, so they load in exactly the cycles in which the ungated design would. The use_lag, sym_start and skip flags stay in the line words. They are needed D cycles after the sample enters, and D depends on L, so a separate delay would hold the same number of flops. With the gated clock, make synth UNIT=itc_acq mapped the unit before the skip flag was added to the line words to 96,621 cells (16,057 µm²) with 262 ps of slack at the slow corner before placement, against 132,532 cells (18,581 µm²) with load enables. The skip flags add 1,011 flops, and the figure has not been measured again.
 
 Each term is x, the bitwise complement ~x, or 0, so no negation or multiplier is needed. The complement equals −x − 1, and n_minus is added once at the end to correct it. The tree is pipelined in three stages, each with at most three levels of adders no wider than 13 bits:
 
@@ -485,12 +485,14 @@ The false alarms were counted over 100 noise-only receives of 10^5 lags each, ev
 Start, abort and reset
 ----------------------
 
-The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters, the detector and the sequence state (match, block count, block maxima). trk_acq_stream is not taken in the cycle of start, and every output stage is cleared by start as by abort, so the first valid output of an operation is a lag whose samples all belong to it, and its tap and symbol numbers count from its own first valid lane. abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort. Every operation must end with abort before the next start, because the derived values are only taken while the unit is idle. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
+The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters, the detector and the sequence state (match, block count, block maxima). abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort.
+
+A start can follow the abort of the earlier operation in the next cycle, or come without an abort to restart a turnaround receive. In both cases lags, Trigg-Leach returns and matches of the earlier operation are still in flight. The unit therefore takes none of trk_acq_stream, cir_acq_tl and sfd_acq_match in the cycle of start or abort, and start clears every output stage and every valid flag of the correlator pipeline as abort does. The first valid output of an operation is then a lag whose samples all belong to it, and its tap and symbol numbers count from its own first valid lane. The derived values are loaded in the start cycle as well as while idle, so a start without an abort also takes the configuration of the new operation. sts_acq_code is read only at a take, which comes at the earliest a symbol after the start. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
 
 Assertions
 ----------
 
-rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, or tap 1 when it has skip, that a skip lane has use_lag set and comes only after the first sym_start lane, that a cycle holds at most one skip lane, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle, that start only comes while idle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that the look-back tap of a scan is below N and its two registered neighbours are b − 1 and b + 1 modulo N (with cover points for a confirmation across the wrap in both directions), that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes.
+rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, or tap 1 when it has skip, that a skip lane has use_lag set and comes only after the first sym_start lane, that a cycle holds at most one skip lane, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle or in the cycle after start or abort, that no detection pulses in that cycle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that the look-back tap of a scan is below N and its two registered neighbours are b − 1 and b + 1 modulo N (with cover points for a confirmation across the wrap in both directions), that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes.
 
 Unit testbench
 --------------

@@ -1,7 +1,7 @@
 CIR banks and engine (itc_cir)
 ==============================
 
-itc_cir holds the two CIR banks and the read-modify-write engine that updates them from the correlator stream. Before the symbol framing runs, the engine keeps the Trigg-Leach state of every lag in bank 1 and returns the updated state to acquisition. After the loops are seeded it accumulates exactly the programmed number of symbols into bank 0. After the start-of-frame pattern it accumulates the K sequence blocks into bank 1, which acquisition no longer needs by then. It also serves the word reads of first-path detection and the tap reads of the APB CIR windows.
+itc_cir holds the two CIR banks and the read-modify-write engine that updates them from the correlator stream. Before the symbol framing runs, the engine keeps the Trigg-Leach state of every lag in bank 1 and returns the updated state to acquisition. After the loops are seeded it accumulates the programmed number of symbols into bank 0. After the start-of-frame pattern it accumulates the K sequence blocks into bank 1, which acquisition no longer needs by then. It also serves the word reads of first-path detection and the tap reads of the APB CIR windows.
 
 .. list-table::
    :header-rows: 1
@@ -154,7 +154,7 @@ For an updated lane with correlator output y (14-bit signed I and Q) the tap bec
    s     = max(0, ceil(log2(acc_symbols)) - 10)
    acc' = acc + v                    (24-bit two's complement, I and Q separately)
 
-where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it.
+where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it. Tap (p − 1) mod N has no lane in a symbol with an early slip, so it holds one symbol fewer than C for every early slip in the accumulation. The lags ahead of the slip point of a slip symbol also take their chips across the slip, as the tracking specification describes.
 
 A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
 
@@ -229,7 +229,7 @@ Bank 0 holds a valid preamble CIR after a receive whose timestamp group committe
 Start, abort and reset
 ----------------------
 
-start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start, so no lane or visit of an earlier receive reaches a bank after a start that follows it without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
+start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start or abort, so no lane or visit of an earlier receive reaches a bank after a start, also when the start restarts a turnaround receive without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
 
 Checks
 ------
