@@ -24,6 +24,7 @@ module itc_acq
   localparam int unsigned CHIP_SHIFT = $clog2(CHIP_NS);
   localparam int unsigned SCALE_W = 3;
   localparam int unsigned SEQ_LEN_MIN = 16;
+  localparam int unsigned TAP_ADVANCE_W = 3;
 
   typedef logic [CODE_LEN_MAX-1:0] code_vec_t;
 
@@ -62,6 +63,7 @@ module itc_acq
 
   logic        [       LANES-1:0]                 use_lag_e1;
   logic        [       LANES-1:0]                 sym_start_e1;
+  logic        [       LANES-1:0]                 skip_s3;
   logic        [       LANES-1:0]                 sts_e0;
   logic        [       LANES-1:0]                 sts_first_e0;
   logic        [       LANES-1:0]                 staged_e0;
@@ -127,7 +129,7 @@ module itc_acq
   endfunction
 
   // operation state
-  assign take    = (ctl_rx_cmd.start | active) & ~ctl_rx_cmd.abort;
+  assign take    = active & ~ctl_rx_cmd.start & ~ctl_rx_cmd.abort;
   assign pipe_en = ctl_rx_cmd.start | active;
   assign flush   = ctl_rx_cmd.start | ctl_rx_cmd.abort;
 
@@ -167,10 +169,10 @@ module itc_acq
     align_next = mod3(code_len - 1'b1);
   end
 
-  // the configuration is stable from the cycle before start, so the derived
-  // values follow it while idle (and in reset) and are in place in the start cycle
+  // the configuration is stable from the cycle before start, so the derived values follow
+  // it while idle (and in reset) and are reloaded by a start that comes without an abort
   always_ff @(posedge clk) begin
-    if (!active) begin
+    if (!active || ctl_rx_cmd.start) begin
       coef_plus <= coef_plus_next;
       coef_minus <= coef_minus_next;
       n_minus <= n_minus_next;
@@ -278,38 +280,56 @@ module itc_acq
       .sts_first_e0  (sts_first_e0),
       .use_lag_e1    (use_lag_e1),
       .sym_start_e1  (sym_start_e1),
+      .skip_s3       (skip_s3),
       .corr_s3       (corr_s3)
   );
 
   // tap and symbol numbers, in lane order
+  function automatic tap_t tap_wrap(input tap_t origin, input logic [TAP_ADVANCE_W-1:0] advance,
+                                    input tap_t taps);
+    logic [TAP_W:0] sum;
+    sum = {1'b0, origin} + (TAP_W + 1)'(advance);
+    if (sum >= {1'b0, taps}) begin
+      sum = sum - {1'b0, taps};
+    end
+    return sum[TAP_W-1:0];
+  endfunction
+
+  // every lane adds at most two, so each tap is the origin plus a short count, which keeps
+  // the three lanes to one wide add each
   always_comb begin
-    tap_t tap;
+    tap_t origin;
+    logic [TAP_ADVANCE_W-1:0] advance;
     sym_t sym;
     logic seen;
     logic go;
 
     go = tap_started | corr_s3.valid;
-    tap = tap_next;
+    origin = tap_next;
+    advance = '0;
     sym = sym_last;
     seen = sym_seen;
     stream_next = corr_s3;
     for (int k = 0; k < LANES; k++) begin
-      logic [TAP_W:0] step;
+      logic skip;
+      skip = skip_s3[k] && corr_s3.valid;
       if (corr_s3.lane[k].sym_start) begin
-        tap  = '0;
-        sym  = sym + 1'b1;
-        seen = 1'b1;
+        origin  = '0;
+        advance = TAP_ADVANCE_W'(skip);
+        sym     = sym + 1'b1;
+        seen    = 1'b1;
+      end else begin
+        advance = advance + TAP_ADVANCE_W'(seen && skip);
       end
-      stream_next.lane[k].tap = go ? tap : '0;
+      stream_next.lane[k].tap = go ? tap_wrap(origin, advance, sym_taps) : '0;
       if (k == 0) begin
         stream_next.sym = sym;
       end
-      step = {1'b0, tap} + (TAP_W + 1)'(seen ? corr_s3.lane[k].use_lag : 1'b1);
-      tap  = step == {1'b0, sym_taps} ? '0 : step[TAP_W-1:0];
+      advance = advance + TAP_ADVANCE_W'(seen ? corr_s3.lane[k].use_lag : 1'b1);
     end
     tap_started_next = go;
     sym_seen_next    = seen;
-    tap_next_next    = go ? tap : '0;
+    tap_next_next    = go ? tap_wrap(origin, advance, sym_taps) : '0;
     sym_last_next    = sym;
   end
 

@@ -22,6 +22,7 @@ module itc_acq_corr
     input  logic        [     LANES-1:0]                   sts_first_e0,
     output logic        [     LANES-1:0]                   use_lag_e1,
     output logic        [     LANES-1:0]                   sym_start_e1,
+    output logic        [     LANES-1:0]                   skip_s3,
     output acq_stream_t                                    corr_s3
 );
 
@@ -51,6 +52,8 @@ module itc_acq_corr
   corr_smp_t  [     LANES-1:0][CODE_LEN_MAX-1:0] tap_smp;
   logic       [     LANES-1:0]                   use_lag_e0;
   logic       [     LANES-1:0]                   sym_start_e0;
+  logic       [     LANES-1:0]                   skip_e1;
+  logic       [     LANES-1:0]                   skip_e0;
 
   logic       [    SPAN_W-1:0]                   valid_run;
   logic       [    SPAN_W-1:0]                   hold_gap;
@@ -74,6 +77,7 @@ module itc_acq_corr
   tb_t                                           tag_s1;
   logic       [     LANES-1:0]                   use_lag_s1;
   logic       [     LANES-1:0]                   sym_start_s1;
+  logic       [     LANES-1:0]                   skip_s1;
   logic       [     LANES-1:0]                   sts_s1;
   logic       [     LANES-1:0]                   sts_first_s1;
 
@@ -84,6 +88,7 @@ module itc_acq_corr
   tb_t                                           tag_s2;
   logic       [     LANES-1:0]                   use_lag_s2;
   logic       [     LANES-1:0]                   sym_start_s2;
+  logic       [     LANES-1:0]                   skip_s2;
   logic       [     LANES-1:0]                   sts_s2;
   logic       [     LANES-1:0]                   sts_first_s2;
 
@@ -221,9 +226,11 @@ module itc_acq_corr
     for (int j = 0; j < LANES; j++) begin
       use_lag_e1[j]   <= early_rec[j][flag_slot].use_lag;
       sym_start_e1[j] <= early_rec[j][flag_slot].sym_start;
+      skip_e1[j]      <= early_rec[j][flag_slot].skip;
     end
     use_lag_e0   <= use_lag_e1;
     sym_start_e0 <= sym_start_e1;
+    skip_e0      <= skip_e1;
   end
 
   // adder trees, one per lag
@@ -262,6 +269,7 @@ module itc_acq_corr
     tag_s1       <= tag_s0;
     use_lag_s1   <= use_lag_e0;
     sym_start_s1 <= sym_start_e0;
+    skip_s1      <= skip_e0;
     sts_s1       <= sts_e0;
     sts_first_s1 <= sts_first_e0;
 
@@ -271,6 +279,7 @@ module itc_acq_corr
     tag_s2       <= tag_s1;
     use_lag_s2   <= use_lag_s1;
     sym_start_s2 <= sym_start_s1;
+    skip_s2      <= skip_s1;
     sts_s2       <= sts_s1;
     sts_first_s2 <= sts_first_s1;
 
@@ -280,6 +289,7 @@ module itc_acq_corr
     tag_s3       <= tag_s2;
     use_lag_s3   <= use_lag_s2;
     sym_start_s3 <= sym_start_s2;
+    skip_s3      <= skip_s2;
     sts_s3       <= sts_s2;
     sts_first_s3 <= sts_first_s2;
   end

@@ -138,6 +138,7 @@ package itc_pkg;
   typedef struct packed {
     logic use_lag;
     logic sym_start;
+    logic skip;
     corr_smp_t smp;
   } trk_lane_t;
 

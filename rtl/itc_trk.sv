@@ -48,73 +48,83 @@ module itc_trk
     tb_t tag;
     logic [LANES-1:0] use_lag;
     logic [LANES-1:0] sym_start;
+    logic [LANES-1:0] skip;
   } labels_t;
 
-  logic                                          rx_start;
-  logic                                          rx_abort;
-  logic                                          rx_clear;
-  logic                                          running;
-  logic                                          frame_s0;
+  logic                                            rx_start;
+  logic                                            rx_abort;
+  logic                                            rx_clear;
+  logic                                            running;
+  logic                                            frame_s0;
 
-  logic                                          frame_start;
-  logic        [      LANE_W-1:0]                frame_lane;
-  sym_t                                          frame_update_sym;
-  logic                                          frame_update_new;
-  logic                                          frame_framed;
-  logic                                          frame_update;
-  logic        [      LANE_W-1:0]                frame_update_lane;
-  logic                                          frame_prompts_ready;
+  acq_stream_t                                     acq_stream_taken;
+  acq_detect_t                                     acq_detect_taken;
+  sfd_decision_t                                   sfd_decision_taken;
+  logic                                            sfd_match_taken;
 
-  logic                                          loop_load;
-  logic                                          loop_load_seed;
-  logic signed [      RATE_W-1:0]                loop_rate;
-  logic signed [      RATE_W-1:0]                loop_step;
+  logic                                            frame_start;
+  logic          [      LANE_W-1:0]                frame_lane;
+  logic                                            frame_framed;
+  logic                                            frame_lead;
+  logic          [      LANE_W-1:0]                frame_lead_lane;
+  logic                                            frame_drop;
+  logic          [      LANE_W-1:0]                frame_drop_lane;
+  logic                                            frame_skip;
+  logic                                            frame_update;
+  sym_t                                            frame_update_sym;
+  logic                                            frame_update_new;
+  logic                                            frame_prompts_ready;
 
-  logic signed [             1:0]                update_slip;
-  mu_t         [       LANES-1:0]                lane_mu;
-  mu_t                                           update_mu;
-  logic signed [      RATE_W-1:0]                delay_rate;
-  logic                                          seed_taken;
+  logic                                            loop_load;
+  logic                                            loop_load_seed;
+  logic signed   [      RATE_W-1:0]                loop_rate;
+  logic signed   [      RATE_W-1:0]                loop_step;
 
-  flags_t                                        flags_s0;
-  labels_t                                       labels_s0;
-  logic        [     PHASE_W-1:0]                phase_s0;
-  logic signed [     PHASE_W-1:0]                lane_phase_offset;
+  logic signed   [             1:0]                lead_slip;
+  mu_t           [       LANES-1:0]                lane_mu;
+  mu_t                                             lead_record_mu;
+  logic signed   [      RATE_W-1:0]                delay_rate;
+  logic                                            seed_taken;
 
-  flags_t                                        flags_s1;
-  flags_t                                        flags_s2;
-  labels_t                                       labels_s1;
-  labels_t                                       labels_s2;
-  mu_t         [       LANES-1:0]                mu_s1;
-  mu_t         [       LANES-1:0]                mu_s2;
-  rxs_smp_t    [       LANES-1:0]                smp_s1;
-  rxs_smp_t    [       LANES-1:0]                smp_s2;
-  rxs_smp_t    [       LANES-1:0]                smp_s3;
-  rxs_smp_t    [     3*LANES-1:0]                history;
-  rxs_smp_t    [       LANES-1:0][          3:0] window;
-  logic        [       LANES-1:0][MU_FRAC_W-1:0] frac;
+  flags_t                                          flags_s0;
+  labels_t                                         labels_s0;
+  logic          [     PHASE_W-1:0]                phase_s0;
+  logic signed   [     PHASE_W-1:0]                lane_phase_offset;
 
-  flags_t      [LABEL_STAGES-1:0]                flags_pipe;
-  labels_t     [LABEL_STAGES-1:0]                labels_pipe;
-  corr_smp_t   [       LANES-1:0]                smp_out;
+  flags_t                                          flags_s1;
+  flags_t                                          flags_s2;
+  labels_t                                         labels_s1;
+  labels_t                                         labels_s2;
+  mu_t           [       LANES-1:0]                mu_s1;
+  mu_t           [       LANES-1:0]                mu_s2;
+  rxs_smp_t      [       LANES-1:0]                smp_s1;
+  rxs_smp_t      [       LANES-1:0]                smp_s2;
+  rxs_smp_t      [       LANES-1:0]                smp_s3;
+  rxs_smp_t      [     3*LANES-1:0]                history;
+  rxs_smp_t      [       LANES-1:0][          3:0] window;
+  logic          [       LANES-1:0][MU_FRAC_W-1:0] frac;
 
-  start_hold_t [             1:0]                start_hold;
-  start_hold_t                                   record_start;
-  tb_t                                           start_time;
-  logic        [     PHASE_W-1:0]                start_phase;
-  logic                                          record_pending;
-  logic                                          record_previous;
-  sym_t                                          record_sym;
-  tb_t                                           record_time;
-  mu_t                                           record_mu;
-  logic signed [      RATE_W-1:0]                record_rate;
-  logic        [     PHASE_W-1:0]                record_phase;
-  logic        [       NCO_W-1:0]                record_freq;
-  logic                                          seeded;
-  logic                                          seeded_next;
-  logic                                          seed_rate_done;
-  logic        [  WORD_AGE_W-1:0]                word_age;
-  logic                                          seed_allowed;
+  flags_t        [LABEL_STAGES-1:0]                flags_pipe;
+  labels_t       [LABEL_STAGES-1:0]                labels_pipe;
+  corr_smp_t     [       LANES-1:0]                smp_out;
+
+  start_hold_t   [             1:0]                start_hold;
+  start_hold_t                                     record_start;
+  tb_t                                             start_time;
+  logic          [     PHASE_W-1:0]                start_phase;
+  logic                                            record_pending;
+  logic                                            record_previous;
+  sym_t                                            record_sym;
+  tb_t                                             record_time;
+  mu_t                                             record_mu;
+  logic signed   [      RATE_W-1:0]                record_rate;
+  logic          [     PHASE_W-1:0]                record_phase;
+  logic          [       NCO_W-1:0]                record_freq;
+  logic                                            seeded;
+  logic                                            seeded_next;
+  logic                                            seed_rate_done;
+  logic          [  WORD_AGE_W-1:0]                word_age;
+  logic                                            seed_allowed;
 
   assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort = ctl_rx_cmd.abort;
@@ -130,6 +140,18 @@ module itc_trk
 
   assign frame_s0 = rx_start || (running && !rx_abort);
 
+  // inputs of the receive path are dropped in the start and abort cycle, so that nothing
+  // of an earlier receive still in flight reaches the framing or the loops
+  always_comb begin
+    acq_stream_taken         = acq_trk_stream;
+    acq_stream_taken.valid   = acq_trk_stream.valid && !rx_clear;
+    acq_detect_taken         = acq_trk_detect;
+    acq_detect_taken.valid   = acq_trk_detect.valid && !rx_clear;
+    sfd_decision_taken       = sfd_trk_decision;
+    sfd_decision_taken.valid = sfd_trk_decision.valid && !rx_clear;
+    sfd_match_taken          = sfd_trk_match && !rx_clear;
+  end
+
   // symbol framing
   itc_trk_frame u_frame (
       .clk                (clk),
@@ -138,38 +160,43 @@ module itc_trk
       .abort              (rx_abort),
       .code_len           (ctl_rx_cfg.code.len),
       .peak_tap           (ctl_rx_cfg.cir.peak_tap),
-      .acq_trk_detect     (acq_trk_detect),
+      .acq_trk_detect     (acq_detect_taken),
       .tag_in             (rxin_trk_stream.tag),
-      .acq_trk_stream     (acq_trk_stream),
-      .update_slip        (update_slip),
+      .acq_trk_stream     (acq_stream_taken),
+      .lead_slip          (lead_slip),
       .frame_start        (frame_start),
       .frame_lane         (frame_lane),
+      .frame_framed       (frame_framed),
+      .frame_lead         (frame_lead),
+      .frame_lead_lane    (frame_lead_lane),
+      .frame_drop         (frame_drop),
+      .frame_drop_lane    (frame_drop_lane),
+      .frame_skip         (frame_skip),
+      .frame_update       (frame_update),
       .frame_update_sym   (frame_update_sym),
       .frame_update_new   (frame_update_new),
-      .frame_framed       (frame_framed),
-      .frame_update       (frame_update),
-      .frame_update_lane  (frame_update_lane),
       .frame_prompts_ready(frame_prompts_ready)
   );
 
   // delay ramp, steps and slips
   itc_trk_delay u_delay (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .restart          (rx_start),
-      .clear            (rx_clear),
-      .advance          (frame_s0),
-      .frame_update     (frame_update),
-      .frame_update_lane(frame_update_lane),
-      .loop_load        (loop_load),
-      .loop_load_seed   (loop_load_seed),
-      .loop_rate        (loop_rate),
-      .loop_step        (loop_step),
-      .update_slip      (update_slip),
-      .lane_mu          (lane_mu),
-      .update_mu        (update_mu),
-      .delay_rate       (delay_rate),
-      .seed_taken       (seed_taken)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .restart        (rx_start),
+      .clear          (rx_clear),
+      .advance        (frame_s0),
+      .peak_zero      (ctl_rx_cfg.cir.peak_tap == '0),
+      .frame_lead     (frame_lead),
+      .frame_lead_lane(frame_lead_lane),
+      .loop_load      (loop_load),
+      .loop_load_seed (loop_load_seed),
+      .loop_rate      (loop_rate),
+      .loop_step      (loop_step),
+      .lead_slip      (lead_slip),
+      .lane_mu        (lane_mu),
+      .record_mu      (lead_record_mu),
+      .delay_rate     (delay_rate),
+      .seed_taken     (seed_taken)
   );
 
   // tracking loops
@@ -178,9 +205,9 @@ module itc_trk
       .rst_n           (rst_n),
       .clear           (rx_clear),
       .ctl_rx_cfg      (ctl_rx_cfg),
-      .acq_trk_stream  (acq_trk_stream),
-      .sfd_trk_decision(sfd_trk_decision),
-      .sfd_trk_match   (sfd_trk_match),
+      .acq_trk_stream  (acq_stream_taken),
+      .sfd_trk_decision(sfd_decision_taken),
+      .sfd_trk_match   (sfd_match_taken),
       .loop_load       (loop_load),
       .loop_load_seed  (loop_load_seed),
       .loop_rate       (loop_rate),
@@ -199,8 +226,9 @@ module itc_trk
     labels_s0.hold = rxin_trk_stream.hold;
     labels_s0.tag  = rxin_trk_stream.tag;
     for (int k = 0; k < LANES; k++) begin
-      labels_s0.use_lag[k] = !(frame_update && frame_update_lane == LANE_W'(k) && update_slip < 0);
+      labels_s0.use_lag[k]   = !(frame_drop && frame_drop_lane == LANE_W'(k));
       labels_s0.sym_start[k] = frame_start && frame_lane == LANE_W'(k);
+      labels_s0.skip[k]      = frame_skip && frame_lead_lane == LANE_W'(k);
     end
   end
 
@@ -271,10 +299,12 @@ module itc_trk
 
   // held until it reaches the output, at least a symbol before the next one
   always_ff @(posedge clk) begin
-    if (frame_s0 && frame_update) begin
-      record_sym  <= frame_update_sym;
-      record_mu   <= update_mu;
+    if (frame_s0 && frame_lead) begin
+      record_mu   <= lead_record_mu;
       record_rate <= delay_rate;
+    end
+    if (frame_s0 && frame_update) begin
+      record_sym <= frame_update_sym;
     end
   end
 
@@ -377,6 +407,7 @@ module itc_trk
     for (int k = 0; k < LANES; k++) begin
       trk_acq_stream.lane[k].use_lag   = labels_pipe[LABEL_STAGES-1].use_lag[k];
       trk_acq_stream.lane[k].sym_start = labels_pipe[LABEL_STAGES-1].sym_start[k];
+      trk_acq_stream.lane[k].skip      = labels_pipe[LABEL_STAGES-1].skip[k];
       trk_acq_stream.lane[k].smp       = smp_out[k];
     end
   end

@@ -9,17 +9,18 @@ module itc_trk_delay
     input logic clear,
     input logic advance,
 
-    input logic              frame_update,
-    input logic [LANE_W-1:0] frame_update_lane,
+    input logic              peak_zero,
+    input logic              frame_lead,
+    input logic [LANE_W-1:0] frame_lead_lane,
 
     input logic                     loop_load,
     input logic                     loop_load_seed,
     input logic signed [RATE_W-1:0] loop_rate,
     input logic signed [RATE_W-1:0] loop_step,
 
-    output logic signed [       1:0] update_slip,
+    output logic signed [       1:0] lead_slip,
     output mu_t         [ LANES-1:0] lane_mu,
-    output mu_t                      update_mu,
+    output mu_t                      record_mu,
     output logic signed [RATE_W-1:0] delay_rate,
     output logic                     seed_taken
 );
@@ -41,8 +42,10 @@ module itc_trk_delay
   delay_t      [   LANES:0] base;
   delay_t      [   LANES:0] stepped;
   delay_t      [ LANES-1:0] theta;
-  delay_t                   update_value;
+  delay_t                   lead_value;
+  delay_t                   record_value;
   delay_t                   slip_value;
+  delay_t                   one_sample;
   logic signed [RATE_W-1:0] rate;
   logic signed [RATE_W-1:0] pend_step;
   logic signed [RATE_W-1:0] pend_step_kept;
@@ -63,35 +66,49 @@ module itc_trk_delay
     end
   end
 
-  // slip with half a sample of hysteresis, leaving theta in [-1/2, 3/2)
-  assign update_value = stepped[frame_update_lane];
+  // slip with half a sample of hysteresis, decided at the lead sample
+  assign lead_value = stepped[frame_lead_lane];
 
   always_comb begin
-    update_slip = 2'sd0;
-    if (frame_update) begin
-      if (update_value < SLIP_EARLY) begin
-        update_slip = 2'sd1;
-      end else if (update_value >= SLIP_LATE) begin
-        update_slip = -2'sd1;
+    lead_slip = 2'sd0;
+    if (frame_lead) begin
+      if (lead_value < SLIP_EARLY) begin
+        lead_slip = 2'sd1;
+      end else if (lead_value >= SLIP_LATE) begin
+        lead_slip = -2'sd1;
       end
     end
   end
 
-  assign slip_value = delay_t'(update_slip) <<< RATE_W;
-  assign update_mu  = mu_t'(update_value >>> MU_DROP);
+  assign one_sample = delay_t'(1) <<< RATE_W;
+  assign slip_value = delay_t'(lead_slip) <<< RATE_W;
 
+  // an early slip takes effect at the lead sample and a late one at the sample after it
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       theta[k] = base[k];
-      if (frame_update && LANE_W'(k) >= frame_update_lane) begin
-        theta[k] = stepped[k] + slip_value;
+      if (frame_lead && LANE_W'(k) >= frame_lead_lane) begin
+        theta[k] = stepped[k];
+        if (lead_slip > 0 || LANE_W'(k) > frame_lead_lane) begin
+          theta[k] = stepped[k] + slip_value;
+        end
       end
       lane_mu[k] = mu_t'(theta[k] >>> MU_DROP);
     end
   end
 
-  assign delay_next = frame_update ? stepped[LANES] + slip_value : base[LANES];
-  assign take       = advance && frame_update;
+  // record delay at the update sample without the slip, except an early slip at p = 0
+  always_comb begin
+    record_value = stepped[frame_lead_lane+1'b1];
+    if (peak_zero && lead_slip > 0) begin
+      record_value = record_value + one_sample;
+    end
+  end
+
+  assign record_mu  = mu_t'(record_value >>> MU_DROP);
+
+  assign delay_next = frame_lead ? stepped[LANES] + slip_value : base[LANES];
+  assign take       = advance && frame_lead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

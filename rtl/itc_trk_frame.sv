@@ -17,15 +17,19 @@ module itc_trk_frame
     input acq_stream_t acq_trk_stream,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic signed [1:0] update_slip,
+    input logic signed [1:0] lead_slip,
 
     output logic              frame_start,
     output logic [LANE_W-1:0] frame_lane,
+    output logic              frame_framed,
+    output logic              frame_lead,
+    output logic [LANE_W-1:0] frame_lead_lane,
+    output logic              frame_drop,
+    output logic [LANE_W-1:0] frame_drop_lane,
+    output logic              frame_skip,
+    output logic              frame_update,
     output sym_t              frame_update_sym,
     output logic              frame_update_new,
-    output logic              frame_framed,
-    output logic              frame_update,
-    output logic [LANE_W-1:0] frame_update_lane,
     output logic              frame_prompts_ready
 );
 
@@ -65,13 +69,24 @@ module itc_trk_frame
   logic         [   REMAINDER_W-1:0] divisor;
   logic         [   REMAINDER_W-1:0] remainder_next;
   logic         [        STEP_W-1:0] step;
+  logic                              peak_zero;
   logic         [    TO_START_W-1:0] to_start;
-  logic         [    TO_START_W-1:0] to_update;
+  logic         [    TO_START_W-1:0] to_lead;
   logic         [    TO_START_W-1:0] to_start_slipped;
   logic         [    TO_START_W-1:0] to_start_next;
-  logic         [    TO_START_W-1:0] to_update_next;
-  logic                              update_sample;
-  logic                              update_before_start;
+  logic         [    TO_START_W-1:0] to_lead_next;
+  logic                              lead_sample;
+  logic                              lead_early;
+  logic                              lead_late;
+  logic                              late_carry;
+  logic                              update_carry;
+  logic                              early_carry;
+  logic                              point_valid;
+  logic         [        LANE_W-1:0] point_lane;
+  logic signed  [               1:0] point_slip;
+  logic                              point_before_start;
+  logic         [        LANE_W-1:0] update_lane;
+  logic                              update_early;
   logic                              symbol_start;
 
   sym_t                              sym_count;
@@ -141,8 +156,9 @@ module itc_trk_frame
 
   always_ff @(posedge clk) begin
     if (state == FRAME_LOAD) begin
-      remainder <= REMAINDER_W'(delta) - REFERENCE_LEAD + (REMAINDER_W'(symbol_len) << BIAS_SHIFT);
-      divisor   <= REMAINDER_W'(symbol_len) << BIAS_SHIFT;
+      remainder <= REMAINDER_W'(delta) - REFERENCE_LEAD - REMAINDER_W'(peak_zero)
+          + (REMAINDER_W'(symbol_len) << BIAS_SHIFT);
+      divisor <= REMAINDER_W'(symbol_len) << BIAS_SHIFT;
     end else if (state == FRAME_DIVIDE) begin
       remainder <= remainder_next;
       divisor   <= divisor >> 1;
@@ -157,15 +173,51 @@ module itc_trk_frame
     end
   end
 
-  // symbol-start and update-sample counters, samples from lane 0 to the next one
-  assign update_sample       = state == FRAME_RUN && to_update < TO_START_W'(LANES);
-  assign update_before_start = update_sample && to_update < to_start;
+  // symbol-start and lead-sample counters, samples from lane 0 to the next one
+  assign peak_zero   = peak_tap == '0;
+  assign lead_sample = state == FRAME_RUN && to_lead < TO_START_W'(LANES);
+  assign lead_early  = lead_sample && lead_slip > 0;
+  assign lead_late   = lead_sample && lead_slip < 0;
+
+  // a late slip decided at lane 2 takes effect at lane 0 of the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_carry   <= 1'b0;
+      update_carry <= 1'b0;
+      early_carry  <= 1'b0;
+    end else if (start || abort) begin
+      late_carry   <= 1'b0;
+      update_carry <= 1'b0;
+      early_carry  <= 1'b0;
+    end else begin
+      late_carry   <= lead_late && to_lead == TO_START_W'(LANES - 1);
+      update_carry <= lead_sample && to_lead == TO_START_W'(LANES - 1);
+      early_carry  <= lead_early && to_lead == TO_START_W'(LANES - 1);
+    end
+  end
+
+  // slip point: the lead sample when early, the sample after it when late
+  always_comb begin
+    point_valid = late_carry;
+    point_lane  = '0;
+    point_slip  = -2'sd1;
+    if (lead_early) begin
+      point_valid = 1'b1;
+      point_lane  = LANE_W'(to_lead);
+      point_slip  = 2'sd1;
+    end else if (lead_late && to_lead < TO_START_W'(LANES - 1)) begin
+      point_valid = 1'b1;
+      point_lane  = LANE_W'(to_lead) + 1'b1;
+    end
+  end
 
   // a slip before the start moves the start, one at or after it lengthens the new symbol
+  assign point_before_start = point_valid && TO_START_W'(point_lane) < to_start;
+
   always_comb begin
     to_start_slipped = to_start;
-    if (update_before_start) begin
-      to_start_slipped = to_start - TO_START_W'(update_slip);
+    if (point_before_start) begin
+      to_start_slipped = to_start - TO_START_W'(point_slip);
     end
   end
 
@@ -175,29 +227,30 @@ module itc_trk_frame
     to_start_next = to_start_slipped - TO_START_W'(LANES);
     if (symbol_start) begin
       to_start_next = to_start_next + TO_START_W'(symbol_len);
-      if (update_sample && !update_before_start) begin
-        to_start_next = to_start_next - TO_START_W'(update_slip);
+      if (point_valid && !point_before_start) begin
+        to_start_next = to_start_next - TO_START_W'(point_slip);
       end
     end
   end
 
   always_comb begin
-    to_update_next = to_update - TO_START_W'(LANES);
-    if (update_sample) begin
-      to_update_next = to_update_next + TO_START_W'(symbol_len) - TO_START_W'(update_slip);
+    to_lead_next = to_lead - TO_START_W'(LANES);
+    if (lead_sample) begin
+      to_lead_next = to_lead_next + TO_START_W'(symbol_len) - TO_START_W'(lead_slip);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      to_start  <= '0;
-      to_update <= '0;
+      to_start <= '0;
+      to_lead  <= '0;
     end else if (state == FRAME_DIVIDE && step == '0) begin
-      to_start  <= TO_START_W'(remainder_next);
-      to_update <= TO_START_W'(remainder_next) + TO_START_W'(peak_tap);
+      to_start <= TO_START_W'(remainder_next) + TO_START_W'(peak_zero);
+      to_lead  <= peak_zero ? TO_START_W'(remainder_next)
+          : TO_START_W'(remainder_next) + TO_START_W'(peak_tap) - 1'b1;
     end else if (state == FRAME_RUN) begin
-      to_start  <= to_start_next;
-      to_update <= to_update_next;
+      to_start <= to_start_next;
+      to_lead  <= to_lead_next;
     end
   end
 
@@ -211,13 +264,22 @@ module itc_trk_frame
     end
   end
 
-  assign frame_start       = symbol_start;
-  assign frame_lane        = LANE_W'(to_start_slipped);
-  assign frame_framed      = framed || symbol_start;
-  assign frame_update      = update_sample;
-  assign frame_update_lane = LANE_W'(to_update);
-  assign frame_update_new  = update_sample && !update_before_start && to_start < TO_START_W'(LANES);
-  assign frame_update_sym  = frame_update_new ? sym_count : sym_count - 1'b1;
+  // the update sample follows the lead, and the start it meets after an early slip is the next symbol
+  assign update_lane = update_carry ? '0 : LANE_W'(to_lead) + 1'b1;
+  assign update_early = update_carry ? early_carry : lead_early;
+
+  assign frame_start = symbol_start;
+  assign frame_lane = LANE_W'(to_start_slipped);
+  assign frame_framed = framed || symbol_start;
+  assign frame_lead = lead_sample;
+  assign frame_lead_lane = LANE_W'(to_lead);
+  assign frame_drop = point_valid && point_slip < 0;
+  assign frame_drop_lane = point_lane;
+  assign frame_skip = lead_early && !peak_zero;
+  assign frame_update = update_carry || lead_sample && to_lead < TO_START_W'(LANES - 1);
+  assign frame_update_new = frame_update && symbol_start
+      && (frame_lane < update_lane || frame_lane == update_lane && !update_early);
+  assign frame_update_sym = frame_update_new ? sym_count : sym_count - 1'b1;
 
   // prompt lags of symbols 0 and 1 leaving the correlator, for the seeded rule without the carrier loop
   always_comb begin

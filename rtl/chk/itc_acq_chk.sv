@@ -9,7 +9,10 @@ module itc_acq_chk
     input cmd_t                                 ctl_rx_cmd,
     input acq_stream_t                          acq_unit_stream,
     input acq_detect_t                          acq_trk_detect,
+    input acq_stream_t                          stream_next,
     // verilator lint_on UNUSEDSIGNAL
+    input logic        [       LANES-1:0]       skip_s3,
+    input logic                                 sym_seen,
     input logic                                 active,
     input tap_t                                 sym_taps,
     input logic        [  CODE_LEN_W-1:0]       flag_slot,
@@ -52,6 +55,23 @@ module itc_acq_chk
   logic [COUNT_W-1:0] sts_lanes_next;
   logic [  LANES-1:0] eps_fits;
   logic               scan_confirm;
+  logic [  LANES-1:0] lane_seen;
+
+  function automatic tap_t tap_step(input tap_t tap, input logic [1:0] advance, input tap_t taps);
+    logic [TAP_W:0] sum;
+    sum = {1'b0, tap} + (TAP_W + 1)'(advance);
+    return sum >= {1'b0, taps} ? tap_t'(sum - {1'b0, taps}) : tap_t'(sum);
+  endfunction
+
+  // lanes at or after the first symbol start of the operation
+  always_comb begin
+    logic seen;
+    seen = sym_seen;
+    for (int k = 0; k < LANES; k++) begin
+      seen = seen || stream_next.lane[k].sym_start;
+      lane_seen[k] = seen;
+    end
+  end
 
   // scan ends with a confirmed winner
   assign scan_confirm = scanning && returned && scan_end && confirmed;
@@ -106,11 +126,14 @@ module itc_acq_chk
     a_tap_range :
     assert property (acq_unit_stream.valid |-> acq_unit_stream.lane[k].tap < sym_taps);
     a_sym_start_tap :
-    assert property (acq_unit_stream.lane[k].sym_start |-> acq_unit_stream.lane[k].tap == '0);
-    a_flags_need_valid :
-    assert property (
-      acq_unit_stream.lane[k].sym_start || acq_unit_stream.lane[k].use_lag
-      |-> acq_unit_stream.valid);
+    assert property (acq_unit_stream.lane[k].sym_start |-> acq_unit_stream.lane[k].tap <= tap_t'(1));
+    a_sym_start_skip_tap :
+    assert property (stream_next.lane[k].sym_start
+                     |-> stream_next.lane[k].tap == tap_t'(skip_s3[k]));
+    a_skip_use_lag :
+    assert property (skip_s3[k] && stream_next.valid |-> stream_next.lane[k].use_lag);
+    a_skip_after_start :
+    assert property (skip_s3[k] && stream_next.valid |-> lane_seen[k]);
     a_sts_valid :
     assert property (acq_unit_stream.lane[k].sts |-> acq_unit_stream.valid);
     a_sts_first :
@@ -125,8 +148,21 @@ module itc_acq_chk
 
   a_idle_quiet :
   assert property (!active |-> !acq_unit_stream.valid);
-  a_start_when_idle :
-  assert property (ctl_rx_cmd.start |-> !active);
+  a_one_skip :
+  assert property (stream_next.valid |-> $onehot0(skip_s3));
+  a_flush_quiet :
+  assert property ($past(
+      ctl_rx_cmd.start || ctl_rx_cmd.abort
+  ) |-> !acq_unit_stream.valid && !acq_trk_detect.valid);
+
+  // taps advance by the use_lag of the lane before and the skip of the lane itself
+  for (genvar k = 1; k < LANES; k++) begin : g_step
+    a_tap_step :
+    assert property (stream_next.valid && !stream_next.lane[k].sym_start && lane_seen[k]
+                     |-> stream_next.lane[k].tap == tap_step(
+        stream_next.lane[k-1].tap, 2'(stream_next.lane[k-1].use_lag) + 2'(skip_s3[k]), sym_taps
+    ));
+  end
 
   // coefficients
   a_coef_ternary :
@@ -190,6 +226,9 @@ bind itc_acq itc_acq_chk u_acq_chk (
     .active         (active),
     .acq_unit_stream(acq_unit_stream),
     .acq_trk_detect (acq_trk_detect),
+    .stream_next    (stream_next),
+    .skip_s3        (skip_s3),
+    .sym_seen       (sym_seen),
     .sym_taps       (sym_taps),
     .flag_slot      (flag_slot),
     .coef_plus      (coef_plus),

@@ -1,6 +1,7 @@
 module itc_trk_chk
   import itc_pkg::*;
   import itc_trk_pkg::RATE_LIMIT;
+  import itc_trk_pkg::STREAM_LATENCY;
 (
     input logic clk,
     input logic rst_n,
@@ -19,11 +20,17 @@ module itc_trk_chk
     input logic rx_start,
     input logic rx_clear,
 
-    input logic                     frame_update,
-    input logic        [LANE_W-1:0] frame_update_lane,
-    input logic signed [       1:0] update_slip,
-    input mu_t         [ LANES-1:0] lane_mu,
-    input logic signed [RATE_W-1:0] delay_rate
+    input logic                       frame_s0,
+    input logic                       frame_lead,
+    input logic          [LANE_W-1:0] frame_lead_lane,
+    input logic                       frame_drop,
+    input logic          [LANE_W-1:0] frame_drop_lane,
+    input logic                       frame_skip,
+    input logic signed   [       1:0] lead_slip,
+    input mu_t           [ LANES-1:0] lane_mu,
+    input logic signed   [RATE_W-1:0] delay_rate,
+    input logic                       loop_load,
+    input sfd_decision_t              sfd_decision_taken
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -32,7 +39,6 @@ module itc_trk_chk
   localparam int unsigned DELTA_RANGE = 2 ** 16 - ALIGN_LEAD;
   localparam mu_t MU_ONE = mu_t'(1) <<< MU_FRAC_W;
   localparam mu_t MU_HALF = mu_t'(1) <<< (MU_FRAC_W - 1);
-  localparam mu_t MU_LOW = mu_t'(3) <<< (MU_FRAC_W - 2);
   localparam mu_t MU_HIGH = mu_t'(7) <<< (MU_FRAC_W - 2);
 
   logic        [     LANES-1:0] starts;
@@ -54,66 +60,91 @@ module itc_trk_chk
   tb_t                          start_time_now;
   tb_t                          last_start_time;
   tb_t                          earlier_start_time;
-  logic        [     LANES-1:0] drops;
-  logic                         drop_any;
-  logic        [    LANE_W-1:0] drop_lane;
-  logic        [POSITION_W-1:0] drop_position;
-  logic        [POSITION_W-1:0] last_drop;
-  logic                         last_drop_valid;
+  logic        [     LANES-1:0] skips;
+  logic        [     LANES-1:0] use_lags;
+  logic                         peak_zero;
   logic        [POSITION_W-1:0] spacing;
-  logic                         dropped_in_symbol;
-  logic        [POSITION_W-1:0] input_count;
-  logic        [POSITION_W-1:0] update_position;
-  logic        [POSITION_W-1:0] last_update;
-  logic                         last_update_valid;
+  logic        [POSITION_W-1:0] lead_position;
+  logic        [POSITION_W-1:0] drop_position;
+  logic        [           1:0] early_valid;
+  logic        [           1:0] drop_valid;
+  logic        [POSITION_W-1:0] early_at            [2];
+  logic        [POSITION_W-1:0] drop_at             [2];
+  logic        [           1:0] early_in_symbol;
+  logic        [           1:0] dropped_in_symbol;
+  logic        [POSITION_W-1:0] last_lead;
+  logic                         last_lead_valid;
   logic signed [           1:0] last_slip;
+  mu_t                          lead_mu;
+  logic                         decision_seen;
 
   assign symbol_len = tap_t'(ctl_rx_cfg.code.len) << $clog2(CHIP_NS);
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       starts[k] = trk_acq_stream.lane[k].sym_start;
-      drops[k]  = trk_acq_stream.valid && trk_acq_stream.framed && !trk_acq_stream.lane[k].use_lag;
+      skips[k] = trk_acq_stream.lane[k].skip;
+      use_lags[k] = trk_acq_stream.lane[k].use_lag;
     end
     start_any  = trk_acq_stream.framed && starts != '0;
     start_lane = starts[1] ? LANE_W'(1) : starts[2] ? LANE_W'(2) : LANE_W'(0);
-    drop_any   = drops != '0;
-    drop_lane  = drops[1] ? LANE_W'(1) : drops[2] ? LANE_W'(2) : LANE_W'(0);
   end
 
+  assign peak_zero      = ctl_rx_cfg.cir.peak_tap == '0;
   assign start_position = LANES * cycle_count + POSITION_W'(start_lane);
-  assign drop_position = LANES * cycle_count + POSITION_W'(drop_lane);
-  assign spacing = start_position - last_start;
-  assign dropped_in_symbol = last_drop_valid && last_drop >= last_start && last_drop < start_position;
-  assign update_position = LANES * input_count + POSITION_W'(frame_update_lane);
+  assign spacing        = start_position - last_start;
 
-  // dropped lags and update samples
+  // v + s at the lead sample, where a late slip has not yet moved theta
+  assign lead_mu        = lane_mu[frame_lead_lane] - (lead_slip < 0 ? MU_ONE : '0);
+
+  // lead samples and dropped lags, placed where they will leave on the output stream
+  assign lead_position  = LANES * (cycle_count + STREAM_LATENCY) + POSITION_W'(frame_lead_lane);
+  assign drop_position  = LANES * (cycle_count + STREAM_LATENCY) + POSITION_W'(frame_drop_lane);
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      early_in_symbol[e] = early_valid[e] && (peak_zero ? early_at[e] == start_position
+          : early_at[e] >= last_start && early_at[e] < start_position);
+      dropped_in_symbol[e] = drop_valid[e] && drop_at[e] >= last_start
+          && drop_at[e] < start_position;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_drop         <= '0;
-      last_drop_valid   <= 1'b0;
-      input_count       <= '0;
-      last_update       <= '0;
-      last_update_valid <= 1'b0;
-      last_slip         <= '0;
+      early_valid     <= '0;
+      drop_valid      <= '0;
+      early_at        <= '{default: '0};
+      drop_at         <= '{default: '0};
+      last_lead       <= '0;
+      last_lead_valid <= 1'b0;
+      last_slip       <= '0;
+      decision_seen   <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      early_valid     <= '0;
+      drop_valid      <= '0;
+      last_lead_valid <= 1'b0;
+      decision_seen   <= 1'b0;
     end else begin
-      input_count <= input_count + 1'b1;
-      if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
-        last_drop_valid   <= 1'b0;
-        last_update_valid <= 1'b0;
-      end else begin
-        if (drop_any) begin
-          last_drop       <= drop_position;
-          last_drop_valid <= 1'b1;
-        end
-        if (frame_update && running) begin
-          last_update       <= update_position;
-          last_update_valid <= 1'b1;
-          last_slip         <= update_slip;
-        end
+      if (frame_s0 && frame_lead && lead_slip > 0) begin
+        early_at    <= '{lead_position, early_at[0]};
+        early_valid <= {early_valid[0], 1'b1};
+      end
+      if (frame_s0 && frame_drop) begin
+        drop_at    <= '{drop_position, drop_at[0]};
+        drop_valid <= {drop_valid[0], 1'b1};
+      end
+      if (frame_s0 && frame_lead) begin
+        last_lead       <= lead_position;
+        last_lead_valid <= 1'b1;
+        last_slip       <= lead_slip;
+      end
+      if (sfd_decision_taken.valid) begin
+        decision_seen <= 1'b1;
       end
     end
   end
+
   assign distance       = base - rxin_trk_stream.tag;
   assign start_time_now = trk_acq_stream.tag + (tb_t'(start_lane) << UNIT_SHIFT);
 
@@ -178,52 +209,65 @@ module itc_trk_chk
   a_one_start :
   assert property (trk_acq_stream.valid |-> $onehot0(starts));
 
+  a_one_skip :
+  assert property ($onehot0(skips));
+
+  a_skip_lane :
+  assert property (skips != '0 |-> !peak_zero && (skips & ~use_lags) == '0);
+
+  a_skip_at_early_lead :
+  assert property (frame_skip |-> frame_lead && lead_slip > 0 && !peak_zero);
+
   a_start_spacing :
   assert property (start_any && last_start_valid
                    |-> spacing == POSITION_W'(symbol_len)
-                   || spacing == POSITION_W'(symbol_len) + 1'b1 && dropped_in_symbol
-                   || spacing == POSITION_W'(symbol_len) - 1'b1 && !dropped_in_symbol);
+                   + POSITION_W'(dropped_in_symbol != '0) - POSITION_W'(early_in_symbol != '0));
 
-  a_drop_lengthens :
-  assert property (start_any && last_start_valid && dropped_in_symbol
-                   |-> spacing == POSITION_W'(symbol_len) + 1'b1);
-
-  a_one_drop :
-  assert property (trk_acq_stream.valid |-> $onehot0(drops));
-
-  a_one_drop_per_symbol :
-  assert property (drop_any && last_drop_valid && last_start_valid
-                   |-> last_drop < last_start || start_any && start_lane <= drop_lane);
+  a_one_slip_per_symbol :
+  assert property (start_any && last_start_valid |-> $onehot0(
+      {dropped_in_symbol, early_in_symbol}
+  ));
 
   // delay, slips and rate
-  a_slip_at_update :
-  assert property (update_slip != '0 |-> frame_update);
+  a_slip_at_lead :
+  assert property (lead_slip != '0 |-> frame_lead);
 
-  a_update_spacing :
-  assert property (frame_update && running && !rx_clear && last_update_valid
-                   |-> update_position - last_update
+  a_lead_spacing :
+  assert property (frame_s0 && frame_lead && !rx_clear && last_lead_valid
+                   |-> lead_position - last_lead
                    == POSITION_W'(symbol_len) - POSITION_W'(signed'(last_slip)));
 
-  a_update_leaves_hysteresis :
-  assert property (frame_update && running
-                   |-> lane_mu[frame_update_lane] >= -MU_HALF
-                   && lane_mu[frame_update_lane] < MU_ONE + MU_HALF);
+  a_lead_leaves_hysteresis :
+  assert property (frame_lead && running |-> lead_mu >= -MU_HALF && lead_mu < MU_ONE + MU_HALF);
 
-  // a symbol of up to 1,017 samples at the rate limit moves theta by less than a quarter sample
   a_mu_range :
-  assert property (running |-> lane_mu[0] >= -MU_LOW && lane_mu[1] >= -MU_LOW && lane_mu[2] >= -MU_LOW
-                   && lane_mu[0] < MU_HIGH && lane_mu[1] < MU_HIGH && lane_mu[2] < MU_HIGH);
+  assert property (running |-> lane_mu[0] > -MU_ONE && lane_mu[1] > -MU_ONE && lane_mu[2] > -MU_ONE
+                   && lane_mu[0] < 2 * MU_ONE && lane_mu[1] < 2 * MU_ONE
+                   && lane_mu[2] < 2 * MU_ONE);
+
+  // a step applies at the lead, one sample before a late slip takes it back
+  a_mu_high :
+  assert property (running |-> lane_mu[0] < MU_HIGH || frame_lead && lead_slip < 0
+                   && frame_lead_lane == LANE_W'(0));
+
+  a_mu_high_1 :
+  assert property (running |-> lane_mu[1] < MU_HIGH || frame_lead && lead_slip < 0
+                   && frame_lead_lane == LANE_W'(1));
+
+  a_mu_high_2 :
+  assert property (running |-> lane_mu[2] < MU_HIGH || frame_lead && lead_slip < 0
+                   && frame_lead_lane == LANE_W'(2));
 
   a_rate_range :
   assert property (delay_rate <= RATE_LIMIT && delay_rate >= -RATE_LIMIT);
 
-  a_rate_at_update :
+  a_rate_at_lead :
   assert property (running && !rx_clear && $past(
       running && !rx_clear
   ) && delay_rate != $past(
       delay_rate
   ) |-> $past(
-      frame_update
+      frame_lead
   ));
 
   a_first_start_lattice :
@@ -273,8 +317,23 @@ module itc_trk_chk
       running || ctl_rx_cmd.start
   ));
 
+  // flush at start and abort
+  a_flush_stream :
+  assert property ($past(
+      rx_clear
+  ) |-> !trk_acq_stream.valid && !trk_acq_stream.framed && !trk_sfd_sym.valid);
+
+  a_load_after_decision :
+  assert property (loop_load |-> decision_seen);
+
   c_seeded :
   cover property ($rose(trk_acq_stream.seeded));
+
+  c_early_slip :
+  cover property (start_any && last_start_valid && early_in_symbol != '0);
+
+  c_late_slip_carried :
+  cover property (frame_s0 && frame_lead && frame_lead_lane == LANE_W'(LANES - 1) && lead_slip < 0);
 
 endmodule
 

@@ -12,7 +12,7 @@ BENCH = UnitBench(
     here=Path(__file__).resolve().parent,
     name="trk",
     rtl=["itc_pkg.sv", "itc_trk_table_pkg.sv", "itc_trk_pkg.sv", "itc_trk_farrow.sv", "itc_trk_cordic.sv",
-         "itc_trk_delay.sv"],
+         "itc_trk_delay.sv", "itc_trk_frame.sv"],
     checkers=[],
     toplevel="itc_trk_unit_tb",
     cases_module="trk_cases",
