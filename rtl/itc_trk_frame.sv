@@ -45,6 +45,12 @@ module itc_trk_frame
   localparam logic [PROMPT_COUNT_W-1:0] SEED_PROMPTS = 2'd2;
   localparam logic [REMAINDER_W-1:0] REFERENCE_LEAD = REMAINDER_W'(LANES * ALIGN_CYCLES);
 
+  typedef struct packed {
+    logic start;
+    logic [LANE_W-1:0] lane;
+    logic [TO_START_W-1:0] next;
+  } placement_t;
+
   typedef enum logic [2:0] {
     FRAME_IDLE   = 3'd0,
     FRAME_WAIT   = 3'd1,
@@ -72,9 +78,9 @@ module itc_trk_frame
   logic                              peak_zero;
   logic         [    TO_START_W-1:0] to_start;
   logic         [    TO_START_W-1:0] to_lead;
-  logic         [    TO_START_W-1:0] to_start_slipped;
   logic         [    TO_START_W-1:0] to_start_next;
   logic         [    TO_START_W-1:0] to_lead_next;
+  logic         [    TO_START_W-1:0] lead_wrap;
   logic                              lead_sample;
   logic                              lead_early;
   logic                              lead_late;
@@ -84,7 +90,10 @@ module itc_trk_frame
   logic                              point_valid;
   logic         [        LANE_W-1:0] point_lane;
   logic signed  [               1:0] point_slip;
-  logic                              point_before_start;
+  placement_t                        place_none;
+  placement_t                        place_early;
+  placement_t                        place_late;
+  placement_t                        placement;
   logic         [        LANE_W-1:0] update_lane;
   logic                              update_early;
   logic                              symbol_start;
@@ -99,6 +108,27 @@ module itc_trk_frame
   logic         [PROMPT_COUNT_W-1:0] prompt_count;
 
   assign symbol_len = tap_t'(code_len) << $clog2(CHIP_NS);
+
+  // a slip before the start moves the start, one at or after it lengthens the new symbol
+  function automatic placement_t place(input logic [TO_START_W-1:0] count, input tap_t length,
+                                       input logic valid, input logic [LANE_W-1:0] lane,
+                                       input logic signed [1:0] slip);
+    logic ahead;
+    logic [TO_START_W-1:0] slipped;
+    placement_t result;
+    ahead = valid && TO_START_W'(lane) < count;
+    slipped = ahead ? count - TO_START_W'(slip) : count;
+    result.start = slipped < TO_START_W'(LANES);
+    result.lane = LANE_W'(slipped);
+    result.next = slipped - TO_START_W'(LANES);
+    if (result.start) begin
+      result.next = result.next + TO_START_W'(length);
+      if (valid && !ahead) begin
+        result.next = result.next - TO_START_W'(slip);
+      end
+    end
+    return result;
+  endfunction
 
   // alignment to the detected peak
   always_comb begin
@@ -211,32 +241,36 @@ module itc_trk_frame
     end
   end
 
-  // a slip before the start moves the start, one at or after it lengthens the new symbol
-  assign point_before_start = point_valid && TO_START_W'(point_lane) < to_start;
+  // the start is placed for each outcome of the slip in parallel with the delay arithmetic,
+  // so that the slip decision only selects
+  assign place_none = place(to_start, symbol_len, late_carry, '0, -2'sd1);
+  assign place_early = place(to_start, symbol_len, 1'b1, LANE_W'(to_lead), 2'sd1);
+  assign place_late = place(
+      to_start, symbol_len, to_lead < TO_START_W'(LANES - 1), LANE_W'(to_lead) + 1'b1, -2'sd1
+  );
 
   always_comb begin
-    to_start_slipped = to_start;
-    if (point_before_start) begin
-      to_start_slipped = to_start - TO_START_W'(point_slip);
+    placement = place_none;
+    if (lead_early) begin
+      placement = place_early;
+    end else if (lead_late) begin
+      placement = place_late;
     end
   end
 
-  assign symbol_start = state == FRAME_RUN && to_start_slipped < TO_START_W'(LANES);
+  assign symbol_start = state == FRAME_RUN && placement.start;
+  assign to_start_next = placement.next;
 
-  always_comb begin
-    to_start_next = to_start_slipped - TO_START_W'(LANES);
-    if (symbol_start) begin
-      to_start_next = to_start_next + TO_START_W'(symbol_len);
-      if (point_valid && !point_before_start) begin
-        to_start_next = to_start_next - TO_START_W'(point_slip);
-      end
-    end
-  end
+  assign lead_wrap = to_lead - TO_START_W'(LANES) + TO_START_W'(symbol_len);
 
   always_comb begin
     to_lead_next = to_lead - TO_START_W'(LANES);
-    if (lead_sample) begin
-      to_lead_next = to_lead_next + TO_START_W'(symbol_len) - TO_START_W'(lead_slip);
+    if (lead_early) begin
+      to_lead_next = lead_wrap - 1'b1;
+    end else if (lead_late) begin
+      to_lead_next = lead_wrap + 1'b1;
+    end else if (lead_sample) begin
+      to_lead_next = lead_wrap;
     end
   end
 
@@ -269,7 +303,7 @@ module itc_trk_frame
   assign update_early = update_carry ? early_carry : lead_early;
 
   assign frame_start = symbol_start;
-  assign frame_lane = LANE_W'(to_start_slipped);
+  assign frame_lane = placement.lane;
   assign frame_framed = framed || symbol_start;
   assign frame_lead = lead_sample;
   assign frame_lead_lane = LANE_W'(to_lead);

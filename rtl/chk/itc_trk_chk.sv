@@ -209,6 +209,9 @@ module itc_trk_chk
   a_one_start :
   assert property (trk_acq_stream.valid |-> $onehot0(starts));
 
+  a_one_drop :
+  assert property (trk_acq_stream.valid |-> $onehot0(~use_lags));
+
   a_one_skip :
   assert property ($onehot0(skips));
 

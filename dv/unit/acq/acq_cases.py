@@ -58,10 +58,14 @@ class Stream:
     sym_start: np.ndarray
     xi: np.ndarray
     xq: np.ndarray
+    skip: np.ndarray | None = None
 
     @property
     def cycles(self) -> int:
         return int(self.valid.size)
+
+    def skip_flags(self) -> np.ndarray:
+        return self.skip if self.skip is not None else np.zeros_like(self.use_lag)
 
 
 @dataclass
@@ -78,8 +82,9 @@ def chips(cfg: Config) -> np.ndarray:
 
 
 def to_words(stream: Stream) -> list:
-    """Player words {valid, hold, framed, seeded, lane2, lane1, lane0}, lane = {use_lag, sym_start, i, q}."""
+    """Player words {valid, hold, framed, seeded, lane2, lane1, lane0}, lane = {use_lag, sym_start, skip, i, q}."""
     words = []
+    skip = stream.skip_flags()
     for c in range(stream.cycles):
         word = int(stream.valid[c])
         word = (word << 1) | int(stream.hold[c])
@@ -88,6 +93,7 @@ def to_words(stream: Stream) -> list:
         for lane in reversed(range(LANES)):
             word = (word << 1) | int(stream.use_lag[c, lane])
             word = (word << 1) | int(stream.sym_start[c, lane])
+            word = (word << 1) | int(skip[c, lane])
             word = (word << 7) | (int(stream.xi[c, lane]) & 0x7F)
             word = (word << 7) | (int(stream.xq[c, lane]) & 0x7F)
         words.append(word)
@@ -103,8 +109,9 @@ def model_config(cfg: Config) -> SimpleNamespace:
 
 
 def trk_stream(cfg: Config, stream: Stream) -> TrkStream:
-    # samples from the abort cycle on are outside the operation
+    # the start cycle (word 0) and the cycles from the abort on are outside the operation
     live = np.ones(stream.cycles, dtype=bool)
+    live[0] = False
     if cfg.abort_at:
         live[cfg.abort_at:] = False
     tag = (cfg.tag_start + TB_STEP * np.arange(stream.cycles, dtype=np.int64)) & TIME_MASK
@@ -323,7 +330,7 @@ def apply_config(dut, cfg: Config) -> None:
 async def run_stream(dut, cfg: Config, stream: Stream, slots: int):
     """Play one operation and return the recorded lags and detections."""
     words = to_words(stream)
-    Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
+    Path("acq_in.hex").write_text("".join(f"{word:014x}\n" for word in words))
     codes = list(cfg.codes) + [0] * (64 - len(cfg.codes))
     Path("acq_codes.hex").write_text("".join(f"{code:032x}\n" for code in codes))
     apply_config(dut, cfg)
@@ -491,7 +498,7 @@ async def reset_mid_stream(dut):
     cycles = 800
     stream = preamble_stream(rng, cfg, cycles, 30, 8.0, 6.0)
     words = to_words(stream)
-    Path("acq_in.hex").write_text("".join(f"{word:013x}\n" for word in words))
+    Path("acq_in.hex").write_text("".join(f"{word:014x}\n" for word in words))
     codes = list(cfg.codes) + [0] * (64 - len(cfg.codes))
     Path("acq_codes.hex").write_text("".join(f"{code:032x}\n" for code in codes))
     apply_config(dut, cfg)
@@ -1116,3 +1123,101 @@ async def scan_lane_tie(dut):
         lanes, detections = await run_stream(dut, cfg, stream, slots)
         dut._log.info("tie at lags %d and %d: detections %s", first_lag, first_lag + 1, detections)
         compare(dut, expected, lanes, detections, slots)
+
+
+def slipped_framing(rng, length: int, peak_tap: int, cycles: int, frame_at: int):
+    """Framing flags with random early and late slips placed as the tracking unit places them, and the
+    transmitter lag that every sample holds, counted from lag 0 of the first symbol.
+
+    The lead sample of a symbol follows lag kN + p - 2. An early slip makes it jump to the lag after the next
+    one, and a late slip repeats its lag on the next sample, which is dropped and labelled with the lag after it.
+    """
+    taps = CHIP_SAMPLES * length
+    samples = 3 * cycles
+    use_lag = np.ones(samples, dtype=np.int64)
+    sym_start = np.zeros(samples, dtype=np.int64)
+    skip = np.zeros(samples, dtype=np.int64)
+    lag = np.full(samples, -1, dtype=np.int64)
+    counts = {"early": 0, "late": 0}
+    early_lanes = set()
+    target = peak_tap - 2 if peak_tap >= 2 else taps + peak_tap - 2
+    previous = -1
+    drop = False
+    repeat = False
+    for sample in range(3 * frame_at + int(rng.integers(0, 3)), samples):
+        if drop:
+            label = previous + 1
+            use_lag[sample] = 0
+            drop, repeat = False, True
+        elif repeat:
+            label = previous
+            repeat = False
+        else:
+            slip = 0
+            if previous == target:
+                slip = int(rng.choice([-1, -1, 0, 1, 1]))
+                target += taps
+                counts["early"] += slip > 0
+                counts["late"] += slip < 0
+            label = previous + (2 if slip > 0 else 1)
+            if slip > 0 and label % taps:
+                skip[sample] = 1
+                early_lanes.add(sample % 3)
+            drop = slip < 0
+        if label // taps > previous // taps:
+            sym_start[sample] = 1
+        lag[sample] = label
+        previous = label
+    return (use_lag.reshape(cycles, 3), sym_start.reshape(cycles, 3), skip.reshape(cycles, 3), lag, counts,
+            early_lanes)
+
+
+@cocotb.test()
+async def skip_lane_taps(dut):
+    """Skip lanes of early slips at p = 0, 1, N/2, N - 2 and N - 1 with L = 8 and 127: every used lane is labelled
+    with the lag it holds, by the rule that a skip lane advances the tap by two."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("skip_lane_taps"))
+    for length, symbols in ((8, 60), (127, 30)):
+        taps = CHIP_SAMPLES * length
+        for peak_tap in (0, 1, taps // 2, taps - 2, taps - 1):
+            pos, neg = random_code(rng, length)
+            frame_at = int(rng.integers(40, 60))
+            cycles = frame_at + symbols * taps // 3
+            use_lag, sym_start, skip, lag, counts, early_lanes = slipped_framing(rng, length, peak_tap, cycles,
+                                                                                 frame_at)
+            framed = np.zeros(cycles, dtype=np.int64)
+            framed[frame_at:] = 1
+            stream = Stream(np.ones(cycles, dtype=np.int64), np.zeros(cycles, dtype=np.int64), framed,
+                            framed.copy(), use_lag, sym_start, rng.integers(-64, 64, size=(cycles, 3)),
+                            rng.integers(-64, 64, size=(cycles, 3)), skip)
+            cfg = Config(length=length, pos=pos, neg=neg, lam=0xFF, warmup=8, dwell=7,
+                         tag_start=int(rng.integers(0, 1 << 40)), peak_tap=peak_tap)
+            slots = cycles + latency(length) + 4
+            lanes, _ = await run_stream(dut, cfg, stream, slots)
+            offset = latency(length)
+            errors = []
+            checked = 0
+            for cycle in sorted(lanes):
+                record = lanes[cycle]
+                for k in range(3):
+                    sample = 3 * (cycle - offset) + k
+                    got = record["lanes"][k]
+                    flags = (use_lag.reshape(-1)[sample], sym_start.reshape(-1)[sample])
+                    if (got["use_lag"], got["sym_start"]) != flags:
+                        errors.append(f"cycle {cycle} lane {k}: flags {got['use_lag']}, {got['sym_start']}")
+                    if lag[sample] < 0:
+                        continue
+                    want_symbol = lag[sample] // taps
+                    lane_sym = lane_symbol(record, k)
+                    if got["tap"] != lag[sample] % taps or lane_sym != want_symbol & 0xFFFF:
+                        errors.append(f"cycle {cycle} lane {k}: tap {got['tap']} of symbol {lane_sym}, "
+                                      f"holds lag {lag[sample] % taps} of symbol {want_symbol}")
+                    checked += 1
+            dut._log.info("L %d, p %d: %d lanes after the first start, slips %s, early lanes %s", length, peak_tap,
+                          checked, counts, sorted(early_lanes))
+            assert not errors, f"L {length}, p {peak_tap}: " + "; ".join(errors[:4])
+            assert checked > (symbols - 2) * taps, f"L {length}, p {peak_tap}: only {checked} lanes checked"
+            assert counts["early"] >= 3 and counts["late"] >= 3, f"L {length}, p {peak_tap}: slips {counts}"
+            if peak_tap:
+                assert early_lanes == {0, 1, 2}, f"L {length}, p {peak_tap}: skip lanes only at {early_lanes}"

@@ -567,9 +567,9 @@ async def frame_run(dut, code_len: int, peak: int, rng, symbols: int) -> tuple[l
                 failures.append(f"cycle {cycle} lane {k}: lag {lag} sampled {sampled - last_offset:+.3f} "
                                 "samples off the lag before it")
             last_offset = sampled
+        await FallingEdge(dut.clk)
         if len(failures) > 5:
             break
-        await FallingEdge(dut.clk)
     dut.frame_cmd_start.value = 0
     dut.frame_cmd_abort.value = 1
     dut.frame_load.value = 0
