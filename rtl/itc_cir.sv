@@ -214,7 +214,7 @@ module itc_cir
     if (!rst_n) begin
       valid_s0 <= 1'b0;
     end else begin
-      valid_s0 <= acq_cir_stream.valid && running_next;
+      valid_s0 <= acq_cir_stream.valid && running_next && !ctl_rx_cmd.start;
     end
   end
 
