@@ -664,7 +664,9 @@ async def dwell_neighbour_lags(dut):
                      lam=12, warmup=1, dwell=1, tag_start=3 << 30)
         taps = CHIP_SAMPLES * cfg.length
         cycles = 700
-        stream = preamble_stream(rng, cfg, cycles, 40, 10.0, 5.0, spacing=taps + drift)
+        # the start cycle takes no samples, so the preamble is played one cycle later
+        stream = after_start_cycle(preamble_stream(rng, cfg, cycles, 40, 10.0, 5.0, spacing=taps + drift))
+        first_lag = 43
         slots = cycles + latency(16) + 4
         lanes, detections = await run_stream(dut, cfg, stream, slots)
         expected = model_expected(cfg, stream, slots)
@@ -675,8 +677,8 @@ async def dwell_neighbour_lags(dut):
         spacing = taps + drift
         candidate = ((expected.found.candidate_time - cfg.tag_start) & TIME_MASK) // UNITS
         centre = ((expected.found.peak_time - cfg.tag_start) & TIME_MASK) // UNITS
-        assert (candidate - 40) % spacing == 0
-        assert centre == candidate + taps and (centre - 40) % spacing == -drift % spacing
+        assert (candidate - first_lag) % spacing == 0
+        assert centre == candidate + taps and (centre - first_lag) % spacing == -drift % spacing
 
 
 @cocotb.test()
@@ -1123,6 +1125,17 @@ async def scan_lane_tie(dut):
         lanes, detections = await run_stream(dut, cfg, stream, slots)
         dut._log.info("tie at lags %d and %d: detections %s", first_lag, first_lag + 1, detections)
         compare(dut, expected, lanes, detections, slots)
+
+
+def after_start_cycle(stream: Stream) -> Stream:
+    """The stream delayed by one cycle behind an empty start cycle, with its length kept."""
+
+    def shift(values: np.ndarray) -> np.ndarray:
+        return np.concatenate([np.zeros_like(values[:1]), values[:-1]])
+
+    return Stream(shift(stream.valid), shift(stream.hold), shift(stream.framed), shift(stream.seeded),
+                  shift(stream.use_lag), shift(stream.sym_start), shift(stream.xi), shift(stream.xq),
+                  None if stream.skip is None else shift(stream.skip))
 
 
 def slipped_framing(rng, length: int, peak_tap: int, cycles: int, frame_at: int):
