@@ -84,7 +84,10 @@ module itc_trk_frame
   logic                              lead_sample;
   logic                              lead_early;
   logic                              lead_late;
+  logic                              frame_run;
   logic                              late_carry;
+  logic                              late_point;
+  logic                              update_point;
   logic                              update_carry;
   logic                              early_carry;
   logic                              point_valid;
@@ -205,7 +208,9 @@ module itc_trk_frame
 
   // symbol-start and lead-sample counters, samples from lane 0 to the next one
   assign peak_zero   = peak_tap == '0;
-  assign lead_sample = state == FRAME_RUN && to_lead < TO_START_W'(LANES);
+  // the counters of an earlier receive still run in the cycle of a start without an abort
+  assign frame_run   = state == FRAME_RUN && !start && !abort;
+  assign lead_sample = frame_run && to_lead < TO_START_W'(LANES);
   assign lead_early  = lead_sample && lead_slip > 0;
   assign lead_late   = lead_sample && lead_slip < 0;
 
@@ -226,9 +231,12 @@ module itc_trk_frame
     end
   end
 
+  assign late_point   = late_carry && !start && !abort;
+  assign update_point = update_carry && !start && !abort;
+
   // slip point: the lead sample when early, the sample after it when late
   always_comb begin
-    point_valid = late_carry;
+    point_valid = late_point;
     point_lane  = '0;
     point_slip  = -2'sd1;
     if (lead_early) begin
@@ -243,7 +251,7 @@ module itc_trk_frame
 
   // the start is placed for each outcome of the slip in parallel with the delay arithmetic,
   // so that the slip decision only selects
-  assign place_none = place(to_start, symbol_len, late_carry, '0, -2'sd1);
+  assign place_none = place(to_start, symbol_len, late_point, '0, -2'sd1);
   assign place_early = place(to_start, symbol_len, 1'b1, LANE_W'(to_lead), 2'sd1);
   assign place_late = place(
       to_start, symbol_len, to_lead < TO_START_W'(LANES - 1), LANE_W'(to_lead) + 1'b1, -2'sd1
@@ -258,7 +266,7 @@ module itc_trk_frame
     end
   end
 
-  assign symbol_start = state == FRAME_RUN && placement.start;
+  assign symbol_start = frame_run && placement.start;
   assign to_start_next = placement.next;
 
   assign lead_wrap = to_lead - TO_START_W'(LANES) + TO_START_W'(symbol_len);
@@ -299,18 +307,18 @@ module itc_trk_frame
   end
 
   // the update sample follows the lead, and the start it meets after an early slip is the next symbol
-  assign update_lane = update_carry ? '0 : LANE_W'(to_lead) + 1'b1;
-  assign update_early = update_carry ? early_carry : lead_early;
+  assign update_lane = update_point ? '0 : LANE_W'(to_lead) + 1'b1;
+  assign update_early = update_point ? early_carry : lead_early;
 
   assign frame_start = symbol_start;
   assign frame_lane = placement.lane;
-  assign frame_framed = framed || symbol_start;
+  assign frame_framed = framed && !start && !abort || symbol_start;
   assign frame_lead = lead_sample;
   assign frame_lead_lane = LANE_W'(to_lead);
   assign frame_drop = point_valid && point_slip < 0;
   assign frame_drop_lane = point_lane;
   assign frame_skip = lead_early && !peak_zero;
-  assign frame_update = update_carry || lead_sample && to_lead < TO_START_W'(LANES - 1);
+  assign frame_update = update_point || lead_sample && to_lead < TO_START_W'(LANES - 1);
   assign frame_update_new = frame_update && symbol_start
       && (frame_lane < update_lane || frame_lane == update_lane && !update_early);
   assign frame_update_sym = frame_update_new ? sym_count : sym_count - 1'b1;
