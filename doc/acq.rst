@@ -497,7 +497,7 @@ rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid 
 Unit testbench
 --------------
 
-dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. The expected values come from the project's reference model (the ItcAcq class of the model): the correlation, the span flags, tag, tap and symbol numbers, ε, the warm-up and the detection. The testbench also plays the CIR engine's part with a Trigg-Leach stand-in (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) built on the model's update rule. Every recorded field and the cycle of every output and detection must match. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
+dv/unit/acq/ drives itc_acq alone from a stream player and records every valid output cycle and every detection. The expected values come from the project's reference model (the ItcAcq class of the model): the correlation, the span flags, tag, tap and symbol numbers, ε, the warm-up and the detection. The testbench also plays the CIR engine's part with a Trigg-Leach stand-in (e_f and e_a per tap, cleared at start, with a fixed return latency of three cycles) built on the model's update rule. Every recorded field and the cycle of every output and detection must match. Word 0 of a run is presented in the start cycle and is not taken. Unreset state starts random (Verilator --x-initial unique with a random reset seed).
 
 .. list-table::
    :header-rows: 1
@@ -535,5 +535,7 @@ dv/unit/acq/ drives itc_acq alone from a stream player and records every valid o
      - Noiseless preambles at L = 8 and 127 on a path at lag 0 and a second path at lag N − 1 or N − 2, with W = 2, V = 1 and path levels that change after a few symbols. The look-back tap and the scan winner lie across the wrap in both directions (N − 1 and 0, 0 and N − 1), which confirms the scan and hands off its winner, or two taps apart (N − 2 and 0, 0 and N − 2), which does not and hands off the same tap one symbol later
    * - sequence_blocks
      - A framed stream with a match pulse and a stand-in for itc_sts at L = 16, 31 and 127, with p below and above N/2 and K = 1 and 3. The sts flags, the block boundaries, the take pulses and y of every sequence lag are checked against a direct correlation with the block codes
+   * - skip_lane_taps
+     - Framings with random early and late slips placed as tracking places them, at p = 0, 1, N/2, N − 2 and N − 1 with L = 8 and 127, with skip lanes in every lane position. The tap and symbol number of every lane from the first symbol start on must name the lag that the lane holds, which the test finds by labelling the samples of the framing and not by the tap rule
 
 Run it with ``python3 -m pytest dv/unit/acq`` (ACQ_SEED selects the seed, ACQ_CASES a comma-separated list of cases, and the build goes to build/acq/unit under ITC_BUILD_ROOT). The expected position of the handed-off lag in the four scan cases and in scan_confirm_wrap follows from the stimulus and the rules above, and each case also checks it against the model. Because the model reports only the final detection, the intermediate first hits, scan results and dwell symbols are checked through their effect on the detection.
