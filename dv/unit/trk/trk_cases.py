@@ -447,7 +447,10 @@ def acq_taps(length: int, flags: list[tuple[bool, bool, bool]], state: dict) -> 
     return taps
 
 
-async def frame_run(dut, code_len: int, peak: int, rng, symbols: int) -> tuple[list[str], dict]:
+async def frame_run(dut, code_len: int, peak: int, rng, symbols: int, abort: bool,
+                    continuing: bool) -> tuple[list[str], dict]:
+    """One receive from its start cycle. Without abort it runs on to a cycle with a lead sample and stops before
+    driving it, so that the next receive starts there while this one still frames."""
     length = 8 * code_len
     failures = []
     counts = {"early": 0, "late": 0, "late_lane2": 0, "early_lanes": set(), "late_lanes": set()}
@@ -470,13 +473,16 @@ async def frame_run(dut, code_len: int, peak: int, rng, symbols: int) -> tuple[l
     cycles = (first_start + symbols * length) // LANES
     load_at = detect_cycle + 20
 
-    await FallingEdge(dut.clk)
+    if not continuing:
+        await FallingEdge(dut.clk)
     dut.frame_code_len.value = code_len
     dut.frame_peak_tap.value = peak
     dut.frame_cmd_abort.value = 0
     dut.frame_detect_valid.value = 0
     dut.frame_load.value = 0
-    for cycle in range(cycles):
+    for cycle in range(cycles + 4 * length):
+        if cycle >= cycles and (abort or reference.find_lead() is not None):
+            break
         dut.frame_cmd_start.value = int(cycle == 0)
         dut.frame_tag.value = tag(cycle)
         dut.frame_detect_valid.value = int(cycle == detect_cycle)
@@ -571,10 +577,11 @@ async def frame_run(dut, code_len: int, peak: int, rng, symbols: int) -> tuple[l
         if len(failures) > 5:
             break
     dut.frame_cmd_start.value = 0
-    dut.frame_cmd_abort.value = 1
     dut.frame_load.value = 0
-    await FallingEdge(dut.clk)
-    dut.frame_cmd_abort.value = 0
+    if abort:
+        dut.frame_cmd_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.frame_cmd_abort.value = 0
     return failures, counts
 
 
@@ -592,8 +599,10 @@ async def frame_slips(dut, code_len: int, peaks: list[int], offset: int):
     rng = np.random.default_rng(seed() + offset)
     failures = []
     totals = {"early": 0, "late": 0, "late_lane2": 0}
-    for peak in peaks:
-        found, counts = await frame_run(dut, code_len, peak, rng, 130)
+    # every second run is started, without an abort, in a cycle where the one before has a lead sample
+    for index, peak in enumerate(peaks):
+        found, counts = await frame_run(dut, code_len, peak, rng, 130, abort=index % 2 == 1,
+                                        continuing=index % 2 == 1)
         failures += [f"p = {peak}: {text}" for text in found[:5]]
         if counts["early"] < 3 or counts["late"] < 3:
             failures.append(f"p = {peak}: stimulus too weak, {counts}")
