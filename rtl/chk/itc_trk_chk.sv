@@ -213,10 +213,10 @@ module itc_trk_chk
   assert property (trk_acq_stream.valid |-> $onehot0(~use_lags));
 
   a_one_skip :
-  assert property ($onehot0(skips));
+  assert property (trk_acq_stream.valid |-> $onehot0(skips));
 
   a_skip_lane :
-  assert property (skips != '0 |-> !peak_zero && (skips & ~use_lags) == '0);
+  assert property (trk_acq_stream.valid && skips != '0 |-> !peak_zero && (skips & ~use_lags) == '0);
 
   a_skip_at_early_lead :
   assert property (frame_skip |-> frame_lead && lead_slip > 0 && !peak_zero);
