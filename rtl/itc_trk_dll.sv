@@ -121,7 +121,7 @@ module itc_trk_dll
   // proportional step and rate integrator
   assign error_scaled = scaled_t'(error_q_s5) <<< GAIN_POINT;
   assign step         = prop_shift == '0 ? '0 : RATE_W'(error_scaled >>> prop_shift);
-  assign rate_step    = rate_shift == '0 ? '0 : error_scaled >>> rate_shift;
+  assign rate_step    = rate_shift == '0 ? scaled_t'(0) : scaled_t'(error_scaled >>> rate_shift);
   // theta falls by the rate, so a late path lowers it
   assign rate_sum     = scaled_t'(dll_rate) - rate_step;
 
