@@ -26,7 +26,7 @@ module itc_fpd
   localparam int unsigned NOISE_W = MAG_W + 8;
   localparam int unsigned FLIGHT = CIR_RD_LATENCY + 4;
   localparam int unsigned WINDOW_LEAD = 4;
-  localparam int unsigned INTERP_WAIT = 47;
+  localparam int unsigned INTERP_WAIT = 73;
   localparam int unsigned WAIT_W = $clog2(INTERP_WAIT + 1);
   localparam logic BANK_PREAMBLE = 1'b0;
   localparam logic BANK_SEQUENCE = 1'b1;
@@ -134,8 +134,11 @@ module itc_fpd
   tap_t                                           noise_start;
   tap_t                                           search_start;
   tap_t                                           around_start;
+  logic        [       MAG_W-1:0]                 scale_value;
+  logic        [             7:0]                 scale_factor;
+  logic        [     MAG_W+8-1:0]                 scaled;
   logic        [     MAG_W+8-1:0]                 noise_scaled;
-  logic        [     MAG_W+8-1:0]                 peak_scaled;
+  logic        [       MAG_W-1:0]                 peak_part;
 
   assign rx_start     = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort     = ctl_rx_cmd.abort;
@@ -417,21 +420,26 @@ module itc_fpd
     end
   end
 
-  // threshold
-  assign noise_scaled = noise * ctl_rx_cfg.fpd.noise_mult;
-  assign peak_scaled  = peak_mag * ctl_rx_cfg.fpd.peak_frac;
+  // threshold, one multiplier for the peak part before the noise pass and the noise part after it
+  assign scale_value = state == FPD_THRESHOLD ? noise : peak_mag;
+  assign scale_factor = state == FPD_THRESHOLD ? ctl_rx_cfg.fpd.noise_mult : ctl_rx_cfg.fpd.peak_frac;
+  assign scaled = scale_value * scale_factor;
+  assign noise_scaled = scaled >> 4;
 
   always_ff @(posedge clk) begin
+    if (state == FPD_NOISE_SETUP) begin
+      peak_part <= MAG_W'(scaled >> 8);
+    end
     if (state == FPD_NOISE && pass_drained) begin
       noise <= MAG_W'(noise_sum >> noise_shift);
     end
     if (state == FPD_THRESHOLD) begin
-      if (noise_scaled >> 4 > (MAG_W + 8)'(MAG_MAX)) begin
+      if (noise_scaled > (MAG_W + 8)'(MAG_MAX)) begin
         threshold <= MAG_MAX;
-      end else if (noise_scaled >> 4 > peak_scaled >> 8) begin
-        threshold <= MAG_W'(noise_scaled >> 4);
+      end else if (noise_scaled > (MAG_W + 8)'(peak_part)) begin
+        threshold <= MAG_W'(noise_scaled);
       end else begin
-        threshold <= MAG_W'(peak_scaled >> 8);
+        threshold <= peak_part;
       end
     end
   end

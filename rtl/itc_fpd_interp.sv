@@ -39,29 +39,31 @@ module itc_fpd_interp
 
   interp_state_e                  state;
   logic          [   INDEX_W-1:0] issue_index;
+  logic                           issue_q;
   logic                           issue;
 
-  // s1: operand select
+  // s1: operand select, I of a position in one cycle and Q in the next
   logic                           valid_s1;
   logic                           last_s1;
-  cir_val_t      [  FIR_TAPS-1:0] window_s1;
+  logic                           q_s1;
+  logic signed   [     CIR_W-1:0] window_s1   [FIR_TAPS];
   logic signed   [FIR_COEF_W-1:0] coef_s1     [FIR_TAPS];
 
   // s2: products
   logic                           valid_s2;
   logic                           last_s2;
-  logic signed   [    PROD_W-1:0] prod_i_s2   [FIR_TAPS];
-  logic signed   [    PROD_W-1:0] prod_q_s2   [FIR_TAPS];
+  logic                           q_s2;
+  logic signed   [    PROD_W-1:0] prod_s2     [FIR_TAPS];
 
   // s3 to s5: adder tree and rounding
   logic                           valid_s3;
   logic                           last_s3;
-  logic signed   [     ACC_W-1:0] sum4_i_s3   [       4];
-  logic signed   [     ACC_W-1:0] sum4_q_s3   [       4];
+  logic                           q_s3;
+  logic signed   [     ACC_W-1:0] sum4_s3     [       4];
   logic                           valid_s4;
   logic                           last_s4;
-  logic signed   [     ACC_W-1:0] sum2_i_s4   [       2];
-  logic signed   [     ACC_W-1:0] sum2_q_s4   [       2];
+  logic                           q_s4;
+  logic signed   [     ACC_W-1:0] sum2_s4     [       2];
   logic                           valid_s5;
   logic                           last_s5;
   up_val_t                        value_s5;
@@ -111,6 +113,7 @@ module itc_fpd_interp
     if (!rst_n) begin
       state       <= INTERP_IDLE;
       issue_index <= '0;
+      issue_q     <= 1'b0;
       step        <= '0;
       done        <= 1'b0;
     end else if (flush) begin
@@ -123,11 +126,15 @@ module itc_fpd_interp
           if (start) begin
             state       <= INTERP_RUN;
             issue_index <= '0;
+            issue_q     <= 1'b0;
           end
         end
         INTERP_RUN: begin
           if (issue) begin
-            issue_index <= issue_index + 1'b1;
+            issue_q <= !issue_q;
+            if (issue_q) begin
+              issue_index <= issue_index + 1'b1;
+            end
           end
           if (search_done) begin
             state <= INTERP_SETUP;
@@ -170,7 +177,7 @@ module itc_fpd_interp
       valid_s2 <= valid_s1 && !flush;
       valid_s3 <= valid_s2 && !flush;
       valid_s4 <= valid_s3 && !flush;
-      valid_s5 <= valid_s4 && !flush;
+      valid_s5 <= valid_s4 && q_s4 && !flush;
       valid_s6 <= valid_s5 && !flush;
       valid_s7 <= valid_s6 && !flush;
       valid_s8 <= valid_s7 && !flush;
@@ -183,9 +190,11 @@ module itc_fpd_interp
       logic [INDEX_W-1:0] shifted;
       shifted = issue_index + INDEX_W'(3);
       last_s1 <= issue_index == INDEX_W'(POSITIONS - 1);
+      q_s1    <= issue_q;
       for (int k = 0; k < FIR_TAPS; k++) begin
-        coef_s1[k]   <= $signed(FIR_COEF[shifted[2:0]][k]);
-        window_s1[k] <= taps[32'(shifted[INDEX_W-1:3])+k];
+        coef_s1[k] <= $signed(FIR_COEF[shifted[2:0]][k]);
+        window_s1[k] <= issue_q ? taps[32'(shifted[INDEX_W-1:3])+k].q
+            : taps[32'(shifted[INDEX_W-1:3])+k].i;
       end
     end
   end
@@ -194,37 +203,38 @@ module itc_fpd_interp
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       last_s2 <= last_s1;
+      q_s2    <= q_s1;
       for (int k = 0; k < FIR_TAPS; k++) begin
-        prod_i_s2[k] <= PROD_W'(window_s1[k].i) * PROD_W'(coef_s1[k]);
-        prod_q_s2[k] <= PROD_W'(window_s1[k].q) * PROD_W'(coef_s1[k]);
+        prod_s2[k] <= PROD_W'(window_s1[k]) * PROD_W'(coef_s1[k]);
       end
     end
   end
 
-  // s3 to s5: adder tree and rounding
+  // s3 to s5: adder tree and rounding, Q completes the position
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       last_s3 <= last_s2;
+      q_s3    <= q_s2;
       for (int k = 0; k < 4; k++) begin
-        sum4_i_s3[k] <= ACC_W'(prod_i_s2[2*k]) + ACC_W'(prod_i_s2[2*k+1]);
-        sum4_q_s3[k] <= ACC_W'(prod_q_s2[2*k]) + ACC_W'(prod_q_s2[2*k+1]);
+        sum4_s3[k] <= ACC_W'(prod_s2[2*k]) + ACC_W'(prod_s2[2*k+1]);
       end
     end
     if (valid_s3) begin
       last_s4 <= last_s3;
+      q_s4    <= q_s3;
       for (int k = 0; k < 2; k++) begin
-        sum2_i_s4[k] <= sum4_i_s3[2*k] + sum4_i_s3[2*k+1];
-        sum2_q_s4[k] <= sum4_q_s3[2*k] + sum4_q_s3[2*k+1];
+        sum2_s4[k] <= sum4_s3[2*k] + sum4_s3[2*k+1];
       end
     end
     if (valid_s4) begin
-      logic signed [ACC_W-1:0] total_i;
-      logic signed [ACC_W-1:0] total_q;
-      total_i = sum2_i_s4[0] + sum2_i_s4[1] + ACC_W'(1 << (FIR_SHIFT - 1));
-      total_q = sum2_q_s4[0] + sum2_q_s4[1] + ACC_W'(1 << (FIR_SHIFT - 1));
+      logic signed [ACC_W-1:0] total;
+      total = sum2_s4[0] + sum2_s4[1] + ACC_W'(1 << (FIR_SHIFT - 1));
       last_s5 <= last_s4;
-      value_s5.i <= UP_W'(total_i >>> FIR_SHIFT);
-      value_s5.q <= UP_W'(total_q >>> FIR_SHIFT);
+      if (q_s4) begin
+        value_s5.q <= UP_W'(total >>> FIR_SHIFT);
+      end else begin
+        value_s5.i <= UP_W'(total >>> FIR_SHIFT);
+      end
     end
   end
 

@@ -8,7 +8,7 @@ from dataclasses import dataclass
 import numpy as np
 
 MAG_MAX = (1 << 25) - 1
-RESULT_CYCLES = 80
+RESULT_CYCLES = 106
 NEIGHBOURHOOD = 11
 NEIGHBOURHOOD_LEAD = 4
 FIR_SHIFT = 11

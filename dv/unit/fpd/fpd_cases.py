@@ -234,6 +234,36 @@ async def random_channels(dut):
 
 
 @cocotb.test()
+async def longest_search(dut):
+    """L = 127 with the largest noise block and searchback window and three neighbourhood words: 397 cycles."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 7)
+    failures = []
+    period = 8 * 127
+    cfg = dict(CONFIG, code_len=127, peak_tap=299, sb_window=1023, noise_log2=9, peak_frac=0xC0)
+    # the pulse position is picked by the reference so that the neighbourhood needs three words
+    for attempt in range(64):
+        position = cfg["peak_tap"] + float(rng.uniform(-0.5, 0.5))
+        bank = pulse_cir(rng, period, position, float(rng.uniform(1e4, 1e6)), 20.0)
+        expected = reference.run(cfg, *bank)
+        if expected.cycles == 397:
+            break
+    else:
+        failures.append("no pulse position gives the longest search")
+        report(failures)
+    done, _ = await bench.receive(cfg, bank)
+    if len(bench.unit) != 1:
+        failures.append(f"{len(bench.unit)} results")
+    else:
+        check(failures, "longest", bench.unit[0], expected, done + expected.cycles)
+        model_passes(failures, "longest", cfg, bank, bench.unit[0])
+    if expected.cycles > FPD_LIMIT:
+        failures.append(f"{expected.cycles} cycles")
+    report(failures)
+
+
+@cocotb.test()
 async def rising_window(dut):
     """A broad lobe whose peak lies beyond the upsampled window: the lobe search falls back to j = 19."""
     bench = Bench(dut)

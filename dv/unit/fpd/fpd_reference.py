@@ -8,7 +8,7 @@ from dataclasses import dataclass
 import numpy as np
 
 MAG_MAX = (1 << 25) - 1
-RESULT_CYCLES = 80
+RESULT_CYCLES = 106
 WINDOW_LEAD = 4
 WINDOW_TAPS = 11
 POSITIONS = range(-5, 21)
