@@ -146,7 +146,7 @@ Both halves are rotated by the phase θ(n) of the loop below. θ is a 24-bit fra
    u.i = (v.i * C + v.q * S) >>> 7                      floor
    u.q = (v.q * C - v.i * S) >>> 7
 
-Rotating the combined value by −θ is the same as rotating every tap of the channel window by θ, at one product per half instead of W.
+Rotating the combined value by −θ is the same as rotating every tap of the channel window by θ, at one product per half instead of W. The two halves share one scaler and one rotator, half 0 a cycle ahead of half 1.
 
 Soft values
 -----------
@@ -258,9 +258,9 @@ The cycle numbers below let a model place every output. Let m be the cycle in wh
    * - Event
      - Cycle
    * - Soft pair of symbol n on soft_vit_pair
-     - m + 18
+     - m + 19
    * - Add-compare-select of step n, survivor write
-     - a(n) = m + 19
+     - a(n) = m + 20
    * - Traceback due after step e is taken
      - τ = max(a(e) + 1, f), where f is the cycle after the last byte of the previous traceback (f = τ' + R' + K' + 2 for the previous one)
    * - Byte k of a traceback (k = 0 for its first byte) on dem_ctl_byte
@@ -278,7 +278,7 @@ rst_n clears every control state, the metrics and the output valid flags. start 
 Checks
 ------
 
-rtl/chk/itc_dem_chk.sv is bound to itc_dem. It checks that consecutive symbols are at least 16 cycles apart, that half values leave only while a half is open, that every soft pair follows its half values by nine cycles, that a traceback request never finds the queue taken, that the traceback reads only steps that have been written and not yet overwritten, that dem_ctl_byte indices rise by one from 0 and stay below the byte count, and that dem_ctl_result pulses at most once per receive, after every data byte, with the configured byte count.
+rtl/chk/itc_dem_chk.sv is bound to itc_dem. It checks that consecutive symbols are at least 16 cycles apart, that half values leave only while a half is open, that every soft pair follows its half values by ten cycles, that a traceback request never finds the queue taken, that the traceback reads only steps that have been written and not yet overwritten, that dem_ctl_byte indices rise by one from 0 and stay below the byte count, and that dem_ctl_result pulses at most once per receive, after every data byte, with the configured byte count.
 
 rtl/chk/itc_dem_vit_chk.sv is bound to itc_dem_vit. It checks that the decoded byte indices run from 0 to bytes + 3 in order, each once, and that the output queue is never overwritten, which make formal also proves with the survivor RAM cut.
 

@@ -29,7 +29,7 @@ module itc_dem_soft
   localparam int unsigned THETA_W = 24;
   localparam int unsigned PROP_SHIFT = 11;
   localparam int unsigned RATE_SHIFT = 7;
-  localparam int unsigned PHASE_STAGES = 11;
+  localparam int unsigned PHASE_STAGES = 12;
   localparam logic signed [DEM_Z_W-1:0] Z_LIMIT = DEM_Z_W'(V_MAX);
   localparam logic signed [L_W-1:0] SOFT_LIMIT = L_W'(SOFT_MAX);
   localparam logic signed [L_W-1:0] ERR_LIMIT = L_W'(ERR_MAX);
@@ -73,15 +73,15 @@ module itc_dem_soft
   logic [SHIFT_W-1:0] shift_s4;
   dem_z_t [1:0] z_s4;
 
-  v_t [1:0] v_s5;
-  rot_t [1:0] rot_s6;
+  v_t v_s5;
+  rot_t rot_s6;
   u_t [1:0] u_s7;
 
-  logic signed [L_W-1:0] l133_s8;
-  logic signed [L_W-1:0] l171_s8;
-  logic signed [L_W-1:0] err_s8;
+  logic signed [L_W-1:0] l133_s9;
+  logic signed [L_W-1:0] l171_s9;
+  logic signed [L_W-1:0] err_s9;
 
-  logic signed [ERR_W-1:0] err_s9;
+  logic signed [ERR_W-1:0] err_s10;
   logic signed [THETA_W-1:0] rate;
   logic [THETA_W-1:0] theta;
   sincos_t cos_theta;
@@ -160,33 +160,28 @@ module itc_dem_soft
     end
   end
 
+  // half 0 is scaled and rotated one cycle ahead of half 1 through the same datapath
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      for (int h = 0; h < 2; h++) begin
-        v_s5[h].i <= scaled(z_s4[h].i, shift_s4);
-        v_s5[h].q <= scaled(z_s4[h].q, shift_s4);
-      end
+    if (stage_valid[3] || stage_valid[4]) begin
+      v_s5.i <= scaled(z_s4[stage_valid[4]].i, shift_s4);
+      v_s5.q <= scaled(z_s4[stage_valid[4]].q, shift_s4);
     end
   end
 
   // rotation by -theta
   always_ff @(posedge clk) begin
-    if (stage_valid[4]) begin
-      for (int h = 0; h < 2; h++) begin
-        rot_s6[h].ic <= ROT_PROD_W'(v_s5[h].i) * ROT_PROD_W'(cos_theta);
-        rot_s6[h].qs <= ROT_PROD_W'(v_s5[h].q) * ROT_PROD_W'(sin_theta);
-        rot_s6[h].qc <= ROT_PROD_W'(v_s5[h].q) * ROT_PROD_W'(cos_theta);
-        rot_s6[h].is <= ROT_PROD_W'(v_s5[h].i) * ROT_PROD_W'(sin_theta);
-      end
+    if (stage_valid[4] || stage_valid[5]) begin
+      rot_s6.ic <= ROT_PROD_W'(v_s5.i) * ROT_PROD_W'(cos_theta);
+      rot_s6.qs <= ROT_PROD_W'(v_s5.q) * ROT_PROD_W'(sin_theta);
+      rot_s6.qc <= ROT_PROD_W'(v_s5.q) * ROT_PROD_W'(cos_theta);
+      rot_s6.is <= ROT_PROD_W'(v_s5.i) * ROT_PROD_W'(sin_theta);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[5]) begin
-      for (int h = 0; h < 2; h++) begin
-        u_s7[h].i <= U_W'((rot_s6[h].ic + rot_s6[h].qs) >>> ROT_SHIFT);
-        u_s7[h].q <= U_W'((rot_s6[h].qc - rot_s6[h].is) >>> ROT_SHIFT);
-      end
+    if (stage_valid[5] || stage_valid[6]) begin
+      u_s7[stage_valid[6]].i <= U_W'((rot_s6.ic + rot_s6.qs) >>> ROT_SHIFT);
+      u_s7[stage_valid[6]].q <= U_W'((rot_s6.qc - rot_s6.is) >>> ROT_SHIFT);
     end
   end
 
@@ -200,10 +195,10 @@ module itc_dem_soft
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[6]) begin
-      l133_s8 <= L_W'(abs_a_b[0]) - L_W'(abs_a_b[1]);
-      l171_s8 <= L_W'(u_s7[0].i) + L_W'(u_s7[1].i);
-      err_s8  <= chosen.i[U_W-1] ? -L_W'(chosen.q) : L_W'(chosen.q);
+    if (stage_valid[7]) begin
+      l133_s9 <= L_W'(abs_a_b[0]) - L_W'(abs_a_b[1]);
+      l171_s9 <= L_W'(u_s7[0].i) + L_W'(u_s7[1].i);
+      err_s9  <= chosen.i[U_W-1] ? -L_W'(chosen.q) : L_W'(chosen.q);
     end
   end
 
@@ -213,19 +208,19 @@ module itc_dem_soft
     end else if (clear) begin
       soft_vit_pair <= '0;
     end else begin
-      soft_vit_pair.valid <= stage_valid[7];
-      if (stage_valid[7]) begin
-        soft_vit_pair.s133 <= soft_value(l133_s8);
-        soft_vit_pair.s171 <= soft_value(l171_s8);
+      soft_vit_pair.valid <= stage_valid[8];
+      if (stage_valid[8]) begin
+        soft_vit_pair.s133 <= soft_value(l133_s9);
+        soft_vit_pair.s171 <= soft_value(l171_s9);
       end
     end
   end
 
   // phase loop
   always_ff @(posedge clk) begin
-    if (stage_valid[7]) begin
-      err_s9 <= err_s8 > ERR_LIMIT ? ERR_W'(ERR_LIMIT)
-          : err_s8 < -ERR_LIMIT ? ERR_W'(-ERR_LIMIT) : ERR_W'(err_s8);
+    if (stage_valid[8]) begin
+      err_s10 <= err_s9 > ERR_LIMIT ? ERR_W'(ERR_LIMIT)
+          : err_s9 < -ERR_LIMIT ? ERR_W'(-ERR_LIMIT) : ERR_W'(err_s9);
     end
   end
 
@@ -244,13 +239,13 @@ module itc_dem_soft
       cos_theta <= SINCOS_W'(SIN_QUARTER);
       sin_theta <= '0;
     end else begin
-      if (stage_valid[8]) begin
-        rate <= rate + (THETA_W'(err_s9) <<< RATE_SHIFT);
-      end
       if (stage_valid[9]) begin
-        theta <= theta + (THETA_W'(err_s9) << PROP_SHIFT) + rate;
+        rate <= rate + (THETA_W'(err_s10) <<< RATE_SHIFT);
       end
       if (stage_valid[10]) begin
+        theta <= theta + (THETA_W'(err_s10) << PROP_SHIFT) + rate;
+      end
+      if (stage_valid[11]) begin
         cos_theta <= sincos_cos(theta_index);
         sin_theta <= sincos_sin(theta_index);
       end

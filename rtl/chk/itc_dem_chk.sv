@@ -68,7 +68,7 @@ module itc_dem_chk
   a_pair_while_open :
   assert property (pair_valid |-> $past(half_open, 6));
   a_soft_follows_pair :
-  assert property (pair_valid ##1 !clear [* 9] |-> soft_valid);
+  assert property (pair_valid ##1 !clear [* 10] |-> soft_valid);
 
   // traceback
   a_queue_free :
