@@ -34,6 +34,7 @@ module itc_trk_carrier
   localparam int unsigned HALF_W = NCO_W / 2;
   localparam int unsigned PART_W = 2 * HALF_W + 2;
   localparam int unsigned MID_W = NCO_W + 3;
+  localparam int unsigned TOTAL_W = PART_W + HALF_W + 1;
   localparam int unsigned CORDIC_STAGES = (CORDIC_STEPS + 1) / 2;
   localparam int unsigned RATE_STAGE = 4 + CORDIC_STAGES + 5;
   localparam int unsigned SEED_SHIFT = $clog2(SEED_PRODUCTS);
@@ -67,12 +68,15 @@ module itc_trk_carrier
   logic signed [    STEP_W-1:0] freq_step_s12;
   logic signed [    STEP_W-1:0] freq_step;
   logic        [     NCO_W-1:0] freq;
-  logic signed [    PART_W-1:0] part_hh_s14;
-  logic signed [    PART_W-1:0] part_hl_s14;
-  logic signed [    PART_W-1:0] part_lh_s14;
+  logic signed [      HALF_W:0] freq_part;
+  logic signed [    PART_W-1:0] part_low;
+  logic signed [    PART_W-1:0] part_high;
   logic signed [    PART_W-1:0] part_ll_s14;
+  logic signed [    PART_W-1:0] part_lh_s14;
+  logic signed [    PART_W-1:0] part_hl_s15;
   logic signed [    PART_W-1:0] part_hh_s15;
   logic signed [     MID_W-1:0] mid_s15;
+  logic signed [   TOTAL_W-1:0] total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,34 +202,34 @@ module itc_trk_carrier
     end
   end
 
-  // rate = floor(F * ratio / 2^32) from four 17 x 17 partial products
+  // rate = floor(F * ratio / 2^32) from 17 x 17 partial products, low half of F first
+  always_comb begin
+    if (valid_s[6+CORDIC_STAGES]) begin
+      freq_part = {1'b0, freq[HALF_W-1:0]};
+    end else begin
+      freq_part = {freq[NCO_W-1], freq[NCO_W-1-:HALF_W]};
+    end
+  end
+
+  assign part_low  = PART_W'(freq_part) * $signed({1'b0, rate_ratio[HALF_W-1:0]});
+  assign part_high = PART_W'(freq_part) * $signed({1'b0, rate_ratio[NCO_W-1-:HALF_W]});
+
   always_ff @(posedge clk) begin
     if (valid_s[6+CORDIC_STAGES]) begin
-      part_hh_s14 <= PART_W'($signed(
-          freq[NCO_W-1-:HALF_W]
-      )) * $signed(
-          {1'b0, rate_ratio[NCO_W-1-:HALF_W]}
-      );
-      part_hl_s14 <= PART_W'($signed(
-          freq[NCO_W-1-:HALF_W]
-      )) * $signed(
-          {1'b0, rate_ratio[HALF_W-1:0]}
-      );
-      part_lh_s14 <= $signed(
-          {1'b0, freq[HALF_W-1:0]}
-      ) * $signed(
-          {1'b0, rate_ratio[NCO_W-1-:HALF_W]}
-      );
-      part_ll_s14 <= $signed({1'b0, freq[HALF_W-1:0]}) * $signed({1'b0, rate_ratio[HALF_W-1:0]});
+      part_ll_s14 <= part_low;
+      part_lh_s14 <= part_high;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s[7+CORDIC_STAGES]) begin
-      part_hh_s15 <= part_hh_s14;
-      mid_s15     <= MID_W'(part_hl_s14) + MID_W'(part_lh_s14) + MID_W'(part_ll_s14 >>> HALF_W);
+      part_hl_s15 <= part_low;
+      part_hh_s15 <= part_high;
+      mid_s15     <= MID_W'(part_lh_s14) + MID_W'(part_ll_s14 >>> HALF_W);
     end
   end
+
+  assign total = (TOTAL_W'(part_hh_s15) <<< HALF_W) + TOTAL_W'(part_hl_s15) + TOTAL_W'(mid_s15);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +237,7 @@ module itc_trk_carrier
     end else if (clear) begin
       carrier_rate <= '0;
     end else if (valid_s[8+CORDIC_STAGES]) begin
-      carrier_rate <= RATE_W'(part_hh_s15 + PART_W'(mid_s15 >>> HALF_W));
+      carrier_rate <= RATE_W'(total >>> HALF_W);
     end
   end
 
