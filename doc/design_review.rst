@@ -252,6 +252,16 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - low
      - The flattened block kept ABC busy past an hour, so the whole block is now mapped module by module (hierarchical synthesis in syn/config.mk). It has 525,477 cells and meets 3.0 ns at the slow corner before placement with +616 ps on the data paths. The reset recovery paths are not buffered before placement and are not counted.
      - make synth
+   * - C7
+     - The upsampling FIR of itc_fpd_interp filtered I and Q of a position in the same cycle on 16 multipliers of 24 x 13 bits, and the two threshold products had a multiplier each, though both run twice per receive.
+     - medium
+     - I and Q of a position pass one set of eight multipliers and one adder tree in consecutive cycles, and one multiplier forms the peak product after the peak pass and the noise product after the noise pass. Every result stays bit-exact. The first-path result comes 26 cycles later, T = L + n2 + n3 + n4 + 106, which is 397 cycles at worst against the 400 of the specification. itc_fpd fell from 64,206 to 49,081 cells.
+     - dv/unit/fpd against fpd_reference.py with the cycle of every result, longest_search for the worst case, test_rx.py searchback_wrap, make synth UNIT=itc_fpd
+   * - C8
+     - itc_trk_carrier formed the carrier rate F·rate_ratio/2^32 from four 17 x 17 products in one cycle, once per symbol.
+     - low
+     - Two multipliers take the low half of F in one cycle and the high half in the next, and the last stage adds the three terms. The rate keeps its cycle c_d + 20 and every bit. itc_trk fell from 80,785 to 78,460 cells.
+     - test_rx_track.py clock_offset cases, which compare CLOCK_OFFSET and the stream labels with the model, mutant row 40 on the new line, make synth UNIT=itc_trk
 
 Review of the third changed plan
 --------------------------------
