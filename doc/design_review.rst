@@ -262,6 +262,11 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - low
      - Two multipliers take the low half of F in one cycle and the high half in the next, and the last stage adds the three terms. The rate keeps its cycle c_d + 20 and every bit. itc_trk fell from 80,785 to 78,460 cells.
      - test_rx_track.py clock_offset cases, which compare CLOCK_OFFSET and the stream labels with the model, mutant row 40 on the new line, make synth UNIT=itc_trk
+   * - C9
+     - itc_dem_soft scaled and rotated both halves of a payload symbol in the same cycle, with eight 12 x 9 multipliers and four saturating shifters, though a symbol lasts at least 16 cycles.
+     - low
+     - Half 0 passes one scaler and one rotator a cycle ahead of half 1. The magnitudes stay per half, because the amplitude of the first symbol needs both before any half is scaled. The soft pair comes at m + 19 and the add-compare-select at m + 20, one cycle later, and θ is still updated before the next symbol is rotated. itc_dem fell from 58,075 to 54,418 cells.
+     - dv/unit/dem (soft pairs bit-exact with the model at the new cycle), test_payload.py short and noisy cases, make synth UNIT=itc_dem
 
 Review of the third changed plan
 --------------------------------

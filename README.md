@@ -84,7 +84,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_acq | 96,621 (132,532 before the correlator's clock gate) | +262 ps |
 | itc_trk | 78,460 (80,785 before the shared rate multipliers) | +183 ps |
 | itc_fpd | 49,081 (64,206 before the shared upsampling and threshold multipliers) | +455 ps |
-| itc_dem | 58,075 | +975 ps |
+| itc_dem | 54,418 (58,075 before the shared scaler and rotator) | +1,005 ps |
 | itc_sfd | 56,570 | +157 ps |
 | itc_cir | 39,694 | +1,002 ps |
 | itc_ctl | 38,313 | +729 ps |
