@@ -260,7 +260,7 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C8
      - itc_trk_carrier formed the carrier rate F·rate_ratio/2^32 from four 17 x 17 products in one cycle, once per symbol.
      - low
-     - Two multipliers take the low half of F in one cycle and the high half in the next, and the last stage adds the three terms. The rate keeps its cycle c_d + 20 and every bit. itc_trk fell from 80,785 to 78,460 cells.
+     - Two multipliers take the low half of F in one cycle and the high half in the next, and the last stage adds the three terms. The rate keeps its cycle c_d + 20 and every bit. itc_trk fell from 80,785 to 78,460 cells. The worst path of the unit runs from the start command to the symbol counter of the framing both before and after, and its slack went from +245 ps to +183 ps with no change to that logic.
      - test_rx_track.py clock_offset cases, which compare CLOCK_OFFSET and the stream labels with the model, mutant row 40 on the new line, make synth UNIT=itc_trk
    * - C9
      - itc_dem_soft scaled and rotated both halves of a payload symbol in the same cycle, with eight 12 x 9 multipliers and four saturating shifters, though a symbol lasts at least 16 cycles.
