@@ -292,6 +292,21 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - high
      - Not fixed. In itc_trk_dll the conditional that selects the rate step mixes the unsigned '0 with the shifted error, so the shift is logical and a negative error gives a large positive step. Casting the shifted value, as the proportional step does, would keep it arithmetic.
      - test_rate_limits.py dll_integrator_at_limit (xfail)
+   * - C15
+     - The upsampling FIR of itc_fpd_interp filtered I and Q of a position in the same cycle on 16 multipliers of 24 x 13 bits, and the two threshold products had a multiplier each, though both run twice per receive.
+     - medium
+     - I and Q of a position pass one set of eight multipliers and one adder tree in consecutive cycles, and one multiplier forms the peak product after the peak pass and the noise product after the noise pass. Every result stays bit-exact. The first-path result comes 26 cycles later, T = L + n2 + n3 + n4 + 106, which is 397 cycles at worst against the 400 of the specification. itc_fpd fell from 64,206 to 49,081 cells.
+     - dv/unit/fpd against fpd_reference.py with the cycle of every result, longest_search for the worst case, test_rx.py searchback_wrap, make synth UNIT=itc_fpd
+   * - C16
+     - itc_trk_carrier formed the carrier rate F·rate_ratio/2^32 from four 17 x 17 products in one cycle, once per symbol.
+     - low
+     - Two multipliers take the low half of F in one cycle and the high half in the next, and the last stage adds the three terms. The rate keeps its cycle c_d + 20 and every bit. itc_trk fell from 80,785 to 78,460 cells. The worst path of the unit runs from the start command to the symbol counter of the framing both before and after, and its slack went from +245 ps to +183 ps with no change to that logic.
+     - test_rx_track.py clock_offset cases, which compare CLOCK_OFFSET and the stream labels with the model, mutant row 40 on the new line, make synth UNIT=itc_trk
+   * - C17
+     - itc_dem_soft scaled and rotated both halves of a payload symbol in the same cycle, with eight 12 x 9 multipliers and four saturating shifters, though a symbol lasts at least 16 cycles.
+     - low
+     - Half 0 passes one scaler and one rotator a cycle ahead of half 1. The magnitudes stay per half, because the amplitude of the first symbol needs both before any half is scaled. The soft pair comes at m + 19 and the add-compare-select at m + 20, one cycle later, and θ is still updated before the next symbol is rotated. itc_dem fell from 58,075 to 54,418 cells.
+     - dv/unit/dem (soft pairs bit-exact with the model at the new cycle), test_payload.py short and noisy cases, make synth UNIT=itc_dem
 
 Review of the third changed plan
 --------------------------------
