@@ -23,8 +23,7 @@ module itc_sfd
   localparam int unsigned REF_LOG2 = 6;
   localparam int unsigned COUNT_W = REF_LOG2 + 1;
   localparam int unsigned SCALED_REF_W = REF_W + COUNT_W + 1;
-  localparam int unsigned PROD_W = CORR_W + SCALED_REF_W;
-  localparam int unsigned DOT_W = PROD_W + 1;
+  localparam int unsigned DOT_W = CORR_W + SCALED_REF_W + 1;
   localparam int unsigned POWER_W = 2 * REF_W;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
@@ -38,6 +37,13 @@ module itc_sfd
   localparam int unsigned HALF_W = PERIOD_W / 2;
   localparam int unsigned EXTRA_W = X_W;
   localparam logic [COUNT_W-1:0] REF_FULL = COUNT_W'(1 << REF_LOG2);
+
+  typedef enum logic [1:0] {
+    REF_POWER_I,
+    REF_POWER_Q,
+    REF_SCALE_I,
+    REF_SCALE_Q
+  } ref_term_e;
 
   logic                              rx_start;
   logic                              rx_abort;
@@ -61,10 +67,6 @@ module itc_sfd
   corr_t                             y_s1;
 
   // decision pipeline
-  logic signed   [       PROD_W-1:0] lane_prod_i      [LANES];
-  logic signed   [       PROD_W-1:0] lane_prod_q      [LANES];
-  logic signed   [       PROD_W-1:0] prod_i_s1;
-  logic signed   [       PROD_W-1:0] prod_q_s1;
   logic                              prompt_s2;
   logic                              held_s2;
   logic                              clear_s2;
@@ -83,6 +85,10 @@ module itc_sfd
   logic          [      POWER_W-1:0] power_i;
   logic          [      POWER_W-1:0] power_q;
   logic          [      POWER_W-1:0] power;
+  ref_term_e                         ref_term;
+  logic signed   [        REF_W-1:0] term_a;
+  logic signed   [        REF_W-1:0] term_b;
+  logic signed   [      POWER_W-1:0] term_product;
   logic signed   [ SCALED_REF_W-1:0] scaled_ref_i;
   logic signed   [ SCALED_REF_W-1:0] scaled_ref_q;
   logic signed   [        REF_W-1:0] base_i;
@@ -225,25 +231,16 @@ module itc_sfd
     end
   end
 
-  // s1: products with the reference scaled by 2n on every lane, so the lane select follows the multiply
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_prod_i[l] = PROD_W'(acq_sfd_stream.lane[l].y.i) * PROD_W'(scaled_ref_i);
-      lane_prod_q[l] = PROD_W'(acq_sfd_stream.lane[l].y.q) * PROD_W'(scaled_ref_q);
-    end
-  end
-
+  // s1: prompt lane select
   always_ff @(posedge clk) begin
     if (acq_sfd_stream.valid && prompt_any) begin
-      held_s1   <= acq_sfd_stream.hold;
-      sym_s1    <= acq_sfd_stream.sym + sym_t'(prompt_next);
-      y_s1      <= acq_sfd_stream.lane[prompt_lane].y;
-      prod_i_s1 <= lane_prod_i[prompt_lane];
-      prod_q_s1 <= lane_prod_q[prompt_lane];
+      held_s1 <= acq_sfd_stream.hold;
+      sym_s1  <= acq_sfd_stream.sym + sym_t'(prompt_next);
+      y_s1    <= acq_sfd_stream.lane[prompt_lane].y;
     end
   end
 
-  // s2: projection on the reference
+  // s2: projection on the reference scaled by 2n
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prompt_s2  <= 1'b0;
@@ -261,7 +258,7 @@ module itc_sfd
       held_s2 <= held_s1;
       sym_s2  <= sym_s1;
       y_s2    <= y_s1;
-      dot_s2  <= DOT_W'(prod_i_s1) + DOT_W'(prod_q_s1);
+      dot_s2  <= DOT_W'(y_s1.i) * DOT_W'(scaled_ref_i) + DOT_W'(y_s1.q) * DOT_W'(scaled_ref_q);
     end
   end
 
@@ -347,14 +344,48 @@ module itc_sfd
     end
   end
 
-  // reference power and 2n times the reference, settled three cycles after an update
+  // reference power and 2n times the reference
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_term <= REF_POWER_I;
+    end else if (running) begin
+      ref_term <= ref_term_e'(ref_term + 1'b1);
+    end
+  end
+
+  always_comb begin
+    unique case (ref_term)
+      REF_POWER_I: begin
+        term_a = ref_i;
+        term_b = ref_i;
+      end
+      REF_POWER_Q: begin
+        term_a = ref_q;
+        term_b = ref_q;
+      end
+      REF_SCALE_I: begin
+        term_a = ref_i;
+        term_b = REF_W'({ref_count, 1'b0});
+      end
+      REF_SCALE_Q: begin
+        term_a = ref_q;
+        term_b = REF_W'({ref_count, 1'b0});
+      end
+    endcase
+  end
+
+  assign term_product = POWER_W'(term_a) * POWER_W'(term_b);
+
+  // the four terms share one multiplier and settle six cycles after an update, long before the next prompt
   always_ff @(posedge clk) begin
     if (running) begin
-      power_i      <= POWER_W'(ref_i * ref_i);
-      power_q      <= POWER_W'(ref_q * ref_q);
-      power        <= power_i + power_q;
-      scaled_ref_i <= SCALED_REF_W'(ref_i) * SCALED_REF_W'($signed({1'b0, ref_count, 1'b0}));
-      scaled_ref_q <= SCALED_REF_W'(ref_q) * SCALED_REF_W'($signed({1'b0, ref_count, 1'b0}));
+      unique case (ref_term)
+        REF_POWER_I: power_i <= term_product;
+        REF_POWER_Q: power_q <= term_product;
+        REF_SCALE_I: scaled_ref_i <= SCALED_REF_W'(term_product);
+        REF_SCALE_Q: scaled_ref_q <= SCALED_REF_W'(term_product);
+      endcase
+      power <= power_i + power_q;
     end
   end
 

@@ -3,24 +3,30 @@
 module itc_sfd_chk
   import itc_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input cmd_t                ctl_rx_cmd,
-    input fpd_result_t         fpd_sfd_result,
-    input sfd_decision_t       sfd_trk_decision,
-    input logic                sfd_ctl_match,
-    input sfd_result_t         sfd_ctl_result,
+    input cmd_t                 ctl_rx_cmd,
+    input fpd_result_t          fpd_sfd_result,
+    input sfd_decision_t        sfd_trk_decision,
+    input logic                 sfd_ctl_match,
+    input sfd_result_t          sfd_ctl_result,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                running,
-    input logic          [6:0] ref_count,
-    input logic                ref_empty,
-    input logic                ref_restart,
-    input logic                restart_s2,
-    input logic                prompt_s2,
-    input logic                sum_event,
-    input logic                avg_missing,
-    input logic                avg_ready
+    input logic                 running,
+    input logic          [ 6:0] ref_count,
+    input logic signed   [20:0] ref_i,
+    input logic signed   [20:0] ref_q,
+    input logic                 held_s2,
+    input logic          [41:0] power,
+    input logic signed   [28:0] scaled_ref_i,
+    input logic signed   [28:0] scaled_ref_q,
+    input logic                 ref_empty,
+    input logic                 ref_restart,
+    input logic                 restart_s2,
+    input logic                 prompt_s2,
+    input logic                 sum_event,
+    input logic                 avg_missing,
+    input logic                 avg_ready
 );
 
   logic matched;
@@ -29,6 +35,11 @@ module itc_sfd_chk
   logic decided;
   logic restarted;
   sym_t last_decision;
+  logic signed [8:0] count_twice;
+  logic [41:0] power_expected;
+  logic signed [28:0] scaled_i_expected;
+  logic signed [28:0] scaled_q_expected;
+  logic scaled_settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,6 +79,17 @@ module itc_sfd_chk
     end
   end
 
+  // shared reference products against the reference itself
+  assign count_twice       = {1'b0, ref_count, 1'b0};
+  assign power_expected    = 42'(ref_i) * 42'(ref_i) + 42'(ref_q) * 42'(ref_q);
+  assign scaled_i_expected = 29'(ref_i) * 29'(count_twice);
+  assign scaled_q_expected = 29'(ref_q) * 29'(count_twice);
+
+  // the scaled reference is read one cycle ahead of the power
+  always_ff @(posedge clk) begin
+    scaled_settled <= scaled_ref_i == scaled_i_expected && scaled_ref_q == scaled_q_expected;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -96,6 +118,9 @@ module itc_sfd_chk
   a_restart_decision :
   assert property (ref_restart && !ctl_rx_cmd.abort
                    |=> sfd_trk_decision.valid && sfd_trk_decision.decision != TERN_MINUS);
+  a_reference_settled :
+  assert property (prompt_s2 && !held_s2 && !ref_empty && !ref_restart
+                   |-> power == power_expected && scaled_settled);
   a_sum_found :
   assert property (sum_event |-> !avg_missing);
   a_averages_first :
@@ -113,6 +138,12 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .sfd_ctl_result  (sfd_ctl_result),
     .running         (running),
     .ref_count       (ref_count),
+    .ref_i           (ref_i),
+    .ref_q           (ref_q),
+    .held_s2         (held_s2),
+    .power           (power),
+    .scaled_ref_i    (scaled_ref_i),
+    .scaled_ref_q    (scaled_ref_q),
     .ref_empty       (ref_empty),
     .ref_restart     (ref_restart),
     .restart_s2      (restart_s2),
