@@ -99,7 +99,7 @@ The unit events are taken only while the receive runs, which is from the start p
    * - PRE_TIMEOUT
      - pre_timeout ≠ 0, no detect so far or in this cycle, run counter = pre_timeout
    * - SFD_TIMEOUT
-     - sfd_timeout ≠ 0, detected, no sfd_ctl_match so far or in this cycle, acquisition counter = sfd_timeout
+     - sfd_timeout ≠ 0, detected, no sfd_ctl_match so far or in this cycle, no CIR_SHORT in this cycle, acquisition counter = sfd_timeout
    * - FRAME_TIMEOUT
      - frame_timeout ≠ 0, no normal end and no CIR_SHORT in this cycle, run counter = frame_timeout
    * - ADC_GAP

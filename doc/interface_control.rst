@@ -172,13 +172,13 @@ A report of a group that the receive does not expect (a sequence result with K =
    * - PRE_TIMEOUT
      - s + RX_PRE_TIMEOUT, unless acquisition was declared in a cycle up to and including that one. rf_rx_on is then high for exactly RX_PRE_TIMEOUT + 1 cycles
    * - SFD_TIMEOUT
-     - d + RX_SFD_TIMEOUT, where d is the cycle in which acquisition was declared, unless the start-of-frame pattern matched in a cycle from d up to and including that one
+     - d + RX_SFD_TIMEOUT, where d is the cycle in which acquisition was declared, unless the start-of-frame pattern matched in a cycle from d up to and including that one, or CIR_SHORT is raised in that cycle
    * - FRAME_TIMEOUT
      - s + RX_FRAME_TIMEOUT, unless the receive ended normally or CIR_SHORT was raised in that cycle or earlier. The timeout thus bounds the whole frame, its sequence and payload groups included
    * - ADC_GAP
      - The cycle in which the ingest reports a gap in the ADC stream
    * - CIR_SHORT
-     - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol. No group commits
+     - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol, or in which the result of a negated start-of-frame match arrives. No group commits
 
 A timeout register of zero disables that timeout. The receive pipeline events that these rules refer to are defined in the receive sections of the specification.
 

@@ -73,7 +73,7 @@ The reference is a complex sum S = (S_I, S_Q) of REF_W = 21 bits signed per comp
 
 so S is the running sum of the decision-weighted prompt values over the first 64 weighted symbols and then a moving average with the same scale (64 times the prompt amplitude). >>> is an arithmetic shift right, and no update can leave the 21-bit range because no prompt component exceeds 8,128 in magnitude. From the ranging marker on the reference is frozen.
 
-The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and the pattern match below finds the negated pattern and ends the receive as CIR short. The preamble must hold the acquisition, the seed and the accumulation.
+The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and the receive ends as CIR short or by the SFD timeout, as described under Pattern match.
 
 A framed, valid and held cycle of acq_sfd_stream before the match clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
 
@@ -102,15 +102,22 @@ Pattern match
 
 Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
 
-The negated count over the same window is the number of m for which the decision equals −s(m). The negated pattern is found at the first k whose negated count is at least
+The negated count over the same window is the number of m for which the decision equals −s(m), so a 0 decision agrees with a 0 pattern symbol in both counts. It is taken only over a window whose first decision, that of symbol k − M + 1, was made at or after the last restart of the reference. The reference restarts at start, at the seeded restart and at the clear of a held cycle. The seeded restart counts its own decision as the first of the new reference, while a held cycle clears the reference after the decision of its own prompt, so the count starts with the next decision. Decisions made before a restart come from a reference that may turn from symbol to symbol, and they never count towards the negated pattern. The negated pattern is found at the first such k whose negated count is at least T_neg.
+
+T_neg is formed from the pattern and match_min at start:
 
 .. code-block:: text
 
-   T_neg = max(match_min, n_neg + 1)
+   W_j(m) = +1                 m < M - j
+            s(m - M + j)       m >= M - j          (0 <= j <= M)
+   c_j    = number of m with W_j(m) = -s(m)
+   T_neg  = max(match_min, 1 + max over j of c_j)
 
-where n_neg is the number of pattern symbols equal to −1. A window of preamble symbols decided +1 agrees with the negated pattern at exactly those n_neg symbols, so T_neg lies above what the preamble gives. When the count and the negated count reach their thresholds at the same decision, the pattern wins and the receive goes on as a normal match. A negated match is taken only while the pattern has not been found. It ends the search without a match: sfd_ctl_match and sfd_trk_match do not pulse, no marker is set, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle of the decision that completed the negated match on sfd_trk_decision.
+W_j is the noiseless window of M − j preamble symbols decided +1 followed by pattern symbols 0 to j − 1. T_neg therefore lies above every window that a clean preamble running into the pattern produces, including the preamble alone (c_0 is the number of −1 pattern symbols). The unit forms it one window per cycle, and it is final M + 4 cycles after start, long before the M-th decision of the receive. When T_neg > M the negated pattern is never found.
 
-A reference that restarts on pattern symbol 0 with s(0) = −1 decides every pattern symbol as −s(m), so the negated count reaches M and the receive ends as CIR short. A restart on a later pattern symbol m0 with s(m0) = −1 is found only when the M − m0 decisions from it, with the earlier decisions that happen to agree, reach T_neg, and otherwise the receive ends by the SFD timeout. A pattern whose nonzero symbols are all −1 has T_neg = M + 1, which is never reached, because its negation is the preamble itself. The same thresholds hold in noise, and the pattern and match_min must be chosen so that no window of the preamble or of the preamble followed by the first pattern symbols reaches either threshold.
+When the count and the negated count reach their thresholds on the same decision, the pattern wins and the receive goes on as a normal match. A negated match ends the search without a match. sfd_ctl_match does not pulse, no marker is set, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision that completed the negated match is on sfd_trk_decision. Decisions are still issued after it, and the reference still follows them, until control ends the receive. Control resolves a race of this result with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
+
+A restart on pattern symbol 0 with s(0) = −1 inverts the reference, so the pattern window is decided −s(m) throughout. Its negated count is M, and the receive ends as CIR short whenever T_neg ≤ M. A restart on a later pattern symbol m0 with s(m0) = −1 counts only windows that begin at m0 or later. These hold M − m0 pattern symbols decided −s(m) followed by the symbols after the pattern, and the receive ends as CIR short only when one of them reaches T_neg, and otherwise by the SFD timeout. A pattern of −1 symbols only has T_neg = M + 1, because its negation is the preamble itself, and a restart inside it always ends by the SFD timeout. A pattern of −1 and 0 symbols with at least one of each has every c_j below M, so T_neg ≤ M when match_min ≤ M (s = [−1, −1, −1, −1, −1, −1, −1, 0] with match_min = 6 gives T_neg = 8), and a restart on its symbol 0 ends as CIR short. A restart on a 0 pattern symbol builds the reference from a prompt of noise, so the decisions that follow are random, and the receive can end normally with a wrong marker, as CIR short or by the SFD timeout. The same thresholds hold in noise. The preamble must hold the acquisition, the seed and the accumulation, and the pattern and match_min must be chosen so that no window of the preamble, or of the preamble followed by the first pattern symbols, reaches either threshold.
 
 Timestamp
 ---------
@@ -237,9 +244,13 @@ With the first-path result and the means in, the result pulses max(m + 8, r + 9)
 Start, abort and reset
 ----------------------
 
-start clears the reference, the flag of the seeded restart, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state, and every valid flag of the decision and result pipelines. abort returns the unit to idle and clears the flag of the seeded restart, and no decision, match or result is issued until the next start. acq_sfd_stream, trk_sfd_sym and cir_sfd_status are ignored in the cycle of start or abort, so a prompt lane, record or accumulation count that was in flight when a receive ended or restarted never reaches the new receive. The first prompt lane of a receive is the first one after a sym_start lane of its own stream, and its symbol number comes from the tap and symbol counters that itc_acq restarted with it. rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
+start clears the reference, the flag of the seeded restart, the decision history, the record store, the symbol values, the accumulation sums, the match and the result state, and every valid flag of the decision, averaging and result pipelines, exactly as abort does. It then forms T_neg. abort returns the unit to idle, and no decision, match or result is issued until the next start. A start can also come while the unit runs, which restarts it for a turnaround receive without an abort.
+
+acq_sfd_stream, trk_sfd_sym, cir_sfd_status and fpd_sfd_result are ignored in the cycle of start or abort. A prompt lane, record, accumulation count or first-path result that was in flight when a receive ended or restarted therefore never reaches the new receive. A prompt lane of the new receive comes at the earliest in cycle s + 1 and its decision in cycle s + 4, so no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s. The first prompt lane of a receive is the first one after a sym_start lane of its own stream, and its symbol number comes from the tap and symbol counters that itc_acq restarted with it.
+
+rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
 
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that no decision is issued in the cycle after start for a prompt lane taken before it, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that a negated match comes only after M decisions since the last restart of the reference and with T_neg formed, that no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
