@@ -213,7 +213,7 @@ module itc_ctl_seq
   assign pre_expire   = rx_run_q && ctl_rx_cfg.pre_timeout != '0 && !detected_q && !acq_ctl_detect
                      && run_count_q == ctl_rx_cfg.pre_timeout;
   assign sfd_expire   = rx_run_q && ctl_rx_cfg.sfd_timeout != '0 && detected_q && !matched_q
-                     && !sfd_ctl_match && sfd_count_q == ctl_rx_cfg.sfd_timeout;
+                     && !sfd_ctl_match && !rx_short && sfd_count_q == ctl_rx_cfg.sfd_timeout;
   assign frame_expire = rx_run_q && ctl_rx_cfg.frame_timeout != '0 && !rx_finish && !rx_short
                      && run_count_q == ctl_rx_cfg.frame_timeout;
   assign rx_error = rx_gap || pre_expire || sfd_expire || frame_expire || rx_short;

@@ -29,6 +29,7 @@ module itc_sfd
   localparam int unsigned RECORD_W = $clog2(RECORDS);
   localparam int unsigned HISTORY = SFD_LEN_MAX;
   localparam int unsigned MATCH_W = $clog2(SFD_LEN_MAX + 1);
+  localparam logic [MATCH_W-1:0] FILL_FULL = MATCH_W'(SFD_LEN_MAX);
   localparam int unsigned X_W = TB_W + 8;
   localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned DIST_W = SYM_W + 1;
@@ -45,9 +46,15 @@ module itc_sfd
     REF_SCALE_Q
   } ref_term_e;
 
+  function automatic tern_t negate(tern_t value);
+    return {value[0] && !value[1], value[0]};
+  endfunction
+
   logic                              rx_start;
   logic                              rx_abort;
+  logic                              rx_flush;
   logic                              running;
+  logic                              stream_take;
 
   // prompt lane
   logic                              prompt_any;
@@ -109,6 +116,32 @@ module itc_sfd
   logic                              match_now;
   logic                              matched;
   logic                              match_pulse;
+
+  // negated pattern
+  tern_t         [  SFD_LEN_MAX-1:0] negated_aligned;
+  logic          [  SFD_LEN_MAX-1:0] window_aligned;
+  tern_t         [  SFD_LEN_MAX-1:0] negated_expect;
+  logic          [  SFD_LEN_MAX-1:0] window_mask;
+  tern_t         [  SFD_LEN_MAX-1:0] probe;
+  tern_t         [  SFD_LEN_MAX-1:0] probe_feed;
+  logic          [    SFD_LEN_W-1:0] probe_left;
+  logic                              probe_on;
+  logic          [  SFD_LEN_MAX-1:0] probe_hits;
+  logic          [  SFD_LEN_MAX-1:0] hits_q;
+  logic                              hits_valid;
+  logic                              hits_last;
+  logic          [      MATCH_W-1:0] hits_count;
+  logic                              count_valid;
+  logic                              count_last;
+  logic          [      MATCH_W-1:0] negated_threshold;
+  logic                              negated_armed;
+  logic          [      MATCH_W-1:0] fill;
+  logic                              fill_full;
+  logic          [      MATCH_W-1:0] negated_next;
+  logic          [      MATCH_W-1:0] negated_old;
+  logic                              negated_now;
+  logic                              negated_pulse;
+  logic                              negated;
   sym_t                              marker_sym;
   logic                              cir_short;
   sym_t                              short_distance;
@@ -151,10 +184,14 @@ module itc_sfd
   logic signed   [          X_W-1:0] reference_s5;
   tb_t                               small_s6;
 
-  assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
-  assign taps     = {ctl_rx_cfg.code.len, 3'd0};
-  assign taps_64  = {ctl_rx_cfg.code.len, 9'd0};
-  assign rx_abort = ctl_rx_cmd.abort;
+  assign rx_start    = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
+  assign taps        = {ctl_rx_cfg.code.len, 3'd0};
+  assign taps_64     = {ctl_rx_cfg.code.len, 9'd0};
+  assign rx_abort    = ctl_rx_cmd.abort;
+  assign rx_flush    = rx_start || rx_abort;
+
+  // inputs are dropped in the cycle of start or abort, so nothing in flight reaches the new receive
+  assign stream_take = running && !rx_flush && acq_sfd_stream.valid && acq_sfd_stream.framed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,7 +234,7 @@ module itc_sfd
       sym_seen <= 1'b0;
     end else if (rx_start || rx_abort) begin
       sym_seen <= 1'b0;
-    end else if (running && acq_sfd_stream.valid && acq_sfd_stream.framed && sym_start_any) begin
+    end else if (stream_take && sym_start_any) begin
       sym_seen <= 1'b1;
     end
   end
@@ -212,7 +249,7 @@ module itc_sfd
       restart_taken <= 1'b0;
     end else if (rx_start || rx_abort) begin
       restart_taken <= 1'b0;
-    end else if (running && acq_sfd_stream.valid && acq_sfd_stream.framed && restart_in) begin
+    end else if (stream_take && restart_in) begin
       restart_taken <= 1'b1;
     end
   end
@@ -223,11 +260,9 @@ module itc_sfd
       clear_s1   <= 1'b0;
       restart_s1 <= 1'b0;
     end else begin
-      prompt_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed
-          && prompt_take;
-      clear_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed && clear_in;
-      restart_s1 <= running && !rx_abort && acq_sfd_stream.valid && acq_sfd_stream.framed
-          && restart_in;
+      prompt_s1  <= stream_take && prompt_take;
+      clear_s1   <= stream_take && clear_in;
+      restart_s1 <= stream_take && restart_in;
     end
   end
 
@@ -247,9 +282,9 @@ module itc_sfd
       clear_s2   <= 1'b0;
       restart_s2 <= 1'b0;
     end else begin
-      prompt_s2  <= prompt_s1 && !rx_abort;
-      clear_s2   <= clear_s1 && !rx_abort;
-      restart_s2 <= restart_s1 && !rx_abort;
+      prompt_s2  <= prompt_s1 && !rx_flush;
+      clear_s2   <= clear_s1 && !rx_flush;
+      restart_s2 <= restart_s1 && !rx_flush;
     end
   end
 
@@ -394,7 +429,7 @@ module itc_sfd
     if (!rst_n) begin
       decision_out <= '0;
     end else begin
-      decision_out.valid <= running && !rx_abort && prompt_s2;
+      decision_out.valid <= running && !rx_flush && prompt_s2;
       if (prompt_s2) begin
         decision_out.sym      <= sym_s2;
         decision_out.decision <= decision;
@@ -435,10 +470,124 @@ module itc_sfd
   end
 
   assign count_next = (history_count == MATCH_W'(HISTORY)) ? history_count : history_count + 1'b1;
-  assign match_now  = running && prompt_s2 && !matched
+  assign match_now  = running && prompt_s2 && !matched && !negated
       && count_next >= MATCH_W'(ctl_rx_cfg.sfd.len)
       && agree_old + MATCH_W'(decision == pattern[ctl_rx_cfg.sfd.len - 1'b1])
       >= MATCH_W'(ctl_rx_cfg.sfd.match_min);
+
+  // negated pattern aligned with the history, newest decision at index 0
+  always_comb begin
+    for (int i = 0; i < SFD_LEN_MAX; i++) begin
+      window_aligned[i]  = SFD_LEN_W'(i) < ctl_rx_cfg.sfd.len;
+      negated_aligned[i] = TERN_ZERO;
+      if (window_aligned[i]) begin
+        negated_aligned[i] = negate(pattern[ctl_rx_cfg.sfd.len-SFD_LEN_W'(1)-SFD_LEN_W'(i)]);
+      end
+    end
+  end
+
+  // negated threshold: one noiseless window of preamble and pattern head per cycle after start
+  always_comb begin
+    for (int i = 0; i < SFD_LEN_MAX; i++) begin
+      probe_hits[i] = window_mask[i] && probe[i] == negated_expect[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      negated_expect    <= '0;
+      window_mask       <= '0;
+      probe             <= '0;
+      probe_feed        <= '0;
+      probe_left        <= '0;
+      probe_on          <= 1'b0;
+      hits_q            <= '0;
+      hits_valid        <= 1'b0;
+      hits_last         <= 1'b0;
+      hits_count        <= '0;
+      count_valid       <= 1'b0;
+      count_last        <= 1'b0;
+      negated_threshold <= '0;
+      negated_armed     <= 1'b0;
+    end else if (rx_abort) begin
+      probe_on      <= 1'b0;
+      hits_valid    <= 1'b0;
+      count_valid   <= 1'b0;
+      negated_armed <= 1'b0;
+    end else if (rx_start) begin
+      negated_expect    <= negated_aligned;
+      window_mask       <= window_aligned;
+      probe             <= {SFD_LEN_MAX{TERN_PLUS}};
+      probe_feed        <= pattern;
+      probe_left        <= ctl_rx_cfg.sfd.len;
+      probe_on          <= 1'b1;
+      hits_valid        <= 1'b0;
+      count_valid       <= 1'b0;
+      negated_threshold <= MATCH_W'(ctl_rx_cfg.sfd.match_min);
+      negated_armed     <= 1'b0;
+    end else begin
+      if (probe_on) begin
+        probe      <= {probe[SFD_LEN_MAX-2:0], probe_feed[0]};
+        probe_feed <= {TERN_ZERO, probe_feed[SFD_LEN_MAX-1:1]};
+        probe_left <= probe_left - 1'b1;
+        probe_on   <= probe_left != '0;
+        hits_q     <= probe_hits;
+      end
+      hits_valid  <= probe_on;
+      hits_last   <= probe_on && probe_left == '0;
+      count_valid <= hits_valid;
+      count_last  <= hits_valid && hits_last;
+      if (hits_valid) begin
+        hits_count <= MATCH_W'($countones(hits_q));
+      end
+      if (count_valid && hits_count >= negated_threshold) begin
+        negated_threshold <= hits_count + 1'b1;
+      end
+      if (count_valid && count_last) begin
+        negated_armed <= 1'b1;
+      end
+    end
+  end
+
+  // negated agreement of the older M - 1 decisions
+  always_comb begin
+    negated_next = '0;
+    for (int i = 0; i < HISTORY - 1; i++) begin
+      if (window_mask[i+1] && history[i] == negated_expect[i+1]) begin
+        negated_next = negated_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running) begin
+      negated_old <= negated_next;
+    end
+  end
+
+  // decisions since the last reference restart, the restart decision included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill <= '0;
+    end else if (rx_start || rx_abort) begin
+      fill <= '0;
+    end else if (running) begin
+      if (clear_s2) begin
+        fill <= '0;
+      end else if (prompt_s2 && ref_restart) begin
+        fill <= MATCH_W'(1);
+      end else if (prompt_s2 && fill != FILL_FULL) begin
+        fill <= fill + 1'b1;
+      end
+    end
+  end
+
+  assign fill_full = fill >= MATCH_W'(ctl_rx_cfg.sfd.len - 1'b1);
+
+  // the pattern wins a tie
+  assign negated_now = running && prompt_s2 && !matched && !negated && !match_now && negated_armed
+      && fill_full && !ref_restart
+      && negated_old + MATCH_W'(decision == negated_expect[0]) >= negated_threshold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,14 +595,20 @@ module itc_sfd
       history_count <= '0;
       matched       <= 1'b0;
       match_pulse   <= 1'b0;
+      negated_pulse <= 1'b0;
+      negated       <= 1'b0;
       marker_sym    <= '0;
     end else if (rx_start || rx_abort) begin
       history       <= '0;
       history_count <= '0;
       matched       <= 1'b0;
       match_pulse   <= 1'b0;
+      negated_pulse <= 1'b0;
+      negated       <= 1'b0;
+      marker_sym    <= '0;
     end else begin
-      match_pulse <= match_now;
+      match_pulse   <= match_now;
+      negated_pulse <= negated_now;
       if (running && prompt_s2) begin
         history       <= {history[HISTORY-2:0], decision};
         history_count <= count_next;
@@ -461,6 +616,9 @@ module itc_sfd
       if (match_now) begin
         matched    <= 1'b1;
         marker_sym <= sym_s2 + 1'b1;
+      end
+      if (negated_pulse) begin
+        negated <= 1'b1;
       end
     end
   end
@@ -500,15 +658,19 @@ module itc_sfd
   end
 
   always_ff @(posedge clk) begin
-    if (matched && !marker_seen) begin
+    if (rx_start) begin
+      marker_record <= '0;
+    end else if (matched && !marker_seen) begin
       marker_record <= records[marker_sym[RECORD_W-1:0]];
     end
-    if (fpd_sfd_result.valid) begin
+    if (running && !rx_flush && fpd_sfd_result.valid) begin
       fp_offset <= fpd_sfd_result.fp_offset;
       fp_frac   <= fpd_sfd_result.fp_frac;
     end
     if (match_pulse) begin
       cir_short <= !acc_done_seen || !short_distance[SYM_W-1];
+    end else if (negated_pulse) begin
+      cir_short <= 1'b1;
     end
   end
 
@@ -534,7 +696,8 @@ module itc_sfd
       .avg_missing     (avg_missing)
   );
 
-  assign result_ready = running && marker_seen && !result_done && (cir_short || (fp_seen && avg_ready));
+  assign result_ready = running && !result_done
+      && (negated || (marker_seen && (cir_short || (fp_seen && avg_ready))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

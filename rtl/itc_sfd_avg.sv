@@ -102,6 +102,12 @@ module itc_sfd_avg
   logic                        have_u;
   logic                        have_f;
   logic                        centre_valid;
+  logic                        input_take;
+  logic                        record_take;
+
+  // records and accumulation status are dropped in the cycle of start or abort
+  assign input_take  = running && !rx_start && !rx_abort;
+  assign record_take = input_take && trk_sfd_sym.valid;
 
   // symbol values from each record
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,17 +122,17 @@ module itc_sfd_avg
       valid_s2  <= 1'b0;
       valid_s3  <= 1'b0;
     end else begin
-      valid_s1 <= running && trk_sfd_sym.valid;
+      valid_s1 <= record_take;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
-      if (running && trk_sfd_sym.valid) begin
+      if (record_take) begin
         base_seen <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (running && trk_sfd_sym.valid) begin
+    if (record_take) begin
       tb_t since_base;
       tb_t since_prev;
       since_base = trk_sfd_sym.start_time - (base_seen ? base_time : trk_sfd_sym.start_time);
@@ -184,7 +190,7 @@ module itc_sfd_avg
   end
 
   // accumulation bounds from the changes of acc_count
-  assign count_event = running && cir_sfd_status.acc_count != prev_count;
+  assign count_event = input_take && cir_sfd_status.acc_count != prev_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +235,7 @@ module itc_sfd_avg
       sum_u <= sum_u + (entry_u_s1 - first_u);
       sum_f <= sum_f + SUM_F_W'(entry_f_s1);
     end
-    if (cir_sfd_status.acc_done) begin
+    if (input_take && cir_sfd_status.acc_done) begin
       div_count    <= cir_sfd_status.acc_count;
       avg_last_sym <= cir_sfd_status.last_sym;
     end
@@ -240,7 +246,7 @@ module itc_sfd_avg
     if (!rst_n) begin
       div_start <= 1'b0;
     end else begin
-      div_start <= running && !rx_abort && cir_sfd_status.acc_done && summing;
+      div_start <= input_take && cir_sfd_status.acc_done && summing;
     end
   end
 

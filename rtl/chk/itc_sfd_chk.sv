@@ -6,6 +6,7 @@ module itc_sfd_chk
     input logic                 clk,
     input logic                 rst_n,
     // verilator lint_off UNUSEDSIGNAL
+    input rx_cfg_t              ctl_rx_cfg,
     input cmd_t                 ctl_rx_cmd,
     input fpd_result_t          fpd_sfd_result,
     input sfd_decision_t        sfd_trk_decision,
@@ -24,6 +25,10 @@ module itc_sfd_chk
     input logic                 ref_restart,
     input logic                 restart_s2,
     input logic                 prompt_s2,
+    input logic                 clear_s2,
+    input logic                 fill_full,
+    input logic                 negated_pulse,
+    input logic                 negated_armed,
     input logic                 sum_event,
     input logic                 avg_missing,
     input logic                 avg_ready
@@ -40,21 +45,32 @@ module itc_sfd_chk
   logic signed [28:0] scaled_i_expected;
   logic signed [28:0] scaled_q_expected;
   logic scaled_settled;
+  logic negated;
+  logic [7:0] negated_age;
+  logic [2:0] flush_age;
+  logic restart_out;
+  logic clear_out;
+  logic [4:0] fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      negated    <= 1'b0;
       matched    <= 1'b0;
       reported   <= 1'b0;
       first_path <= 1'b0;
       decided    <= 1'b0;
       restarted  <= 1'b0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      negated    <= 1'b0;
       matched    <= 1'b0;
       reported   <= 1'b0;
       first_path <= 1'b0;
       decided    <= 1'b0;
       restarted  <= 1'b0;
     end else begin
+      if (negated_pulse) begin
+        negated <= 1'b1;
+      end
       if (restart_s2) begin
         restarted <= 1'b1;
       end
@@ -76,6 +92,40 @@ module itc_sfd_chk
   always_ff @(posedge clk) begin
     if (sfd_trk_decision.valid) begin
       last_decision <= sfd_trk_decision.sym;
+    end
+  end
+
+  // result age of a negated match, and the cycles after start or abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      negated_age <= '0;
+      flush_age   <= '0;
+    end else begin
+      negated_age <= ctl_rx_cmd.start || ctl_rx_cmd.abort ? '0 : {negated_age[6:0], negated_pulse};
+      flush_age   <= {flush_age[1:0], ctl_rx_cmd.start || ctl_rx_cmd.abort};
+    end
+  end
+
+  // decisions issued since the last reference restart, counted at the output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_out <= 1'b0;
+      clear_out   <= 1'b0;
+      fresh       <= '0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      restart_out <= 1'b0;
+      clear_out   <= 1'b0;
+      fresh       <= '0;
+    end else begin
+      restart_out <= prompt_s2 && ref_restart;
+      clear_out   <= clear_s2;
+      if (clear_out) begin
+        fresh <= '0;
+      end else if (restart_out) begin
+        fresh <= 5'd1;
+      end else if (sfd_trk_decision.valid && fresh != 5'd16) begin
+        fresh <= fresh + 1'b1;
+      end
     end
   end
 
@@ -104,7 +154,23 @@ module itc_sfd_chk
   a_result_once :
   assert property (sfd_ctl_result.valid |-> !reported && running);
   a_result_after_match :
-  assert property (sfd_ctl_result.valid |-> matched);
+  assert property (sfd_ctl_result.valid |-> matched || negated);
+  a_negated_once :
+  assert property (negated_pulse |-> !negated && !matched && running && sfd_trk_decision.valid);
+  a_match_not_negated :
+  assert property (sfd_ctl_match |-> !negated && !negated_pulse);
+  a_negated_window :
+  assert property (negated_pulse |-> !restart_out && fresh + 5'd1 >= ctl_rx_cfg.sfd.len);
+  a_negated_armed :
+  assert property (prompt_s2 && running && !ref_restart && fill_full |-> negated_armed);
+  a_negated_result :
+  assert property (negated_age[7] |-> sfd_ctl_result.valid && sfd_ctl_result.cir_short
+                   && sfd_ctl_result.marker_sym == '0 && sfd_ctl_result.timestamp == '0);
+  a_negated_result_time :
+  assert property (sfd_ctl_result.valid && negated |-> negated_age[7]);
+  a_flush :
+  assert property (flush_age != '0
+                   |-> !sfd_trk_decision.valid && !sfd_ctl_match && !sfd_ctl_result.valid);
   a_result_after_first_path :
   assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> first_path);
   a_reference_count :
@@ -131,6 +197,7 @@ endmodule
 bind itc_sfd itc_sfd_chk u_sfd_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .ctl_rx_cfg      (ctl_rx_cfg),
     .ctl_rx_cmd      (ctl_rx_cmd),
     .fpd_sfd_result  (fpd_sfd_result),
     .sfd_trk_decision(sfd_trk_decision),
@@ -148,6 +215,10 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .ref_restart     (ref_restart),
     .restart_s2      (restart_s2),
     .prompt_s2       (prompt_s2),
+    .clear_s2        (clear_s2),
+    .fill_full       (fill_full),
+    .negated_pulse   (negated_pulse),
+    .negated_armed   (negated_armed),
     .sum_event       (u_avg.event_s1),
     .avg_missing     (avg_missing),
     .avg_ready       (avg_ready)

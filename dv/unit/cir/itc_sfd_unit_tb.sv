@@ -175,6 +175,9 @@ module itc_sfd_unit_tb
       if (sfd_ctl_match) begin
         $fwrite(out_file, "M %0d\n", cycle);
       end
+      if (u_sfd.negated_pulse) begin
+        $fwrite(out_file, "N %0d\n", cycle);
+      end
       if (sfd_ctl_result.valid) begin
         $fwrite(out_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
                 sfd_ctl_result.cir_short, sfd_ctl_result.timestamp, sfd_ctl_result.marker_sym,
