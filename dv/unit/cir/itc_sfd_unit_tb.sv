@@ -46,12 +46,17 @@ module itc_sfd_unit_tb
     logic acc_done;
     logic [15:0] acc_count;
     sym_t last_sym;
+    logic cmd_start;
+    logic cmd_abort;
   } play_word_t;
 
   play_word_t                    memory           [2**DEPTH_LOG2];
   logic                          load_acknowledge;
   logic                          go_acknowledge;
   logic                          stop_acknowledge;
+  logic                          go_start;
+  logic                          stop_abort;
+  logic                          live;
   logic          [ DEPTH_LOG2:0] address;
   int                            out_file;
   logic          [ACC_SYM_W-1:0] acc_count;
@@ -75,7 +80,8 @@ module itc_sfd_unit_tb
     address          = '0;
     cycle            = '0;
     out_file         = 0;
-    ctl_rx_cmd       = '0;
+    go_start         = 1'b0;
+    stop_abort       = 1'b0;
     acc_count        = '0;
     last_sym         = '0;
   end
@@ -92,8 +98,8 @@ module itc_sfd_unit_tb
 
   // player: word 0 is presented in the cycle after start
   always @(posedge clk) begin
-    ctl_rx_cmd.start <= 1'b0;
-    ctl_rx_cmd.abort <= 1'b0;
+    go_start   <= 1'b0;
+    stop_abort <= 1'b0;
     if (load_request != load_acknowledge) begin
       load_acknowledge <= load_request;
       $readmemh("sfd_in.hex", memory);
@@ -101,14 +107,14 @@ module itc_sfd_unit_tb
       out_file = $fopen("sfd_out.txt", "w");
     end
     if (go_request != go_acknowledge) begin
-      go_acknowledge   <= go_request;
-      ctl_rx_cmd.start <= 1'b1;
-      playing          <= 1'b1;
-      address          <= '0;
-      cycle            <= '0;
-      acc_count        <= '0;
-      last_sym         <= '0;
-    end else if (playing && !ctl_rx_cmd.start) begin
+      go_acknowledge <= go_request;
+      go_start       <= 1'b1;
+      playing        <= 1'b1;
+      address        <= '0;
+      cycle          <= '0;
+      acc_count      <= '0;
+      last_sym       <= '0;
+    end else if (playing && !go_start) begin
       address <= address + 1'b1;
       cycle   <= cycle + 1'b1;
       if (address < length) begin
@@ -119,21 +125,24 @@ module itc_sfd_unit_tb
     if (stop_request != stop_acknowledge) begin
       stop_acknowledge <= stop_request;
       playing          <= 1'b0;
-      ctl_rx_cmd.abort <= 1'b1;
+      stop_abort       <= 1'b1;
       if (out_file != 0) $fclose(out_file);
       out_file = 0;
     end
   end
 
+  // a word may also start or abort a receive in the cycle it is presented
   always_comb begin
     play_word_t word;
-    logic       live;
-    word           = memory[address[DEPTH_LOG2-1:0]];
-    live           = playing && !ctl_rx_cmd.start && address < length;
-    acq_sfd_stream = '0;
-    trk_sfd_sym    = '0;
-    fpd_sfd_result = '0;
-    cir_sfd_status = '0;
+    word             = memory[address[DEPTH_LOG2-1:0]];
+    live             = playing && !go_start && address < length;
+    ctl_rx_cmd       = '0;
+    ctl_rx_cmd.start = go_start || (live && word.cmd_start);
+    ctl_rx_cmd.abort = stop_abort || (live && word.cmd_abort);
+    acq_sfd_stream   = '0;
+    trk_sfd_sym      = '0;
+    fpd_sfd_result   = '0;
+    cir_sfd_status   = '0;
     if (live) begin
       acq_sfd_stream.valid  = word.valid;
       acq_sfd_stream.hold   = word.hold;

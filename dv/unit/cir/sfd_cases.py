@@ -49,6 +49,8 @@ class Stream:
     tap: np.ndarray
     y_i: np.ndarray
     y_q: np.ndarray
+    start: np.ndarray | None = None   # a start command in the cycle of the word
+    abort: np.ndarray | None = None   # an abort command in the cycle of the word
 
 
 @dataclass
@@ -61,6 +63,8 @@ class Events:
     acc_count: np.ndarray | None = None            # by cycle
     last_sym: np.ndarray | None = None             # by cycle
     acc_first: int | None = None                   # first symbol of the final accumulation
+    stale_first_path: dict = field(default_factory=dict)  # cycle -> (offset, frac) of further results
+    stale_done: set = field(default_factory=set)        # cycles of further acc_done pulses
 
 
 @dataclass
@@ -236,19 +240,25 @@ def write_hex(stream: Stream, events: Events, path: str) -> None:
             push(record[4] if record else 0, 32)
             push(record[5] if record else 0, 32)
             first = events.first_path
-            hit = first is not None and first[0] == c
-            push(hit, 1)
-            push(first[1] if hit else 0, 16)
-            push(first[2] if hit else 0, 8)
+            if first is None or first[0] != c:
+                first = (c, *events.stale_first_path[c]) if c in events.stale_first_path else None
+            push(first is not None, 1)
+            push(first[1] if first else 0, 16)
+            push(first[2] if first else 0, 8)
             done = events.acc_done
-            push(done is not None and done[0] == c, 1)
+            push((done is not None and done[0] == c) or c in events.stale_done, 1)
             push(events.acc_count[c], 16)
             push(events.last_sym[c], 16)
+            push(stream.start is not None and stream.start[c], 1)
+            push(stream.abort is not None and stream.abort[c], 1)
             out.write(f"{word:x}\n")
 
 
 def read_record(path: str):
     decisions, match, result = [], None, None
+    negated: list[int] = []
+    results: list[list[int]] = []
+    matches: list[int] = []
     with open(path) as source:
         for line in source:
             parts = line.split()
@@ -256,9 +266,28 @@ def read_record(path: str):
                 decisions.append((int(parts[1]), int(parts[2]), DECISIONS[int(parts[3])]))
             elif parts[0] == "M":
                 match = int(parts[1])
+                matches.append(match)
+            elif parts[0] == "N":
+                negated.append(int(parts[1]))
             elif parts[0] == "R":
                 result = [int(v) for v in parts[1:]]
-    return decisions, match, result
+                results.append(result)
+    return Seen(decisions, match, result, negated, matches, results)
+
+
+@dataclass
+class Seen:
+    """What the testbench recorded: unpacks as (decisions, match, result) of the last receive."""
+
+    decisions: list
+    match: int | None
+    result: list | None
+    negated: list
+    matches: list
+    results: list
+
+    def __iter__(self):
+        return iter((self.decisions, self.match, self.result))
 
 
 # model adapters
@@ -322,15 +351,46 @@ def expect(cfg: RxConfig, stream: Stream, events: Events, decisions=None) -> Sfd
 
 # decisions and match written from the start-of-frame specification, apart from the model
 
+def negated_threshold(pattern, match_min: int) -> int:
+    """T_neg: above the negated agreement of every noiseless preamble window running into the pattern."""
+    length = len(pattern)
+    peak = 0
+    for j in range(length + 1):
+        window = [1] * (length - j) + list(pattern[:j])
+        peak = max(peak, sum(window[m] == -pattern[m] for m in range(length)))
+    return max(match_min, peak + 1)
+
+
+@dataclass
+class Specified:
+    decisions: list
+    match_sym: int | None
+    match_cycle: int | None
+    restart_cycle: int | None
+    negated_cycle: int | None   # cycle of the decision that completed the negated pattern
+    tie: bool                   # both counts reached their thresholds on the match decision
+
+
 def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True):
     """(decisions, match symbol, match cycle, cycle of the restart prompt) of one receive."""
+    spec = specified(cfg, stream, restart)
+    return spec.decisions, spec.match_sym, spec.match_cycle, spec.restart_cycle
+
+
+def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart: bool = True,
+              threshold: int | None = None) -> Specified:
+    """One receive: since_restart False and another threshold give the rules that the design replaced."""
     pattern = list(cfg.pattern)
     length = len(pattern)
+    t_neg = negated_threshold(pattern, cfg.match_min) if threshold is None else threshold
     s_i = s_q = n = 0
     sym_seen = False
     restarted = False
     restart_cycle = None
     match_sym = match_cycle = None
+    negated_cycle = None
+    tie = False
+    fresh = 0
     history: list[int] = []
     decisions: list[Decision] = []
     for c in range(len(stream.valid)):
@@ -345,11 +405,13 @@ def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True):
             y_i = int(stream.y_i[c, lane])
             y_q = int(stream.y_q[c, lane])
             sym = int(stream.sym[c] + np.count_nonzero(starts[1:lane + 1])) & SYM_MASK
+            restart_now = False
             if restart and stream.seeded[c] and not restarted:
                 restarted = True
                 restart_cycle = c
                 if match_sym is None:
                     s_i = s_q = n = 0
+                    restart_now = True
             if held:
                 value = 0
             elif n == 0:
@@ -367,16 +429,24 @@ def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True):
                 s_i += value * y_i
                 s_q += value * y_q
             decisions.append(Decision(sym, value, c + DECISION_DELAY, y_i, y_q))
-            if match_sym is None:
+            fresh = 1 if restart_now else fresh + 1
+            if match_sym is None and negated_cycle is None:
                 history.append(value)
                 if len(history) >= length:
                     window = history[-length:]
-                    if sum(window[m] == pattern[m] for m in range(length)) >= cfg.match_min:
+                    found = sum(window[m] == pattern[m] for m in range(length)) >= cfg.match_min
+                    counted = fresh >= length or not since_restart
+                    negated = counted and sum(window[m] == -pattern[m] for m in range(length)) >= t_neg
+                    if found:
                         match_sym, match_cycle = sym, c + DECISION_DELAY
+                        tie = negated
+                    elif negated:
+                        negated_cycle = c + DECISION_DELAY
         sym_seen = sym_seen or bool(starts.any())
         if held and match_sym is None:
             s_i = s_q = n = 0
-    return decisions, match_sym, match_cycle, restart_cycle
+            fresh = 0
+    return Specified(decisions, match_sym, match_cycle, restart_cycle, negated_cycle, tie)
 
 
 class Bench:
@@ -716,3 +786,266 @@ async def seeded_restart(dut):
         elif index == 2:
             assert restart_cycle + DECISION_DELAY > match_cycle
             assert any(d.value == -1 for d in want.after_match), "the case does not test the frozen reference"
+
+
+# negated pattern, written from the specification apart from the model
+
+def prompt_cycles(cfg: RxConfig, stream: Stream) -> list[int]:
+    """Stream cycles that hold a prompt lane of a framed symbol."""
+    spec = specified(cfg, stream)
+    return [d.cycle - DECISION_DELAY for d in spec.decisions]
+
+
+def check_negated(cfg: RxConfig, stream: Stream, seen: Seen, spec: Specified, until: int | None = None) -> None:
+    """Decisions, no match, and the CIR-short result 8 cycles after the negated match."""
+    last = len(stream.valid) + 4 if until is None else until
+    want = [(d.cycle, d.sym, d.value) for d in spec.decisions if d.cycle <= last]
+    assert seen.decisions == want, (
+        f"decisions differ: first mismatch "
+        f"{next(((a, b) for a, b in zip(seen.decisions, want) if a != b), None)}, "
+        f"{len(seen.decisions)} seen, {len(want)} expected")
+    assert spec.match_cycle is None and spec.negated_cycle is not None
+    assert seen.matches == [], f"match at {seen.matches} after a negated pattern"
+    assert seen.negated == [spec.negated_cycle], f"negated match at {seen.negated}, expected {spec.negated_cycle}"
+    cycle = spec.negated_cycle + RESULT_AFTER_MATCH
+    if cycle > last:
+        assert seen.results == [], f"result {seen.results} after the abort"
+        return
+    assert len(seen.results) == 1, f"results {seen.results}"
+    result = seen.results[0]
+    assert result[0] == cycle and result[1] == 1, f"result (cycle, cir_short) {result[:2]}, expected ({cycle}, 1)"
+    assert result[2:] == [0] * (len(result) - 2), f"timestamp, marker and centre not 0: {result[2:]}"
+
+
+H1_PATTERN = (-1, 1, 1, -1, 1, -1, -1, 1)
+
+
+def negated_frame(cfg: RxConfig, preamble: int = 24) -> Frame:
+    """Seeded on pattern symbol 0, with the carrier turning fast ahead of the seed."""
+    return Frame(preamble=preamble, seed_symbol=preamble, rotation_unseeded=SEED_ROTATION, rotation=0.01,
+                 acc_first=4, acc_last=12, record_shift=tracked(cfg), after=10)
+
+
+@cocotb.test()
+async def negated_seed_on_pattern(dut):
+    """A seed on a -1 first pattern symbol inverts the reference and ends the receive as CIR short."""
+    rng = np.random.default_rng(seed() + 20)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=12, pattern=H1_PATTERN, match_min=8)
+    frame = negated_frame(cfg)
+    stream, events, starts = generate(rng, cfg, frame)
+    spec = specified(cfg, stream)
+    last_pattern = frame.preamble + cfg.sfd_len - 1
+    assert spec.negated_cycle == next(d.cycle for d in spec.decisions if d.sym == last_pattern)
+    seen = await bench.receive(cfg, stream, events)
+    check_negated(cfg, stream, seen, spec)
+
+
+@cocotb.test()
+async def negated_zero_symbol(dut):
+    """s = [-1 x7, 0] with match_min 6 has T_neg = 8, so a seed on symbol 0 still ends as CIR short."""
+    rng = np.random.default_rng(seed() + 21)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=30, pattern=(-1,) * 7 + (0,), match_min=6)
+    assert negated_threshold(cfg.pattern, cfg.match_min) == 8
+    frame = negated_frame(cfg, preamble=20)
+    stream, events, starts = generate(rng, cfg, frame)
+    spec = specified(cfg, stream)
+    assert spec.negated_cycle is not None
+    seen = await bench.receive(cfg, stream, events)
+    check_negated(cfg, stream, seen, spec)
+
+    # a pattern of -1 symbols only is never found negated, and the +1 symbols after it, decided -1, match it
+    cfg = config(8, peak_tap=30, pattern=(-1,) * 8, match_min=6)
+    assert negated_threshold(cfg.pattern, cfg.match_min) == 9
+    frame = negated_frame(cfg, preamble=20)
+    stream, events, starts = generate(rng, cfg, frame)
+    spec = specified(cfg, stream)
+    assert spec.negated_cycle is None and spec.match_sym > frame.preamble + cfg.sfd_len - 1
+    seen = await bench.receive(cfg, stream, events)
+    assert seen.negated == [] and seen.matches == [spec.match_cycle]
+    assert seen.decisions == [(d.cycle, d.sym, d.value) for d in spec.decisions]
+
+
+@cocotb.test()
+async def negated_tie(dut):
+    """The pattern and its negation complete on the same decision: the pattern wins."""
+    rng = np.random.default_rng(seed() + 22)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=5, pattern=(0, 0, 0, -1, 0, 1, -1, 1), match_min=5)
+    assert negated_threshold(cfg.pattern, cfg.match_min) == 5
+    frame = Frame(preamble=12, body=(1, 1, 0, 0), acc_first=2, acc_last=8, record_shift=tracked(cfg))
+    stream, events, starts = generate(rng, cfg, frame)
+    spec = specified(cfg, stream)
+    assert spec.tie and spec.negated_cycle is None, "the case has no tie"
+    seen = await bench.receive(cfg, stream, events)
+    check(dut, cfg, stream, events, seen, starts, expect_short=0,
+          decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+    assert seen.negated == []
+
+
+@cocotb.test()
+async def negated_before_restart(dut):
+    """Windows that start ahead of the seeded restart never count towards the negated pattern."""
+    rng = np.random.default_rng(seed() + 23)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=40, pattern=(0, 1, 0, -1, 1, 0, 0, -1), match_min=6)
+    assert negated_threshold(cfg.pattern, cfg.match_min) == 6
+
+    # a quarter turn per symbol ahead of the seed decides +1, 0, -1, 0 and so on
+    frame = Frame(preamble=64, seed_symbol=8, rotation_unseeded=np.pi / 2, rotation=0.0, phase=0.3,
+                  acc_first=10, acc_last=41, record_shift=tracked(cfg), noise=60)
+    stream, events, starts = generate(rng, cfg, frame)
+    spec = specified(cfg, stream)
+    values = [d.value for d in spec.decisions[:9]]
+    assert values == [1, 0, -1, 0, 1, 0, -1, 0, 1], f"pre-seed decisions {values}"
+    unrestricted = specified(cfg, stream, since_restart=False)
+    assert unrestricted.negated_cycle == spec.decisions[8].cycle, "the case does not test the window rule"
+    assert spec.negated_cycle is None and spec.match_sym == frame.preamble + cfg.sfd_len - 1
+    seen = await bench.receive(cfg, stream, events)
+    check(dut, cfg, stream, events, seen, starts, expect_short=0,
+          decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+    assert seen.negated == []
+
+
+@cocotb.test()
+async def negated_clean_preamble(dut):
+    """s = [-1 x4, +1 x4] with match_min 7: a clean preamble running into the pattern matches normally."""
+    rng = np.random.default_rng(seed() + 24)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=17, pattern=(-1, -1, -1, -1, 1, 1, 1, 1), match_min=7)
+    assert negated_threshold(cfg.pattern, cfg.match_min) == 9
+    frame = Frame(preamble=24, seed_symbol=3, acc_first=5, acc_last=14, record_shift=tracked(cfg))
+    stream, events, starts = generate(rng, cfg, frame)
+    spec = specified(cfg, stream)
+    before = specified(cfg, stream, threshold=max(cfg.match_min, cfg.pattern.count(-1) + 1))
+    assert before.negated_cycle is not None, "the former threshold does not fire on the case"
+    assert spec.negated_cycle is None and spec.match_sym == frame.preamble + cfg.sfd_len - 1
+    seen = await bench.receive(cfg, stream, events)
+    check(dut, cfg, stream, events, seen, starts, expect_short=0,
+          decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+    assert seen.negated == []
+
+
+@cocotb.test()
+async def negated_abort_boundary(dut):
+    """The negated result comes in cycle m + 8: an abort in m + 7 removes it, one in m + 8 does not."""
+    rng = np.random.default_rng(seed() + 25)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=12, pattern=H1_PATTERN, match_min=8)
+    stream, events, starts = generate(rng, cfg, negated_frame(cfg))
+    spec = specified(cfg, stream)
+    for delay in (RESULT_AFTER_MATCH - 1, RESULT_AFTER_MATCH):
+        abort_cycle = spec.negated_cycle + delay
+        stream.abort = np.zeros(len(stream.valid), dtype=np.int64)
+        stream.abort[abort_cycle] = 1
+        dut._log.info("abort in cycle m + %d", delay)
+        seen = await bench.receive(cfg, stream, events)
+        check_negated(cfg, stream, seen, spec, until=abort_cycle)
+
+
+# back-to-back receives started in mid-frame
+
+def splice(parts):
+    """Join streams, each cut after a number of words, with a start on the last word of every cut part."""
+    streams, events, offsets = [], [], []
+    offset = 0
+    for stream, event, cut in parts:
+        length = len(stream.valid) if cut is None else cut + 1
+        streams.append((stream, length))
+        events.append((event, length))
+        offsets.append(offset)
+        offset += length
+    joined = Stream(*[np.concatenate([getattr(s, name)[:n] for s, n in streams])
+                      for name in ("valid", "hold", "framed", "seeded", "sym", "use_lag", "sym_start", "tap",
+                                   "y_i", "y_q")])
+    joined.start = np.zeros(offset, dtype=np.int64)
+    joined.abort = np.zeros(offset, dtype=np.int64)
+    merged = Events()
+    merged.acc_count = np.concatenate([e.acc_count[:n] for e, n in events])
+    merged.last_sym = np.concatenate([e.last_sym[:n] for e, n in events])
+    for (event, length), base in zip(events, offsets):
+        for cycle, record in event.records.items():
+            if cycle < length:
+                merged.records[cycle + base] = record
+        last = base == offsets[-1]
+        if event.first_path is not None and event.first_path[0] < length:
+            if last:
+                merged.first_path = (event.first_path[0] + base, *event.first_path[1:])
+            else:
+                merged.stale_first_path[event.first_path[0] + base] = event.first_path[1:]
+        if event.acc_done is not None and event.acc_done[0] < length:
+            if last:
+                merged.acc_done = (event.acc_done[0] + base, event.acc_done[1])
+                merged.acc_first = event.acc_first
+            else:
+                merged.stale_done.add(event.acc_done[0] + base)
+        if not last:
+            # the word of the start carries a prompt, a record, a count step, acc_done and a first path
+            cut = base + length - 1
+            joined.start[cut] = 1
+            merged.records[cut] = event.records[min(event.records)]
+            merged.acc_count[cut] = merged.acc_count[cut - 1] + 1
+            merged.stale_done.add(cut)
+            merged.stale_first_path[cut] = (11, -7)
+    return joined, merged, offsets
+
+
+def shifted(seen: Seen, base: int, end: int | None) -> Seen:
+    """The recorded events of one spliced receive, in its own cycles."""
+    inside = (lambda c: base <= c) if end is None else (lambda c: base <= c <= end)
+    decisions = [(c - base, s, v) for c, s, v in seen.decisions if inside(c)]
+    matches = [c - base for c in seen.matches if inside(c)]
+    results = [[r[0] - base] + r[1:] for r in seen.results if inside(r[0])]
+    negated = [c - base for c in seen.negated if inside(c)]
+    return Seen(decisions, matches[-1] if matches else None, results[-1] if results else None, negated,
+                matches, results)
+
+
+@cocotb.test()
+async def restart_mid_frame(dut):
+    """Starts without an abort while a prompt is 0, 1 and 2 cycles in flight, after a match, after the seeded
+    restart and in the pattern: each receive sees only its own stream."""
+    rng = np.random.default_rng(seed() + 26)
+    bench = await start_bench(dut)
+    cfg = config(8, peak_tap=29, pattern=(1, -1, 1, 1, -1, -1, 1, -1), match_min=8)
+    frames = [Frame(preamble=18, acc_first=3, acc_last=10, record_shift=tracked(cfg), seed_symbol=2),
+              Frame(preamble=30, acc_first=8, acc_last=20, record_shift=tracked(cfg), seed_symbol=6,
+                    rotation_unseeded=SEED_ROTATION),
+              Frame(preamble=10, acc_first=1, acc_last=4, record_shift=tracked(cfg), seed_symbol=1),
+              Frame(preamble=22, acc_first=6, acc_last=16, record_shift=tracked(cfg), seed_symbol=4,
+                    rotation_unseeded=SEED_ROTATION, rates=(PPM_40_RATE,), mu_values=(40, -300))]
+    generated = [generate(rng, cfg, frame) for frame in frames]
+    specs = [specified(cfg, stream) for stream, _, _ in generated]
+
+    # cut after the match, after the seeded restart and in the pattern, with a prompt 0, 1 and 2 cycles back
+    prompts = [prompt_cycles(cfg, stream) for stream, _, _ in generated]
+    cuts = [next(c for c in prompts[0] if c > specs[0].match_cycle),
+            next(c for c in prompts[1] if c > specs[1].restart_cycle + 100) + 1,
+            prompts[2][frames[2].preamble + 3] + 2]
+    parts = [(stream, events, cut) for (stream, events, _), cut in zip(generated, cuts + [None])]
+    stream, events, offsets = splice(parts)
+    seen = await bench.receive(cfg, stream, events)
+
+    for index, base in enumerate(offsets[:-1]):
+        end = base + cuts[index]
+        part = shifted(seen, base, end)
+        want = [(d.cycle, d.sym, d.value) for d in specs[index].decisions if d.cycle <= cuts[index]]
+        assert part.decisions == want, f"receive {index}: decisions differ"
+        flushed = [d for d in seen.decisions if end < d[0] <= end + DECISION_DELAY]
+        assert flushed == [], f"receive {index}: decisions {flushed} in the three cycles after the start"
+        match = specs[index].match_cycle
+        assert part.matches == ([match] if match is not None and match <= cuts[index] else [])
+        assert part.negated == []
+        stream_part, events_part, _ = generated[index]
+        want_result = expect(cfg, stream_part, events_part,
+                             (specs[index].decisions, specs[index].match_sym, match))
+        if want_result.cycle is not None and want_result.cycle <= cuts[index]:
+            assert [r[:4] for r in part.results] == [[want_result.cycle, int(want_result.cir_short),
+                                                      want_result.timestamp, want_result.marker_sym]]
+        else:
+            assert part.results == [], f"receive {index}: result {part.results}"
+
+    last_stream, last_events, last_starts = generated[-1]
+    check(dut, cfg, last_stream, last_events, shifted(seen, offsets[-1], None), last_starts, expect_short=0,
+          decisions=(specs[-1].decisions, specs[-1].match_sym, specs[-1].match_cycle))
