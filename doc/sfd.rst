@@ -117,7 +117,7 @@ W_j is the noiseless window of M − j preamble symbols decided +1 followed by p
 
 When the count and the negated count reach their thresholds on the same decision, the pattern wins and the receive goes on as a normal match. A negated match ends the search without a match. sfd_ctl_match does not pulse, no marker is set, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision that completed the negated match is on sfd_trk_decision. Decisions are still issued after it, and the reference still follows them, until control ends the receive. Control resolves a race of this result with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
 
-A restart on pattern symbol 0 with s(0) = −1 inverts the reference, so the pattern window is decided −s(m) throughout. Its negated count is M, and the receive ends as CIR short whenever T_neg ≤ M. A restart on a later pattern symbol m0 with s(m0) = −1 counts only windows that begin at m0 or later. These hold M − m0 pattern symbols decided −s(m) followed by the symbols after the pattern, and the receive ends as CIR short only when one of them reaches T_neg. A pattern of −1 symbols only has T_neg = M + 1, because its negation is the preamble itself, so a restart inside it is never caught. A receive that is not caught ends by the SFD timeout, unless the symbols after the pattern, decided against the inverted reference, match the pattern and give a wrong marker (+1 symbols after a pattern of −1 symbols do so). The pattern itself is still searched over windows that straddle the restart, so decisions from before the seed together with the inverted pattern symbols can also complete a match with a wrong marker. s = [−1, −1, +1, −1, +1, +1, −1, +1] with match_min = 7 can do so four symbols after a restart on its symbol 0, which match_min = 8 avoids. A pattern of −1 and 0 symbols with at least one of each has every c_j below M, so T_neg ≤ M when match_min ≤ M (s = [−1, −1, −1, −1, −1, −1, −1, 0] with match_min = 6 gives T_neg = 8), and a restart on its symbol 0 ends as CIR short. A restart on a 0 pattern symbol builds the reference from a prompt of noise, so the decisions that follow are random, and the receive can end normally with a wrong marker, as CIR short or by the SFD timeout. The same thresholds hold in noise. The preamble must hold the acquisition, the seed and the accumulation, and the pattern and match_min must be chosen so that no window of the preamble, or of the preamble followed by the first pattern symbols, reaches either threshold.
+A restart on pattern symbol 0 with s(0) = −1 inverts the reference, so the pattern window is decided −s(m) throughout. Its negated count is M, and the receive ends as CIR short whenever T_neg ≤ M and no earlier window has matched the pattern. A restart on a later pattern symbol m0 with s(m0) = −1 counts only windows that begin at m0 or later. These hold M − m0 pattern symbols decided −s(m) followed by the symbols after the pattern, and the receive ends as CIR short only when one of them reaches T_neg. A pattern of −1 symbols only has T_neg = M + 1, because its negation is the preamble itself, so a restart inside it is never caught. A receive that is not caught ends by the SFD timeout, unless the symbols after the pattern, decided against the inverted reference, match the pattern and give a wrong marker (+1 symbols after a pattern of −1 symbols do so). The pattern itself is still searched over windows that straddle the restart, so decisions from before the seed together with the inverted pattern symbols can also complete a match with a wrong marker. s = [−1, −1, +1, −1, +1, +1, −1, +1] with match_min = 7 can do so four symbols after a restart on its symbol 0, which match_min = 8 avoids. A pattern of −1 and 0 symbols with at least one of each has every c_j below M, so T_neg ≤ M when match_min ≤ M (s = [−1, −1, −1, −1, −1, −1, −1, 0] with match_min = 6 gives T_neg = 8), and a restart on its symbol 0 ends as CIR short. A restart on a 0 pattern symbol builds the reference from a prompt of noise, so the decisions that follow are random, and the receive can end normally with a wrong marker, as CIR short or by the SFD timeout. The same thresholds hold in noise. The preamble must hold the acquisition, the seed and the accumulation, and the pattern and match_min must be chosen so that no window of the preamble, or of the preamble followed by the first pattern symbols, reaches either threshold.
 
 Timestamp
 ---------
