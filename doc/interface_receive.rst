@@ -62,7 +62,7 @@ CIR short
 
 The accumulated symbols must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last accumulated symbol is at or after the first pattern symbol (marker symbol − M). The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the two seed symbols and the accumulation.
 
-CIR_SHORT is also raised when the negated start-of-frame pattern is found before the pattern itself. This happens when the loops are seeded on a −1 pattern symbol, which inverts the reference of the decisions. The negated pattern counts only over windows of M decisions made since the seed or since the last gain step, and its threshold is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern, so a clean frame never reaches it. When both patterns reach their thresholds on the same symbol the pattern wins. The exact rule and its limits are given in the start-of-frame section. A seed on pattern symbol 0 when it is −1 ends as CIR_SHORT, unless every pattern symbol is −1 or a window that straddles the seed matches the pattern first. With SFD_MATCH = M such a window needs the first pattern symbols, negated, to equal the last ones. A seed on a later pattern symbol can end by SFD_TIMEOUT instead, or by a match with a wrong marker, and a seed on a 0 pattern symbol leaves the outcome open. Firmware must therefore choose the preamble length, RX_ACC and the timeouts so that the seed and the accumulation end in the preamble.
+CIR_SHORT is also raised when the negated start-of-frame pattern is found before the pattern itself. This happens when the loops are seeded on a −1 pattern symbol, which inverts the reference of the decisions. The negated pattern counts only over windows of M decisions made after the seed and after the last gain step, and its threshold is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern, so a clean frame never reaches it. When both patterns reach their thresholds on the same symbol the pattern wins. The exact rule and its limits are given in the start-of-frame section. A seed on pattern symbol 0 when it is −1 ends as CIR_SHORT, unless every pattern symbol is −1 or a window that straddles the seed matches the pattern first. With SFD_MATCH = M such a window needs the first pattern symbols, negated, to equal the last ones. A seed on a later pattern symbol can end by SFD_TIMEOUT instead, or by a match with a wrong marker, and a seed on a 0 pattern symbol leaves the outcome open. Firmware must therefore choose the preamble length, RX_ACC and the timeouts so that the seed and the accumulation end in the preamble.
 
 The result of a negated match reaches control in cycle m + 8, where m is the cycle of the decision that completed it, while the SFD timeout is still running. An SFD timeout raised in cycle m + 7 or earlier ends the receive as SFD_TIMEOUT and the later result is ignored. One raised in cycle m + 8 loses against the result, and the receive ends as CIR_SHORT. Exactly one of the two STATUS bits is set.
 

@@ -102,7 +102,7 @@ Pattern match
 
 Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
 
-The negated count over the same window is the number of m for which the decision equals −s(m), so a 0 decision agrees with a 0 pattern symbol in both counts. It is taken only over a window whose first decision, that of symbol k − M + 1, was made at or after the last restart of the reference. The reference restarts at start, at the seeded restart and at the clear of a held cycle. The seeded restart counts its own decision as the first of the new reference, while a held cycle clears the reference after the decision of its own prompt, so the count starts with the next decision. Decisions made before a restart come from a reference that may turn from symbol to symbol, and they never count towards the negated pattern. The negated pattern is found at the first such k whose negated count is at least T_neg.
+The negated count over the same window is the number of m for which the decision equals −s(m), so a 0 decision agrees with a 0 pattern symbol in both counts. It is taken only over a window whose first decision, that of symbol k − M + 1, was made at or after the seeded restart and after the last clear of a held cycle. The seeded restart counts its own decision as the first of the window, while a held cycle clears the reference after the decision of its own prompt, so the count starts again with the next decision. Decisions made before the seed come from prompts that may turn from symbol to symbol, so they never count towards the negated pattern. A receive without a seeded restart before the match never finds the negated pattern. The negated pattern is found at the first such k whose negated count is at least T_neg.
 
 T_neg is formed from the pattern and match_min at start:
 
@@ -253,4 +253,4 @@ rst_n clears every control flop, the record store and every valid flag. The refe
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that a negated match comes only after M decisions since the last restart of the reference and with T_neg formed, that no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that a negated match comes only after M decisions since the seeded restart and the last held clear, and with T_neg formed, that no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.

@@ -135,6 +135,7 @@ module itc_sfd
   logic                              count_last;
   logic          [      MATCH_W-1:0] negated_threshold;
   logic                              negated_armed;
+  logic                              fill_open;
   logic          [      MATCH_W-1:0] fill;
   logic                              fill_full;
   logic          [      MATCH_W-1:0] negated_next;
@@ -565,18 +566,23 @@ module itc_sfd
     end
   end
 
-  // decisions since the last reference restart, the restart decision included
+  // decisions since the seeded restart or the last held clear after it, the restart decision included
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill <= '0;
+      fill_open <= 1'b0;
+      fill      <= '0;
     end else if (rx_start || rx_abort) begin
-      fill <= '0;
+      fill_open <= 1'b0;
+      fill      <= '0;
     end else if (running) begin
+      if (prompt_s2 && ref_restart) begin
+        fill_open <= 1'b1;
+      end
       if (clear_s2) begin
         fill <= '0;
       end else if (prompt_s2 && ref_restart) begin
         fill <= MATCH_W'(1);
-      end else if (prompt_s2 && fill != FILL_FULL) begin
+      end else if (prompt_s2 && fill_open && fill != FILL_FULL) begin
         fill <= fill + 1'b1;
       end
     end

@@ -49,6 +49,7 @@ module itc_sfd_chk
   logic [7:0] negated_age;
   logic [2:0] flush_age;
   logic restart_out;
+  logic fresh_open;
   logic clear_out;
   logic [4:0] fresh;
 
@@ -106,24 +107,29 @@ module itc_sfd_chk
     end
   end
 
-  // decisions issued since the last reference restart, counted at the output
+  // decisions issued since the seeded restart or a later held clear, counted at the output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_out <= 1'b0;
       clear_out   <= 1'b0;
+      fresh_open  <= 1'b0;
       fresh       <= '0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
       restart_out <= 1'b0;
       clear_out   <= 1'b0;
+      fresh_open  <= 1'b0;
       fresh       <= '0;
     end else begin
       restart_out <= prompt_s2 && ref_restart;
       clear_out   <= clear_s2;
+      if (restart_out) begin
+        fresh_open <= 1'b1;
+      end
       if (clear_out) begin
         fresh <= '0;
       end else if (restart_out) begin
         fresh <= 5'd1;
-      end else if (sfd_trk_decision.valid && fresh != 5'd16) begin
+      end else if (fresh_open && sfd_trk_decision.valid && fresh != 5'd16) begin
         fresh <= fresh + 1'b1;
       end
     end
@@ -160,7 +166,8 @@ module itc_sfd_chk
   a_match_not_negated :
   assert property (sfd_ctl_match |-> !negated && !negated_pulse);
   a_negated_window :
-  assert property (negated_pulse |-> !restart_out && fresh + 5'd1 >= ctl_rx_cfg.sfd.len);
+  assert property (negated_pulse |-> fresh_open && !restart_out
+                   && fresh + 5'd1 >= ctl_rx_cfg.sfd.len);
   a_negated_armed :
   assert property (prompt_s2 && running && !ref_restart && fill_full |-> negated_armed);
   a_negated_result :

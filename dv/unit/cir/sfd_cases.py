@@ -429,12 +429,16 @@ def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart
                 s_i += value * y_i
                 s_q += value * y_q
             decisions.append(Decision(sym, value, c + DECISION_DELAY, y_i, y_q))
-            fresh = 1 if restart_now else fresh + 1
+            if restart_now:
+                fresh = 1
+            elif restarted:
+                fresh += 1
             if match_sym is None and negated_cycle is None:
                 history.append(value)
                 if len(history) >= length:
                     window = history[-length:]
                     found = sum(window[m] == pattern[m] for m in range(length)) >= cfg.match_min
+                    # only windows from the seeded restart on, and after the last held clear
                     counted = fresh >= length or not since_restart
                     negated = counted and sum(window[m] == -pattern[m] for m in range(length)) >= t_neg
                     if found:
@@ -817,7 +821,7 @@ def check_negated(cfg: RxConfig, stream: Stream, seen: Seen, spec: Specified, un
     assert result[2:] == [0] * (len(result) - 2), f"timestamp, marker and centre not 0: {result[2:]}"
 
 
-H1_PATTERN = (-1, 1, 1, -1, 1, -1, -1, 1)
+H1_PATTERN = (-1, 1, 1, -1, 1, -1, -1, -1)  # no head, negated, equals a tail
 
 
 def negated_frame(cfg: RxConfig, preamble: int = 24) -> Frame:
@@ -884,28 +888,35 @@ async def negated_tie(dut):
     assert seen.negated == []
 
 
+# (carrier turn per symbol ahead of the seed, seed symbol, symbol whose decision the unrestricted count fires on)
+BEFORE_SEED = ((np.pi / 2, 8, 8), (np.pi / 2, 10, 8), (1.9, 9, 11))
+
+
 @cocotb.test()
 async def negated_before_restart(dut):
-    """Windows that start ahead of the seeded restart never count towards the negated pattern."""
+    """Windows that start ahead of the seeded restart never count towards the negated pattern: a window that
+    ends on the restart, one wholly before it and one that ends after it."""
     rng = np.random.default_rng(seed() + 23)
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=40, pattern=(0, 1, 0, -1, 1, 0, 0, -1), match_min=6)
     assert negated_threshold(cfg.pattern, cfg.match_min) == 6
-
-    # a quarter turn per symbol ahead of the seed decides +1, 0, -1, 0 and so on
-    frame = Frame(preamble=64, seed_symbol=8, rotation_unseeded=np.pi / 2, rotation=0.0, phase=0.3,
-                  acc_first=10, acc_last=41, record_shift=tracked(cfg), noise=60)
-    stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream)
-    values = [d.value for d in spec.decisions[:9]]
-    assert values == [1, 0, -1, 0, 1, 0, -1, 0, 1], f"pre-seed decisions {values}"
-    unrestricted = specified(cfg, stream, since_restart=False)
-    assert unrestricted.negated_cycle == spec.decisions[8].cycle, "the case does not test the window rule"
-    assert spec.negated_cycle is None and spec.match_sym == frame.preamble + cfg.sfd_len - 1
-    seen = await bench.receive(cfg, stream, events)
-    check(dut, cfg, stream, events, seen, starts, expect_short=0,
-          decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
-    assert seen.negated == []
+    for rotation, seed_symbol, fires in BEFORE_SEED:
+        frame = Frame(preamble=64, seed_symbol=seed_symbol, rotation_unseeded=rotation, rotation=0.0, phase=0.3,
+                      acc_first=seed_symbol + 2, acc_last=seed_symbol + 33, record_shift=tracked(cfg), noise=60)
+        stream, events, starts = generate(rng, cfg, frame)
+        spec = specified(cfg, stream)
+        if rotation == np.pi / 2:
+            # a quarter turn per symbol decides +1, 0, -1, 0 and so on
+            values = [d.value for d in spec.decisions[:8]]
+            assert values == [1, 0, -1, 0, 1, 0, -1, 0], f"pre-seed decisions {values}"
+        unrestricted = specified(cfg, stream, since_restart=False)
+        assert unrestricted.negated_cycle == spec.decisions[fires].cycle, "the case does not test the window rule"
+        assert spec.negated_cycle is None and spec.match_sym == frame.preamble + cfg.sfd_len - 1
+        dut._log.info("seed on symbol %d, unrestricted count fires on symbol %d", seed_symbol, fires)
+        seen = await bench.receive(cfg, stream, events)
+        check(dut, cfg, stream, events, seen, starts, expect_short=0,
+              decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+        assert seen.negated == []
 
 
 @cocotb.test()
