@@ -138,6 +138,7 @@ module itc_sfd
   logic                              fill_open;
   logic          [      MATCH_W-1:0] fill;
   logic                              fill_full;
+  logic          [      HISTORY-2:0] negated_hits;
   logic          [      MATCH_W-1:0] negated_next;
   logic          [      MATCH_W-1:0] negated_old;
   logic                              negated_now;
@@ -552,13 +553,13 @@ module itc_sfd
 
   // negated agreement of the older M - 1 decisions
   always_comb begin
-    negated_next = '0;
+    negated_hits = '0;
     for (int i = 0; i < HISTORY - 1; i++) begin
-      if (window_mask[i+1] && history[i] == negated_expect[i+1]) begin
-        negated_next = negated_next + 1'b1;
-      end
+      negated_hits[i] = window_mask[i+1] && history[i] == negated_expect[i+1];
     end
   end
+
+  assign negated_next = MATCH_W'($countones(negated_hits));
 
   always_ff @(posedge clk) begin
     if (running) begin
