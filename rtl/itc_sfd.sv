@@ -488,7 +488,7 @@ module itc_sfd
     end
   end
 
-  // negated threshold: one noiseless window of preamble and pattern head per cycle after start
+  // negated threshold, one noiseless window of preamble and pattern head per cycle after start
   always_comb begin
     for (int i = 0; i < SFD_LEN_MAX; i++) begin
       probe_hits[i] = window_mask[i] && probe[i] == negated_expect[i];
