@@ -120,7 +120,7 @@ pnr-report:
 	@for unit in $(PNR_UNITS); do \
 	  test -f $(BUILD)/pnr/$$unit/results/asap7/$$unit/base/6_final.odb || { echo "pnr-report: $$unit has no layout"; exit 1; }; \
 	  $(MAKE) -s -C $(BUILD)/pnr/$$unit -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    DESIGN_NAME=$$unit WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$$unit RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl \
+	    DESIGN_NAME=$$unit WORK_HOME=$(abspath $(BUILD))/pnr/$$unit RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl \
 	    RUN_LOG_NAME_STEM=6_corners run >/dev/null \
 	    || { echo "pnr-report: $$unit: see logs/asap7/$$unit/base/6_corners.log"; exit 1; }; \
 	done
@@ -129,5 +129,5 @@ pnr-report:
 gate:
 	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make pnr UNIT=itc_tx first"; exit 1; }
 	$(PYTHON) dv/gate/gate_reset.py $(GATE_NETLIST) itc_tx $(BUILD)/gate/itc_tx
-	ITC_GATE_NETLIST=$(abspath $(GATE_NETLIST)) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(CURDIR)/$(BUILD)/gate} \
+	ITC_GATE_NETLIST=$(abspath $(GATE_NETLIST)) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))/gate} \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/test_tx_gate.py
