@@ -59,8 +59,8 @@ def unit_row(work_home: Path, unit: str) -> tuple[list[str], bool]:
     slacks = [figures[f"{corner} {check}"] for corner in CORNERS for check in CHECKS]
     met = figures["unrouted"] == 0 and drc == 0 and min(slacks) >= 0
     routed = figures["nets"] - figures["unrouted"]
-    row = [unit, f"{routed} of {figures['nets']}", str(drc)] + [f"{slack:+.0f}" for slack in slacks]
-    row += [f"{cells:,}", f"{area:,.0f}", "met" if met else "not met"]
+    row = [unit, f"{routed:,} of {figures['nets']:,}", str(drc)] + [f"{slack:+,.0f}" for slack in slacks]
+    row += [f"{cells:,}", f"{area:,.0f}", "met" if met else "not met", f"make pnr UNIT={unit}"]
     return row, met
 
 
@@ -70,7 +70,7 @@ def main(arguments: list[str]) -> int:
         return 2
     root = Path(arguments[0])
     header = ["Unit", "Routed nets", "DRC", "WC setup (ps)", "WC hold (ps)", "BC setup (ps)",
-              "BC hold (ps)", "Cells", "Area (µm²)", "Result"]
+              "BC hold (ps)", "Cells", "Area (µm²)", "Result", "Target"]
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
     status = 0
