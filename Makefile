@@ -113,7 +113,7 @@ clean:
 PNR_UNITS ?= $(UNIT)
 GATE_NETLIST ?= $(BUILD)/pnr/itc_tx/results/asap7/itc_tx/base/6_final.v
 
-.PHONY: pnr-report gate
+.PHONY: pnr-report gate gate-reset
 
 pnr-report:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr-report: FLOW_HOME is not set"; exit 1; }
@@ -131,3 +131,7 @@ gate:
 	$(PYTHON) dv/gate/gate_reset.py $(GATE_NETLIST) itc_tx $(BUILD)/gate/itc_tx
 	ITC_GATE_NETLIST=$(abspath $(GATE_NETLIST)) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))/gate} \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/test_tx_gate.py
+
+gate-reset:
+	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "gate-reset: run make pnr UNIT=$(UNIT) first"; exit 1; }
+	$(PYTHON) dv/gate/gate_reset.py $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(UNIT) $(BUILD)/gate/$(UNIT)

@@ -10,13 +10,17 @@ import sys
 from pathlib import Path
 
 CELL_DIR = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog"
+RAM_MODELS = Path(__file__).resolve().parent / "asap7_ram_models.v"
+MODELLED_MACROS = {"fakeram7_128x64", "fakeregfile_128x64"}
 PERIOD_NS = 3.0
 RESET_CYCLES = 4
 IDLE_CYCLES = 16
 
-# data bits that may stay unknown after reset, each read only under a control bit that is checked
-DATA_BITS = {
-    "itc_tx": {"tx_ctl_buf": (6, 0)},
+# outputs whose control bits are only the top few (a valid or request bit and its flags), and whose
+# lower fields are data read only under them, so they may stay unknown after reset
+CONTROL_TOP_BITS = {
+    "itc_tx": {"tx_ctl_buf": 1},
+    "itc_led": {"led_acq_phase": 1, "led_ctl_result": 2},
 }
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\\?\S+?)\s*;", re.MULTILINE)
@@ -39,9 +43,9 @@ def module_ports(netlist: Path, unit: str) -> list[tuple[str, int, str]]:
 
 def control_mask(unit: str, name: str, width: int) -> str:
     mask = (1 << width) - 1
-    if name in DATA_BITS.get(unit, {}):
-        msb, lsb = DATA_BITS[unit][name]
-        mask &= ~(((1 << (msb - lsb + 1)) - 1) << lsb)
+    if name in CONTROL_TOP_BITS.get(unit, {}):
+        data_bits = width - CONTROL_TOP_BITS[unit][name]
+        mask &= ~((1 << data_bits) - 1)
     return f"{width}'h{mask:x}"
 
 
@@ -92,13 +96,13 @@ def main() -> int:
     bench.write_text(testbench(options.unit, module_ports(options.netlist, options.unit)))
 
     cells = sorted((CELL_DIR / "stdcell").glob("*RVT*.v")) + [CELL_DIR / "stdcell" / "empty.v"]
-    # the platform has no usable model of the RAM macros, so a netlist with one cannot run here
-    macros = sorted(set(re.findall(r"^\s*(fake\w+)\s", options.netlist.read_text(), re.MULTILINE)))
-    if macros:
-        sys.exit(f"gate_reset: no simulation model of {', '.join(macros)}")
+    macros = set(re.findall(r"^\s*(fake\w+)\s", options.netlist.read_text(), re.MULTILINE))
+    unknown_macros = sorted(macros - MODELLED_MACROS)
+    if unknown_macros:
+        sys.exit(f"gate_reset: no simulation model of {', '.join(unknown_macros)}")
     binary = options.build / "gate_reset.vvp"
     compile_run = subprocess.run(["iverilog", "-g2012", "-o", str(binary), "-s", "gate_reset_tb", str(bench),
-                                  str(options.netlist)] + [str(path) for path in cells],
+                                  str(options.netlist)] + [str(path) for path in cells + [RAM_MODELS]],
                                  capture_output=True, text=True)
     if compile_run.returncode != 0:
         print(compile_run.stdout + compile_run.stderr, end="")
