@@ -101,7 +101,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_led | 8,611 | +1,084 ps |
 | itc_tx | 6,838 | +656 ps (after layout) |
 
-Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group, reset recovery and removal included, with the parasitics extracted from the routed layout and the clock propagated. The input delays are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. Cells count every standard cell in the layout, tap cells and inserted buffers included, and the area includes the RAM macros.
+Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group, reset recovery and removal included, with the parasitics extracted from the routed layout and the clock propagated. The input delays are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. Cells count every standard cell in the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros.
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
