@@ -113,7 +113,7 @@ clean:
 PNR_UNITS ?= $(UNIT)
 GATE_NETLIST ?= $(BUILD)/pnr/itc_tx/results/asap7/itc_tx/base/6_final.v
 
-.PHONY: pnr-report gate gate-reset
+.PHONY: pnr-report gate gate-reset gate-top
 
 pnr-report:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr-report: FLOW_HOME is not set"; exit 1; }
@@ -135,3 +135,13 @@ gate:
 gate-reset:
 	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "gate-reset: run make pnr UNIT=$(UNIT) first"; exit 1; }
 	$(PYTHON) dv/gate/gate_reset.py $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(UNIT) $(BUILD)/gate/$(UNIT)
+
+# one top-level test with one unit replaced by its routed netlist
+GATE_TEST ?= dv/tests/test_listen.py
+GATE_CASE ?= target_one_decision_time
+
+gate-top:
+	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "gate-top: run make pnr UNIT=$(UNIT) first"; exit 1; }
+	$(PYTHON) dv/gate/swap_unit.py $(UNIT) $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(BUILD)/gate/rtl_$(UNIT)
+	ITC_RTL_DIR=$(abspath $(BUILD))/gate/rtl_$(UNIT) ITC_BUILD_ROOT=$(abspath $(BUILD))/gate/top_$(UNIT) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider $(GATE_TEST) -k $(GATE_CASE)
