@@ -103,6 +103,7 @@ class AcqStream:
     sym: np.ndarray
     sym_start: np.ndarray
     use_lag: np.ndarray
+    skip: np.ndarray | None = None
 
     @property
     def cycles(self) -> int:
@@ -231,13 +232,15 @@ class ItcAcq:
 
         sym_start = trk.sym_start & valid[:, None]
         use_lag = trk.use_lag & valid[:, None]
-        tap, sym = self._numbering(valid, sym_start, use_lag, 8 * length)
+        skip = np.zeros((cycles, LANES), dtype=bool) if trk.skip is None else trk.skip & valid[:, None]
+        tap, sym = self._numbering(valid, sym_start, use_lag, 8 * length, skip)
         energy = y_i ** 2 + y_q ** 2
         return AcqStream(offset, valid, hold, framed, seeded, tag, y_i, y_q, energy,
-                         np.zeros((cycles, LANES), dtype=np.int64), tap, sym, sym_start, use_lag)
+                         np.zeros((cycles, LANES), dtype=np.int64), tap, sym, sym_start, use_lag, skip)
 
     @staticmethod
-    def _numbering(valid: np.ndarray, sym_start: np.ndarray, use_lag: np.ndarray, period: int):
+    def _numbering(valid: np.ndarray, sym_start: np.ndarray, use_lag: np.ndarray, period: int,
+                   skip: np.ndarray | None = None):
         cycles = valid.size
         tap = np.zeros((cycles, LANES), dtype=np.int64)
         sym = np.full((cycles, LANES), SYM_NONE, dtype=np.int64)
@@ -253,9 +256,14 @@ class ItcAcq:
             index = np.searchsorted(starts, samples, side="right") - 1
             after = index >= 0
 
-            # from the first sym_start on, only a lane with use_lag steps the tap
+            # from the first sym_start on, a lane with use_lag steps the next tap and a skip lane its own
             stepped = np.concatenate([[0], np.cumsum(use_lag.reshape(-1), dtype=np.int64)])
-            flat_tap[after] = (stepped[samples[after]] - stepped[starts[index[after]]]) % period
+            first = starts[index[after]]
+            taps = stepped[samples[after]] - stepped[first]
+            if skip is not None:
+                skipped = np.concatenate([[0], np.cumsum(skip.reshape(-1), dtype=np.int64)])
+                taps += skipped[samples[after] + 1] - skipped[first]
+            flat_tap[after] = taps % period
             flat_sym[after] = index[after] & SYM_MASK
         tap = flat_tap.reshape(cycles, LANES)
         sym = flat_sym.reshape(cycles, LANES)

@@ -461,7 +461,11 @@ class ReceiveChain:
             return ReceiveOutcome(start, None, [], None, None, None, None, detect_cycle, match_cycle,
                                   rxin.gain_events, units)
         end = min(when for when, _ in candidates)
-        events = sorted({name for when, name in candidates if when == end})
+        events = {name for when, name in candidates if when == end}
+        if sfd is not None and sfd.negated_cycle is not None and "SFD_TIMEOUT" in events:
+            # a timeout in the cycle of the negated result wins, so exactly one of them is raised
+            events.discard("CIR_SHORT")
+        events = sorted(events)
         events.append("OP_END")
         group = None
         cir_i = cir_q = None

@@ -14,6 +14,7 @@ REF_SHIFT = 6
 DECISION_DELAY = 3
 MATCH_DELAY = 0
 RESULT_DELAY = 3
+NEGATED_DELAY = 8
 RECORD_DELAY = 4
 REFERENCE_DELAY = 5
 SYM_MASK = (1 << 16) - 1
@@ -28,6 +29,17 @@ def pattern_symbols(pos: int, neg: int, length: int) -> list[int]:
         minus = (neg >> m) & 1
         symbols.append(1 if plus and not minus else -1 if minus and not plus else 0)
     return symbols
+
+
+def negated_threshold(pattern, minimum: int) -> int:
+    """T_neg: one above the negated count of any noiseless window of preamble symbols running into the
+    pattern, and at least match_min. Above M it is never reached."""
+    length = len(pattern)
+    worst = 0
+    for j in range(length + 1):
+        window = [1] * (length - j) + list(pattern[:j])
+        worst = max(worst, sum(1 for m in range(length) if window[m] == -pattern[m]))
+    return max(int(minimum), worst + 1)
 
 
 @dataclass
@@ -58,6 +70,8 @@ class SfdResult:
     after_match: list[Decision] = field(default_factory=list)
     centre: Centre = field(default_factory=Centre)
     reference: int | None = None
+    negated_sym: int | None = None
+    negated_cycle: int | None = None
 
 
 class Decider:
@@ -66,12 +80,17 @@ class Decider:
     def __init__(self, cfg):
         self.pattern = pattern_symbols(cfg.sfd_pos, cfg.sfd_neg, int(cfg.sfd_len))
         self.minimum = int(cfg.match_min)
+        self.negated_minimum = negated_threshold(self.pattern, self.minimum)
         self.s_i = self.s_q = 0
         self.n = 0
         self.history: list[int] = []
         self.decisions: list[Decision] = []
         self.match_sym: int | None = None
         self.match_cycle: int | None = None
+        self.negated_sym: int | None = None
+        self.negated_cycle: int | None = None
+        # history index of the first decision after the last reference restart
+        self.restart: int | None = None
         self.seed_seen = False
 
     def prompt(self, y_i: int, y_q: int, held: bool, sym: int, cycle: int, seeded: bool = False) -> Decision:
@@ -99,14 +118,20 @@ class Decider:
                 self.s_q += value * y_q - (self.s_q >> REF_SHIFT)
         decision = Decision(sym, value, cycle, y_i, y_q)
         self.decisions.append(decision)
-        if self.match_sym is None:
+        if self.match_sym is None and self.negated_sym is None:
             length = len(self.pattern)
             self.history.append(value)
             window = self.history[-length:]
             if len(window) == length:
                 count = sum(1 for m in range(length) if window[m] == self.pattern[m])
+                negated = sum(1 for m in range(length) if window[m] == -self.pattern[m])
+
+                # windows reaching back before the last restart were decided against another reference
+                fresh = self.restart is not None and len(self.history) - length >= self.restart
                 if count >= self.minimum:
                     self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
+                elif fresh and negated >= self.negated_minimum:
+                    self.negated_sym, self.negated_cycle = sym, cycle
         return decision
 
     def held(self) -> None:
@@ -114,6 +139,7 @@ class Decider:
         if self.match_sym is None:
             self.s_i = self.s_q = 0
             self.n = 0
+            self.restart = len(self.history)
 
 
 def prompt_lanes(cfg, acq) -> np.ndarray:
@@ -171,6 +197,7 @@ class ItcSfd:
 
     def reset(self) -> None:
         self.result: SfdResult | None = None
+        self.negated: tuple[int | None, int | None] = (None, None)
 
     def decide(self, cfg, acq) -> tuple[list[Decision], int | None, int | None]:
         """Decisions of every prompt lane and the match: (decisions, match symbol k, match cycle).
@@ -189,6 +216,7 @@ class ItcSfd:
                                int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY, bool(acq.seeded[row]))
             if held[row]:
                 decider.held()
+        self.negated = (decider.negated_sym, decider.negated_cycle)
         return decider.decisions, decider.match_sym, decider.match_cycle
 
     @staticmethod
@@ -223,7 +251,17 @@ class ItcSfd:
         if decisions is None:
             decisions, match_sym, match_cycle = self.decide(cfg, acq)
         else:
-            decisions, match_sym, match_cycle = decisions
+            given = decisions
+            decisions, match_sym, match_cycle = given[:3]
+            self.negated = given[3] if len(given) > 3 else (None, None)
+        negated_sym, negated_cycle = self.negated
+        if match_sym is None and negated_cycle is not None:
+            # the negated pattern ends the search with a short CIR and no marker
+            matched = next(index for index, decision in enumerate(decisions) if decision.cycle == negated_cycle) + 1
+            self.result = SfdResult(negated_cycle + NEGATED_DELAY, None, True, 0, None, None,
+                                    list(decisions[:matched]), list(decisions[matched:]),
+                                    negated_sym=negated_sym, negated_cycle=negated_cycle)
+            return self.result
         if match_sym is None:
             self.result = SfdResult(None, None, False, 0, None, None, list(decisions))
             return self.result

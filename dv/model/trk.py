@@ -59,6 +59,7 @@ class TrkStream:
     sym_start: np.ndarray
     use_lag: np.ndarray
     theta: np.ndarray | None = None
+    skip: np.ndarray | None = None
 
     @property
     def cycles(self) -> int:
@@ -104,6 +105,8 @@ class Framing:
     records: list[SymbolRecord] = field(default_factory=list)
     starts_list: list[int] = field(default_factory=list)
     slips: list[tuple[int, int]] = field(default_factory=list)
+    skips: list[int] = field(default_factory=list)
+    dropped: list[int] = field(default_factory=list)
     updates: list[LoopUpdate] = field(default_factory=list)
     decisions: list = field(default_factory=list)
     match: tuple[int | None, int | None] = (None, None)
@@ -206,6 +209,7 @@ class ItcTrk:
             seeded=np.zeros(cycles, dtype=bool),
             sym_start=np.zeros((cycles, LANES), dtype=bool),
             use_lag=np.ones((cycles, LANES), dtype=bool),
+            skip=np.zeros((cycles, LANES), dtype=bool),
         )
 
     def output_cycle(self, start: int, r: int) -> int:
@@ -221,7 +225,11 @@ class ItcTrk:
         delta = (((base - tag_ready) & TIME_MASK) >> 6) & ((1 << DELTA_BITS) - 1)
         if delta >> (DELTA_BITS - 1):
             delta -= 1 << DELTA_BITS
-        offset = (delta - FRAME_LEAD_SAMPLES) % period
+        if int(cfg.peak_tap):
+            offset = (delta - FRAME_LEAD_SAMPLES) % period
+        else:
+            # p = 0 keeps the lead sample of symbol 0 inside the framing
+            offset = (delta - FRAME_LEAD_SAMPLES - 1) % period + 1
         return LANES * (ready_r + FRAME_START_CYCLES) + offset
 
     def frame(self, cfg, stream: TrkStream, rxin, start: int, detect_cycle: int, peak_time: int) -> Framing:
@@ -345,6 +353,7 @@ class Tracker:
         self.row_rate = np.zeros(self.cycles, dtype=np.int64)
         self.sym_start = np.zeros(self.samples, dtype=bool)
         self.use_lag = np.ones(self.samples, dtype=bool)
+        self.skip = np.zeros(self.samples, dtype=bool)
         self.done = 0
         self.filtered = 0
         self.line = 0
@@ -358,9 +367,11 @@ class Tracker:
         # framing
         first = unit.first_start(cfg, unit.stream(rxin), start, detect_cycle, peak_time)
         self.framing = Framing(detect_cycle, int(peak_time), first, self.period)
-        self.starts = [first]
+        # with p = 0 a symbol's start is only known after its own lead sample
+        self.starts = [first] if self.peak_tap else []
         self.dropped: dict[int, int] = {}
-        self.update_sample = first + self.peak_tap
+        self.skipped: dict[int, int] = {}
+        self.lead_sample = first + self.peak_tap - 1
         self.framed_row = first // LANES
 
         # loops
@@ -421,12 +432,12 @@ class Tracker:
                 self.rate_switch = None
             if n % LANES == 0:
                 self.row_rate[n // LANES] = self.rate
-            if n == self.update_sample:
-                self._update_sample(n)
+            if n == self.lead_sample:
+                self._lead(n)
                 continue
             stop = target
-            if self.update_sample >= n:
-                stop = min(stop, self.update_sample)
+            if self.lead_sample >= n:
+                stop = min(stop, self.lead_sample)
             if self.rate_switch is not None:
                 stop = min(stop, LANES * self.rate_switch[0])
             count = stop - n
@@ -451,7 +462,7 @@ class Tracker:
         self.out_q[self.filtered:end] = both[1]
         self.filtered = end
 
-    def _update_sample(self, n: int) -> None:
+    def _lead(self, n: int) -> None:
         step = 0
         taken = None
         while self.pending and self.pending[0].cycle <= self.input_cycle(n):
@@ -459,30 +470,44 @@ class Tracker:
             step = max(-STEP_LIMIT, min(STEP_LIMIT, step + taken.step))
         value = self.line + step
         slip = -1 if value >= SLIP_LATE else 1 if value < SLIP_EARLY else 0
-        self.update_values.append((n, value, self.rate))
+        symbol = len(self.update_values)
         self.last_update = n
-        self.theta[n] = value + slip * THETA_ONE
-        self.line = int(self.theta[n]) - self.rate
+        self.theta[n] = value + (THETA_ONE if slip == 1 else 0)
+        self.line = value + slip * THETA_ONE - self.rate
         self.done = n + 1
+
+        # mu is taken at the update sample, one after the lead, without the slip
+        record_mu = value - self.rate
+        if slip == 1 and not self.peak_tap:
+            record_mu += THETA_ONE
+        self.update_values.append((n + 1, record_mu, self.rate))
         if slip:
             self.framing.slips.append((n, slip))
         if slip == -1:
-            self.use_lag[n] = False
-            self.dropped[len(self.starts) - 1] = n
+            self.use_lag[n + 1] = False
+            self.dropped[symbol] = n + 1
+            self.framing.dropped.append(n + 1)
+        if slip == 1 and self.peak_tap:
+            self.skip[n] = True
+            self.skipped[symbol] = n
+            self.framing.skips.append(n)
         if taken is not None:
             self.rate_switch = (n // LANES + 1, taken.rate)
-        next_start = self.starts[-1] + self.period - slip
-        self.starts.append(next_start)
-        self.update_sample = n + self.period - slip
+        if self.peak_tap:
+            self.starts.append(self.starts[-1] + self.period - slip)
+        else:
+            # an early slip moves this symbol's start onto the lead sample
+            self.starts.append(n if slip == 1 else n + 1)
+        self.lead_sample = n + self.period - slip
 
-        # seeded, carrier rule: the first update sample at or after the seed cycle
+        # seeded, carrier rule: the first lead sample at or after the seed cycle
         if self.seed_cycle is not None and self.seed_row_min is None and self.input_cycle(n) >= self.seed_cycle:
             output_base = self.start + self.unit.input_delay + STREAM_DELAY
             earliest = max(self.seed_cycle + SEED_WORD_CYCLES, self.input_cycle(n) + SEED_RATE_CYCLES)
             self.seed_row_min = max(earliest - output_base, 0)
 
     def _resolve_seed(self) -> None:
-        if self.seed_row is not None or self.seed_row_min is None:
+        if self.seed_row is not None or self.seed_row_min is None or not self.starts:
             return
         row = self.seed_row_min
         # every start below the last known one is known, and the next lies at least N - 1 later
@@ -518,15 +543,19 @@ class Tracker:
         dropped = self.dropped.get(symbol)
         if dropped is not None and dropped < sample:
             tap -= 1
+        skipped = self.skipped.get(symbol)
+        if skipped is not None and skipped <= sample:
+            tap += 1
         return tap % self.period
 
     def _correlate(self, sample: int, chips: np.ndarray | None = None) -> tuple[int, int]:
         chips = self.chips if chips is None else chips
         span = sample + 8 * np.arange(self.length)
-        # up to the next update sample nothing pending can change, so run ahead in one piece
-        self._advance(max(int(span[-1]) + 1, self.update_sample))
+        # up to the next lead sample nothing pending can change, so run ahead in one piece
+        self._advance(max(int(span[-1]) + 1, self.lead_sample))
         if self.filtered <= int(span[-1]):
-            self._filter_to(self.done)
+            # with p = 0 the framing runs a symbol ahead, past samples that a later word derotates
+            self._filter_to(int(span[-1]) + 1 if not self.peak_tap else self.done)
         return int(chips @ self.out_i[span]), int(chips @ self.out_q[span])
 
     def _code_of(self, symbol: int) -> np.ndarray:
@@ -553,12 +582,12 @@ class Tracker:
         decisions = {}
         match_seen = False
         while True:
-            # the slip of the symbol's update sample must be known
+            # the slip of the symbol's lead sample must be known
             while len(self.starts) <= symbol + 1:
                 if self.done >= self.samples:
                     break
-                self._advance(self.update_sample + 1)
-            if len(self.starts) <= symbol + 1 or self.update_sample >= self.samples:
+                self._advance(self.lead_sample + 1)
+            if len(self.starts) <= symbol + 1 or self.lead_sample >= self.samples:
                 break
             prompt = self._prompt(symbol)
             if prompt is None:
@@ -615,6 +644,8 @@ class Tracker:
     def _prompt(self, symbol: int) -> int | None:
         update = self.starts[symbol] + self.peak_tap
         sample = update + 1 if self.dropped.get(symbol) == update else update
+        if symbol in self.skipped:
+            sample = self.skipped[symbol]
         if sample >= self.starts[symbol + 1] or not self._lag_row_ok(sample):
             return None
         return sample
@@ -730,8 +761,11 @@ class Tracker:
             sym_start=sym_start.reshape(cycles, LANES),
             use_lag=self.use_lag.reshape(cycles, LANES),
             theta=self.theta.reshape(cycles, LANES),
+            skip=self.skip.reshape(cycles, LANES),
         )
         for number, (update, value, rate) in enumerate(self.update_values):
+            if number >= len(starts) or update >= self.samples:
+                break
             start = starts[number]
             row, lane = divmod(start, LANES)
             word = int(self.words[row])
