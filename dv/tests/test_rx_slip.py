@@ -1,0 +1,303 @@
+"""Slips forced by a clock offset: the lag labels and the CIR against the arrivals on the model, and through
+itc_top the CIR and the timestamp against the model at +40 and -40 ppm."""
+
+from __future__ import annotations
+
+import cocotb
+import numpy as np
+import pytest
+
+from itc_env import run, time_difference
+from model.cir import accumulation_shift, wrap24
+from model.receive import ReceiveChain, search_receptions
+from model.timebase import LANES
+from test_rx import (
+    ANTENNAS,
+    BOOT_TIME,
+    CODE_31,
+    CODE_127,
+    SETTLE_CYCLES,
+    arrival_error,
+    boot,
+    configure,
+    each,
+    make_frame,
+    model_receive,
+    player_start,
+    report,
+    require,
+)
+from test_rx_track import (
+    INVARIANT_UNITS,
+    LEAD_SYMBOLS,
+    check_physics,
+    position_link,
+    position_of,
+    run_frame,
+    track_config,
+)
+
+OFFSET_PPM = 40.0
+MIN_SLIPS = 3
+GRID_FRACTIONS = 64
+LABEL_RESIDUAL = 0.4
+
+# fewest accumulated symbols that hold three slips of a kind at 40 ppm from any start, at one slip per
+# 1/(40e-6 N) symbols; a late slip first needs the delay to climb to 3/2 against 1/2 for an early one
+SLIP_SETTINGS = {
+    (31, 1): {"code": CODE_31, "preamble": 340, "acc_symbols": 320},
+    (31, -1): {"code": CODE_31, "preamble": 420, "acc_symbols": 400},
+    (127, 1): {"code": CODE_127, "preamble": 100, "acc_symbols": 80},
+    (127, -1): {"code": CODE_127, "preamble": 120, "acc_symbols": 100},
+}
+LONG_CODE = {"noise_mult": 0x40, "peak_frac": 0x60, "noise_log2": 6, "sb_window": 32}
+
+# single-path positions (lane, fraction) at which the loop holds the path within LABEL_RESIDUAL of a lane
+# from the first accumulated symbol on, so that every lane holds one lag
+LABEL_POSITIONS = {(40.0, 31): (1, 20), (40.0, 127): (1, 20), (-40.0, 31): (1, 48), (-40.0, 127): (1, 32)}
+
+# four instances per simulator run, fractions 16 apart
+RTL_POSITIONS = {
+    "slip_early_l31": [(0, 3), (1, 19), (2, 35), (0, 51)],
+    "slip_late_l31": [(1, 11), (2, 27), (0, 43), (1, 59)],
+    "slip_early_l127": [(2, 6), (0, 22), (1, 38), (2, 54)],
+    "slip_late_l127": [(0, 14), (1, 30), (2, 46), (0, 62)],
+    "invariant_plus_40_first": [(0, 0), (1, 16), (2, 32), (0, 48)],
+    "invariant_plus_40_second": [(1, 8), (2, 24), (0, 40), (1, 56)],
+    "invariant_minus_40_first": [(2, 4), (0, 20), (1, 36), (2, 52)],
+    "invariant_minus_40_second": [(0, 12), (1, 28), (2, 44), (0, 60)],
+}
+
+
+def slip_config(length: int, ppm: float, **changes):
+    settings = SLIP_SETTINGS[(length, 1 if ppm > 0 else -1)]
+    if length == 127:
+        settings = {**settings, **LONG_CODE}
+    return track_config(**{**settings, **changes})
+
+
+def accumulated_span(outcome) -> tuple[int, int]:
+    """Samples from the first accumulated symbol start up to the start that completed the accumulation."""
+    accumulation = outcome.units["accumulation"]
+    starts = outcome.units["framing"].starts_list
+    return starts[accumulation.first_sym], starts[accumulation.first_sym + accumulation.count]
+
+
+def slips_inside(outcome, kind: int) -> int:
+    low, high = accumulated_span(outcome)
+    return sum(1 for sample, slip in outcome.units["framing"].slips if slip == kind and low <= sample < high)
+
+
+def transmitted_lags(frame, outcome, antenna: int = 0):
+    """Lag of the transmitted symbol that every lane of the accumulation holds, from the channel's arrivals.
+
+    A lane correlates the samples from its own on, so it holds lag t of transmitter symbol j when its sampling
+    time n + theta(n) lies t - p samples after the first-path arrival of that symbol's first chip. Returns the
+    sample numbers, the rounded lags and their residuals.
+    """
+    cfg = frame.cfg
+    trk = outcome.units["trk"]
+    low, high = accumulated_span(outcome)
+    samples = np.arange(low, high)
+    rows, lanes = np.divmod(samples, LANES)
+    tags = np.array([time_difference(int(tag), frame.player_time) for tag in trk.tag], dtype=np.int64)
+    sampled = tags[rows] + 64 * lanes + 64 * trk.theta.reshape(-1)[samples] / 2.0 ** 32
+
+    reception = frame.reception
+    first = reception.arrival_time(frame.first_chip, antenna)
+    first = time_difference(int(np.floor(first)), frame.player_time) + first - np.floor(first)
+    symbol_units = 512 * cfg.code_len / reception.channel.ratio
+    symbol = np.floor((sampled - first + 64 * (cfg.peak_tap + 0.5)) / symbol_units)
+    position = (sampled - first - symbol * symbol_units) / 64 + cfg.peak_tap
+    lags = np.rint(position).astype(np.int64)
+    return samples, lags % cfg.period, position - lags
+
+
+def label_failures(frame, outcome) -> list[str]:
+    """Labels of the accumulation against the arrivals, and CIR0 against the lanes grouped by those lags."""
+    cfg = frame.cfg
+    acq = outcome.units["acq"]
+    accumulation = outcome.units["accumulation"]
+    samples, lags, residual = transmitted_lags(frame, outcome)
+    use = acq.use_lag.reshape(-1)[samples]
+    skip = acq.skip.reshape(-1)[samples]
+    taps = acq.tap.reshape(-1)[samples]
+    failures = []
+    worst = float(np.abs(residual).max())
+    if worst > LABEL_RESIDUAL:
+        failures.append(f"a lane lies {worst:.2f} sample from its lag, so the stimulus does not define it")
+
+    wrong = np.flatnonzero(use & (taps != lags))
+    if wrong.size:
+        first = int(wrong[0])
+        failures.append(f"{wrong.size} lanes mislabelled, first sample {int(samples[first])} labelled "
+                        f"{int(taps[first])} holds lag {int(lags[first])}")
+    before = (cfg.peak_tap - 1) % cfg.period
+    dropped = lags[~use]
+    if np.any(dropped != before):
+        failures.append(f"a dropped lane holds lag {dropped[dropped != before][:3]}, not the repeated lag {before}")
+    if np.any(lags[skip] != cfg.peak_tap):
+        failures.append(f"a skip lane holds lag {lags[skip][:3]}, not p")
+
+    # every tap once per symbol, tap p - 1 once less per early slip
+    counts = np.bincount(lags[use], minlength=cfg.period)
+    expected = np.full(cfg.period, accumulation.count)
+    expected[before] -= slips_inside(outcome, 1)
+    if not np.array_equal(counts, expected):
+        tap = int(np.flatnonzero(counts != expected)[0])
+        failures.append(f"tap {tap} sums {counts[tap]} symbols, expected {expected[tap]}")
+
+    shift = accumulation_shift(cfg.acc_symbols)
+    for name, bank in (("y_i", accumulation.bank_i), ("y_q", accumulation.bank_q)):
+        sums = np.zeros(cfg.period, dtype=np.int64)
+        np.add.at(sums, lags[use], getattr(acq, name).reshape(-1)[samples][use] >> shift)
+        ideal = wrap24(sums)
+        if not np.array_equal(ideal, bank):
+            tap = int(np.flatnonzero(ideal != bank)[0])
+            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the lanes of lag {tap} sum to {int(ideal[tap])}")
+    return failures
+
+
+# model
+
+LABEL_CASES = [
+    (40.0, 31, 40), (-40.0, 31, 40),
+    (40.0, 127, 40), (-40.0, 127, 40),
+    (40.0, 127, 0), (-40.0, 127, 0),
+    (40.0, 127, 1), (-40.0, 127, 1),
+    (40.0, 127, 1015), (-40.0, 127, 1015),
+]
+
+
+@pytest.mark.parametrize("ppm,length,peak_tap", LABEL_CASES)
+def test_labels_follow_arrivals_model(ppm, length, peak_tap):
+    """Noiseless path at 40 ppm with three forced slips in the accumulation: every used lane holds the lag it is
+    labelled with, and CIR0 is the sum of the lanes grouped by the lag they hold."""
+    cfg = slip_config(length, ppm, peak_tap=peak_tap)
+    link = position_link(cfg, [LABEL_POSITIONS[(ppm, length)]], clock_offset_ppm=ppm)
+    frame = make_frame(cfg, link, BOOT_TIME, lead_symbols=LEAD_SYMBOLS)
+    outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+    assert outcome.committed, outcome.events
+    kind = 1 if ppm > 0 else -1
+    count = slips_inside(outcome, kind)
+    assert count >= MIN_SLIPS, f"{count} slips of kind {kind:+d} in the accumulation"
+    assert slips_inside(outcome, -kind) == 0, "a slip of the other kind in the accumulation"
+    error = arrival_error(frame, outcome.timestamp, 0)
+    print(f"\n{ppm:+.0f} ppm, L = {length}, p = {peak_tap}: {count} slips in {cfg.acc_symbols} symbols, "
+          f"timestamp {error:+.2f} units from the arrival")
+    report(label_failures(frame, outcome))
+
+
+@pytest.mark.parametrize("ppm", [OFFSET_PPM, -OFFSET_PPM])
+def test_offset_invariant_grid_model(ppm):
+    """All 64 fractions at 40 ppm and L = 127 with at least three slips in the accumulation, within 3 units."""
+    cfg = slip_config(127, ppm)
+    kind = 1 if ppm > 0 else -1
+    positions = [(fraction % LANES, fraction) for fraction in range(GRID_FRACTIONS)]
+    frames = [make_frame(cfg, position_link(cfg, [position], clock_offset_ppm=ppm), BOOT_TIME,
+                         lead_symbols=LEAD_SYMBOLS) for position in positions]
+    detections = search_receptions(cfg, [frame.ports[0] for frame in frames], frames[0].start)
+    failures = []
+    errors: dict[int, list[float]] = {}
+    for position, frame, detection in zip(positions, frames, detections):
+        assert position_of(frame, 0) == position, f"stimulus at {position_of(frame, 0)}, wanted {position}"
+        outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES,
+                                     detection=detection)
+        if not outcome.committed:
+            failures.append(f"{position}: no timestamp {outcome.events}")
+            continue
+        count = slips_inside(outcome, kind)
+        if count < MIN_SLIPS:
+            failures.append(f"{position}: {count} slips in the accumulation")
+        error = arrival_error(frame, outcome.timestamp, 0)
+        errors.setdefault(count, []).append(error)
+        if abs(error) > INVARIANT_UNITS:
+            failures.append(f"lane {position[0]} fraction {position[1]}: {error:+.2f} units")
+    for count, values in sorted(errors.items()):
+        print(f"\n{ppm:+.0f} ppm grid, {count} slips: {len(values)} positions, error from {min(values):+.2f} to "
+              f"{max(values):+.2f} units, mean {np.mean(values):+.2f}")
+    report(failures)
+
+
+# through itc_top
+
+async def slip_run(dut, name: str, length: int, ppm: float, read_cir_taps: bool):
+    tb = await boot(dut)
+    cfg = slip_config(length, ppm)
+    positions = RTL_POSITIONS[name]
+    await each(tb.antennas, configure, cfg)
+    frame = make_frame(cfg, position_link(cfg, positions, clock_offset_ppm=ppm), player_start(tb),
+                       lead_symbols=LEAD_SYMBOLS)
+    model_receive(frame)
+    for index, position in enumerate(positions):
+        assert position_of(frame, index)[1] == position[1], f"antenna {index} at {position_of(frame, index)}"
+    kind = 1 if ppm > 0 else -1
+    require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
+    require(frame, lambda outcome: slips_inside(outcome, kind) >= MIN_SLIPS,
+            f"fewer than {MIN_SLIPS} slips of kind {kind:+d} in the accumulation")
+    for index, outcome in enumerate(frame.outcomes):
+        dut._log.info(f"antenna {index}: {slips_inside(outcome, kind)} slips of kind {kind:+d} in the accumulation")
+    failures = await run_frame(tb, frame, read_cir_taps=read_cir_taps)
+    failures += await check_physics(dut, tb, frame)
+    report(failures)
+
+
+@cocotb.test()
+async def slip_early_l31(dut):
+    """+40 ppm at L = 31, 320 accumulated symbols with three early slips: CIR0 and the group equal the model's."""
+    await slip_run(dut, "slip_early_l31", 31, OFFSET_PPM, read_cir_taps=True)
+
+
+@cocotb.test()
+async def slip_late_l31(dut):
+    """-40 ppm at L = 31, 400 accumulated symbols with three late slips: CIR0 and the group equal the model's."""
+    await slip_run(dut, "slip_late_l31", 31, -OFFSET_PPM, read_cir_taps=True)
+
+
+@cocotb.test()
+async def slip_early_l127(dut):
+    """+40 ppm at L = 127, 80 accumulated symbols with three early slips: CIR0 and the group equal the model's."""
+    await slip_run(dut, "slip_early_l127", 127, OFFSET_PPM, read_cir_taps=True)
+
+
+@cocotb.test()
+async def slip_late_l127(dut):
+    """-40 ppm at L = 127, 100 accumulated symbols with three late slips: CIR0 and the group equal the model's."""
+    await slip_run(dut, "slip_late_l127", 127, -OFFSET_PPM, read_cir_taps=True)
+
+
+@cocotb.test()
+async def invariant_plus_40_first(dut):
+    """3-unit invariant at +40 ppm and L = 127, fractions 0, 16, 32 and 48."""
+    await slip_run(dut, "invariant_plus_40_first", 127, OFFSET_PPM, read_cir_taps=False)
+
+
+@cocotb.test()
+async def invariant_plus_40_second(dut):
+    """3-unit invariant at +40 ppm and L = 127, fractions 8, 24, 40 and 56."""
+    await slip_run(dut, "invariant_plus_40_second", 127, OFFSET_PPM, read_cir_taps=False)
+
+
+@cocotb.test()
+async def invariant_minus_40_first(dut):
+    """3-unit invariant at -40 ppm and L = 127, fractions 4, 20, 36 and 52."""
+    await slip_run(dut, "invariant_minus_40_first", 127, -OFFSET_PPM, read_cir_taps=False)
+
+
+@cocotb.test()
+async def invariant_minus_40_second(dut):
+    """3-unit invariant at -40 ppm and L = 127, fractions 12, 28, 44 and 60."""
+    await slip_run(dut, "invariant_minus_40_second", 127, -OFFSET_PPM, read_cir_taps=False)
+
+
+SLIP_TESTS = list(RTL_POSITIONS)
+EXPECTED_FAILURES: dict[str, str] = {}
+
+
+@pytest.mark.parametrize(
+    "case",
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
+     if case in EXPECTED_FAILURES else case for case in SLIP_TESTS],
+)
+def test_rx_slip(case):
+    run("test_rx_slip", testcase=case)
