@@ -197,10 +197,13 @@ def test_offset_invariant_grid_model(ppm):
     frames = [make_frame(cfg, position_link(cfg, [position], clock_offset_ppm=ppm), BOOT_TIME,
                          lead_symbols=LEAD_SYMBOLS) for position in positions]
     detections = search_receptions(cfg, [frame.ports[0] for frame in frames], frames[0].start)
+    # the offset moves every marker arrival by the same amount, so the fractions stay a full set
+    fractions = {position_of(frame, 0)[1] for frame in frames}
+    assert len(fractions) == GRID_FRACTIONS, f"the stimulus covers {len(fractions)} fractions"
     failures = []
     errors: dict[int, list[float]] = {}
     for position, frame, detection in zip(positions, frames, detections):
-        assert position_of(frame, 0) == position, f"stimulus at {position_of(frame, 0)}, wanted {position}"
+        position = position_of(frame, 0)
         outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES,
                                      detection=detection)
         if not outcome.committed:
@@ -229,8 +232,10 @@ async def slip_run(dut, name: str, length: int, ppm: float, read_cir_taps: bool)
     frame = make_frame(cfg, position_link(cfg, positions, clock_offset_ppm=ppm), player_start(tb),
                        lead_symbols=LEAD_SYMBOLS)
     model_receive(frame)
+    # the offset moves every marker arrival by the same amount
     for index, position in enumerate(positions):
-        assert position_of(frame, index)[1] == position[1], f"antenna {index} at {position_of(frame, index)}"
+        step = (position_of(frame, index)[1] - position_of(frame, 0)[1]) % GRID_FRACTIONS
+        assert step == (position[1] - positions[0][1]) % GRID_FRACTIONS, f"antenna {index} at {position_of(frame, index)}"
     kind = 1 if ppm > 0 else -1
     require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
     require(frame, lambda outcome: slips_inside(outcome, kind) >= MIN_SLIPS,
