@@ -462,9 +462,9 @@ class ReceiveChain:
                                   rxin.gain_events, units)
         end = min(when for when, _ in candidates)
         events = {name for when, name in candidates if when == end}
-        if sfd is not None and sfd.negated_cycle is not None and "SFD_TIMEOUT" in events:
-            # a timeout in the cycle of the negated result wins, so exactly one of them is raised
-            events.discard("CIR_SHORT")
+        if sfd is not None and sfd.negated_cycle is not None and "CIR_SHORT" in events:
+            # the negated result beats a timeout raised in its own cycle, so exactly one of them is set
+            events.discard("SFD_TIMEOUT")
         events = sorted(events)
         events.append("OP_END")
         group = None

@@ -89,8 +89,9 @@ class Decider:
         self.match_cycle: int | None = None
         self.negated_sym: int | None = None
         self.negated_cycle: int | None = None
-        # history index of the first decision after the last reference restart
-        self.restart: int | None = None
+        # history index of the seeded restart's decision and of the first decision after the last held clear
+        self.seed_index: int | None = None
+        self.clear_index = 0
         self.seed_seen = False
 
     def prompt(self, y_i: int, y_q: int, held: bool, sym: int, cycle: int, seeded: bool = False) -> Decision:
@@ -99,6 +100,7 @@ class Decider:
         if seeded and not self.seed_seen:
             self.seed_seen = True
             self.held()
+            self.seed_index = len(self.history)
 
         if held:
             value = 0
@@ -126,8 +128,9 @@ class Decider:
                 count = sum(1 for m in range(length) if window[m] == self.pattern[m])
                 negated = sum(1 for m in range(length) if window[m] == -self.pattern[m])
 
-                # windows reaching back before the last restart were decided against another reference
-                fresh = self.restart is not None and len(self.history) - length >= self.restart
+                # windows reaching back before the seed or a held clear were decided against another reference
+                first = len(self.history) - length
+                fresh = self.seed_index is not None and first >= max(self.seed_index, self.clear_index)
                 if count >= self.minimum:
                     self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
                 elif fresh and negated >= self.negated_minimum:
@@ -139,7 +142,7 @@ class Decider:
         if self.match_sym is None:
             self.s_i = self.s_q = 0
             self.n = 0
-            self.restart = len(self.history)
+            self.clear_index = len(self.history)
 
 
 def prompt_lanes(cfg, acq) -> np.ndarray:

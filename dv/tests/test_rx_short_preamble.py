@@ -123,9 +123,10 @@ def test_short_preamble_model():
         assert negated_end(outcome), f"antenna {index}: {outcome.events}"
 
 
-@pytest.mark.parametrize("delay,expected", [(-1, "SFD_TIMEOUT"), (0, "SFD_TIMEOUT"), (1, "CIR_SHORT")])
+@pytest.mark.parametrize("delay,expected", [(-1, "SFD_TIMEOUT"), (0, "CIR_SHORT"), (1, "CIR_SHORT")])
 def test_timeout_around_negated_result_model(delay, expected):
-    """An SFD timeout in the cycle of the negated result or earlier wins, and exactly one of the two is raised."""
+    """An SFD timeout raised before the cycle of the negated result wins, one raised in that cycle loses, and
+    exactly one of the two is set."""
     cfg = short_config()
     frame = short_frame(cfg, BOOT_TIME, POSITIONS[:1])
     outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
@@ -139,12 +140,14 @@ def test_timeout_around_negated_result_model(delay, expected):
 
 # through itc_top
 
-async def short_run(dut, cfg, condition, message: str):
+async def short_run(dut, cfg, condition, message: str, first_events=None):
     tb = await boot(dut)
     await each(tb.antennas, configure, cfg)
     frame = short_frame(cfg, player_start(tb))
     model_receive(frame)
     require(frame, condition, message)
+    if first_events is not None:
+        assert frame.outcomes[0].events == first_events, f"antenna 0 ends {frame.outcomes[0].events} in the model"
     await receive_frame(tb, frame, configure_first=False)
     report(await check_receive(tb, frame, range(len(frame.outcomes)), end_edges=True))
 
@@ -173,23 +176,36 @@ async def halves_pattern_long_preamble(dut):
     await short_run(dut, cfg, lambda outcome: outcome.committed, "the model frame does not commit")
 
 
-@cocotb.test()
-async def short_preamble_timeout_on_result(dut):
-    """The negated stimulus with the SFD timeout in the cycle of the negated result: SFD_TIMEOUT alone."""
+def one_bit(outcome) -> bool:
+    return outcome.events in (["SFD_TIMEOUT", "OP_END"], ["CIR_SHORT", "OP_END"])
+
+
+def timeout_config(delay: int):
+    """The negated stimulus with the SFD timeout raised `delay` cycles after the negated result of instance 0."""
     cfg = short_config()
     pilot = short_frame(cfg, BOOT_TIME)
     model_receive(pilot)
     outcome = pilot.outcomes[0]
-    timeout = outcome.units["sfd"].negated_cycle + 8 - outcome.detect_cycle
-    cfg = cfg.replace(sfd_timeout=timeout)
-    await short_run(dut, cfg, lambda outcome: outcome.events == ["SFD_TIMEOUT", "OP_END"],
-                    "the model does not end by the timeout")
+    return cfg.replace(sfd_timeout=outcome.units["sfd"].negated_cycle + 8 + delay - outcome.detect_cycle)
+
+
+@cocotb.test()
+async def short_preamble_timeout_before_result(dut):
+    """The SFD timeout in the cycle before the negated result of instance 0: SFD_TIMEOUT alone there."""
+    await short_run(dut, timeout_config(-1), one_bit, "both bits in the model", ["SFD_TIMEOUT", "OP_END"])
+
+
+@cocotb.test()
+async def short_preamble_timeout_on_result(dut):
+    """The SFD timeout in the cycle of the negated result of instance 0: CIR_SHORT alone there."""
+    await short_run(dut, timeout_config(0), one_bit, "both bits in the model", ["CIR_SHORT", "OP_END"])
 
 
 SHORT_TESTS = [
     "short_preamble_negated_pattern",
     "short_preamble_plus_first",
     "halves_pattern_long_preamble",
+    "short_preamble_timeout_before_result",
     "short_preamble_timeout_on_result",
 ]
 EXPECTED_FAILURES: dict[str, str] = {}
