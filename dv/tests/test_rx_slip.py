@@ -158,6 +158,35 @@ def label_failures(frame, outcome) -> list[str]:
     return failures
 
 
+def framing_failures(cfg, outcome) -> list[str]:
+    """Symbol lengths against the slips, and the delay and record ranges."""
+    framing = outcome.units["framing"]
+    starts = framing.starts_list
+    slips = dict(framing.slips)
+    failures = []
+
+    # the symbol [A, B) holds the lead sample of its slip; with p = 0 an early slip moves B onto the lead
+    # and a late one lengthens the symbol after its lead
+    for number in range(len(starts) - 1):
+        first, after = starts[number], starts[number + 1]
+        if cfg.peak_tap:
+            leads = [sample for sample in slips if first <= sample < after]
+        else:
+            leads = [sample for sample in slips if (sample, slips[sample]) in ((after, 1), (first - 1, -1))]
+        slip = slips[leads[0]] if leads else 0
+        if len(leads) > 1 or after - first != cfg.period - slip:
+            failures.append(f"symbol {number} lasts {after - first} samples with slips {leads}")
+            break
+
+    theta = outcome.units["trk"].theta.reshape(-1)[starts[0]:starts[-1]] / 2.0 ** 32
+    if theta.min() <= -1 or theta.max() >= 2:
+        failures.append(f"delay from {theta.min():+.3f} to {theta.max():+.3f} samples")
+    mu = [record.mu for record in framing.records]
+    if min(mu) <= -(1 << 14) or max(mu) >= 1 << 15:
+        failures.append(f"record mu from {min(mu)} to {max(mu)}")
+    return failures
+
+
 # model
 
 LABEL_CASES = [
@@ -185,7 +214,7 @@ def test_labels_follow_arrivals_model(ppm, length, peak_tap):
     error = arrival_error(frame, outcome.timestamp, 0)
     print(f"\n{ppm:+.0f} ppm, L = {length}, p = {peak_tap}: {count} slips in {cfg.acc_symbols} symbols, "
           f"timestamp {error:+.2f} units from the arrival")
-    report(label_failures(frame, outcome))
+    report(label_failures(frame, outcome) + framing_failures(cfg, outcome))
 
 
 @pytest.mark.parametrize("ppm", [OFFSET_PPM, -OFFSET_PPM])
