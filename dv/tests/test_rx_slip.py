@@ -219,16 +219,17 @@ def test_labels_follow_arrivals_model(ppm, length, peak_tap):
 
 @pytest.mark.parametrize("ppm", [OFFSET_PPM, -OFFSET_PPM])
 def test_offset_invariant_grid_model(ppm):
-    """All 64 fractions at 40 ppm and L = 127 with at least three slips in the accumulation, within 3 units."""
+    """All 64 fractions on all three lanes at 40 ppm and L = 127 with at least three slips in the accumulation,
+    within 3 units."""
     cfg = slip_config(127, ppm)
     kind = 1 if ppm > 0 else -1
-    positions = [(fraction % LANES, fraction) for fraction in range(GRID_FRACTIONS)]
+    positions = [(lane, fraction) for lane in range(LANES) for fraction in range(GRID_FRACTIONS)]
     frames = [make_frame(cfg, position_link(cfg, [position], clock_offset_ppm=ppm), BOOT_TIME,
                          lead_symbols=LEAD_SYMBOLS) for position in positions]
     detections = search_receptions(cfg, [frame.ports[0] for frame in frames], frames[0].start)
-    # the offset moves every marker arrival by the same amount, so the fractions stay a full set
-    fractions = {position_of(frame, 0)[1] for frame in frames}
-    assert len(fractions) == GRID_FRACTIONS, f"the stimulus covers {len(fractions)} fractions"
+    # the offset moves every marker arrival by the same amount, so the positions stay a full set
+    covered = {position_of(frame, 0) for frame in frames}
+    assert len(covered) == len(positions), f"the stimulus covers {len(covered)} positions"
     failures = []
     errors: dict[int, list[float]] = {}
     for position, frame, detection in zip(positions, frames, detections):
