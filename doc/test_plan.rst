@@ -47,7 +47,7 @@ Tests in place
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions, slips at the prompt window, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
      - dv/tests/test_rx_track.py
    * - Slips forced by a clock offset
-     - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to the lanes summed by that lag, with tap p − 1 one symbol short per early slip, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances
+     - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to the lanes summed by that lag, with tap p − 1 one symbol short per early slip, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances
      - dv/tests/test_rx_slip.py
    * - Preamble too short
      - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated match, a pattern starting with +1, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart

@@ -252,6 +252,25 @@ def test_offset_invariant_grid_model(ppm):
     report(failures)
 
 
+@pytest.mark.parametrize("name", [name for name in RTL_POSITIONS if name.startswith("invariant")])
+def test_offset_invariant_instances_model(name):
+    """The four-instance stimuli of the simulator runs on the model alone, within 3 units."""
+    ppm = OFFSET_PPM if "plus" in name else -OFFSET_PPM
+    cfg = slip_config(127, ppm)
+    frame = make_frame(cfg, position_link(cfg, RTL_POSITIONS[name], clock_offset_ppm=ppm), BOOT_TIME,
+                       lead_symbols=LEAD_SYMBOLS)
+    model_receive(frame)
+    failures = []
+    for index, outcome in enumerate(frame.outcomes):
+        assert outcome.committed, f"antenna {index}: {outcome.events}"
+        error = arrival_error(frame, outcome.timestamp, index)
+        count = slips_inside(outcome, 1 if ppm > 0 else -1)
+        print(f"\n{name} antenna {index} at {position_of(frame, index)}: {count} slips, {error:+.2f} units")
+        if abs(error) > INVARIANT_UNITS:
+            failures.append(f"antenna {index} at {position_of(frame, index)}: {error:+.2f} units with {count} slips")
+    report(failures)
+
+
 # through itc_top
 
 async def slip_run(dut, name: str, length: int, ppm: float, read_cir_taps: bool):
