@@ -438,6 +438,56 @@ With the reference restart in place, an early slip on the first seeded prompt or
      - The hysteresis is half a sample. A pull-in from 0 to any target in (−1/2, 1/2] then takes no slip, and a steady clock offset slips as often as before.
      - test_rx_track.py test_invariant_grid_model (model) and the invariant positions through the RTL
 
+Review of the skip lane, the start flush and the negated pattern
+------------------------------------------------------------------
+
+Three changes went to a reader who had no part in them and was given only the requirements and the changed plan. The early slip moves to the lead sample one sample ahead of tap p and marks it with a skip lane, so the tap count advances by two and every used lag carries its own label (the fix of B1). Every start flushes the receive path like an abort, so a turnaround receive or a receive started in the first accepted cycle takes nothing from the earlier one. A receive whose reference restarts inside the start-of-frame pattern ends as CIR short when the negated pattern is found (the fix of H1). The reader simulated the framing lane by lane at N = 64, 72, 80 and 128 for every p with random slips and found every used lane labelled with the lag it holds, the CIR bank schedule free of collisions and the record times within one rate step of the sampling time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - s = (0, +1, 0, −1, +1, 0, 0, −1), M = 8, match_min = 6, L = 127, pre-seed prompts turning by 90° per symbol and the seeded restart on symbol 8. The window of symbols 1 to 8 agrees with the negated pattern in 6 places, so a 64-symbol preamble ends as CIR short at symbol 8.
+     - high
+     - A window counts for the negated pattern only when its first decision was made at or after the seeded restart and after the last held clear.
+     - negated_before_restart in dv/unit/cir/test_sfd.py, test_rx_short_preamble.py (model and itc_top)
+   * - L2
+     - s = (−1, −1, −1, −1, +1, +1, +1, +1), match_min = 7. Three symbols into the pattern the window agrees with the negated pattern in 7 places, so every noiseless frame ends as CIR short.
+     - high
+     - T_neg = max(match_min, 1 + the largest negated count over the M + 1 noiseless windows of preamble followed by the first j pattern symbols), formed from the configuration at start. Above M the negated pattern is never found.
+     - negated_clean_preamble in dv/unit/cir/test_sfd.py, test_rx_short_preamble.py halves_pattern_long_preamble
+   * - L3
+     - An early slip samples no lag p − 1 in its symbol, so tap p − 1 holds one symbol fewer per early slip against an exact symbol count. With K = 1 and an early slip in the block, that tap of the sequence CIR is 0.
+     - medium
+     - None in this change. The specification states the shortfall and the straddle of the lags ahead of p. At +40 ppm and L = 127 the shortfall moves a noiseless timestamp to +3.89 units in one four-instance position, above the 3-unit invariant, and it is a listed known issue.
+     - test_rx_slip.py invariant_plus_40_second (xfail), test_offset_invariant_grid_model (make test)
+   * - L4
+     - With a zero in a pattern of −1 symbols, s = (−1 ×7, 0) and match_min = 6, T_neg is 8 and a seed on symbol 0 ends as CIR short, where the plan said SFD timeout. A seed on a 0 pattern symbol had no stated outcome.
+     - low
+     - The limits are restated with the L2 threshold, including zeros and a seed on a 0 symbol.
+     - negated_zero_symbol in dv/unit/cir/test_sfd.py
+   * - L5
+     - An SFD timeout in the cycles around the negated result had no defined outcome, and both STATUS bits could be set.
+     - low
+     - A timeout up to cycle m + 7 ends the receive as SFD_TIMEOUT, and one in cycle m + 8 loses to the CIR-short result. Exactly one bit is set.
+     - test_rx_short_preamble.py timeout cases (model and itc_top), negated_abort_boundary in dv/unit/cir/test_sfd.py
+   * - L6
+     - The checker rule "starts N − 1 apart exactly when an early slip lies between them" fires falsely at p = 0 and p = 1.
+     - low
+     - The symbol [A, B) has N − 1 samples exactly when its lead lies in [A, B) for p ≥ 1 or equals B for p = 0.
+     - itc_trk_chk in every test, frame_slips_l8 and frame_slips_l31 in dv/unit/trk
+   * - L7
+     - The acquisition specification required an abort before every start while tracking allowed a turnaround start without one, and the flush lists missed cir_acq_tl and sfd_acq_match at itc_acq and fpd_sfd_result at itc_sfd.
+     - low
+     - A start without an abort is allowed. Every unit ignores all its receive-path inputs in the cycle of start or abort and clears every valid flag, and the checkers cover the whole flush window.
+     - restart_mid_frame in dv/unit/cir/test_sfd.py, the restarts without abort in dv/unit/trk, test_rx_b2b.py (make test)
+
 Findings while building
 -----------------------
 
