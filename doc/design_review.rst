@@ -360,8 +360,8 @@ Two changes went to a reader who had no part in them and was given only the requ
    * - H1
      - 16-symbol preamble, L = 127, 0 ppm, M = 8, match_min = 8, pattern starting with −1. The seed comes from prompts 11 to 15, so the first seeded prompt is pattern symbol 0. It is decided +1, the reference comes out inverted and the pattern never matches, so the receive ends by the SFD timeout instead of CIR_SHORT.
      - medium
-     - None in the design. doc/sfd.rst states the outcome and that the preamble must hold the acquisition, the seed and the accumulation.
-     - none, listed
+     - Later fixed in the design. A negated pattern found over windows that start at or after the seeded restart ends the receive as CIR short (reviewed as L1, L2, L4 and L5).
+     - test_rx_short_preamble.py (model and itc_top), the negated cases of dv/unit/cir/test_sfd.py (make test)
    * - H2
      - Two receives back to back. If the first seeded prompt were found from a remembered seeded bit, the second receive would never restart its reference.
      - low
@@ -376,7 +376,7 @@ Two changes went to a reader who had no part in them and was given only the requ
      - L = 8, K = 0, a 127-byte payload at 1,000 ns per symbol and G = 1,048,575 ns. The last payload symbol lies 32,837 symbols after the marker, so the 16-bit test (k − M) mod 2^16 < 2^15 lets the loops update again on payload decisions.
      - medium
      - The sequence end is sticky until the next start or abort, in itc_trk and the model.
-     - none, listed (no test runs 2^15 symbols past the marker)
+     - test_sequence_end.py (model, the reviewed layout and one with bursts on the prompt lag) and the sequence-end case of dv/unit/trk, which runs itc_trk 2^15 + 64 symbols past the marker (make test)
 
 Review of the neighbour-tap confirmation
 ----------------------------------------
@@ -503,8 +503,8 @@ Findings while building
    * - B1
      - After an early slip, taps p to N − 2 of that one symbol are labelled one lag low, which biases the timestamp early at a positive clock offset (2.5 to 5.5 units at +200 ppm and L = 31).
      - high
-     - In part. The half-sample slip hysteresis (K2) keeps a converged loop from slipping, so the mislabel is left only for the slips that a clock offset forces, about one symbol in 25 at 40 ppm and L = 127. A full fix moves the early slip one sample ahead and gives the correlator a lane flag that advances the tap count by two, so tap p − 1 misses that symbol and the DLL skips one update. It is not built and is a listed known issue.
-     - test_rx_track.py clock_offset_plus_40_slips_at_prompt, test_invariant_grid_model and test_negative_delay_without_slip_model (model), test_ranging_target.py (model)
+     - The early slip acts at the lead sample one sample ahead of tap p and marks it with a skip lane, the correlator advances the tap count by two there, and the symbol makes no DLL update because it has no early lag (reviewed as L3, L6 and L7). Every used lag now carries its own label. Tap p − 1 holds one symbol fewer per early slip, which is listed (L3).
+     - test_rx_slip.py (model labels against the arrivals, itc_top at ±40 ppm and L = 31 and 127), skip_lane_taps in dv/unit/acq, frame_slips_l8 and frame_slips_l31 in dv/unit/trk (make test)
    * - B2
      - A carrier seed weighted by the pattern decisions aliases above 31 ppm.
      - high
