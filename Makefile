@@ -11,10 +11,14 @@ WAIVERS := $(wildcard dv/lint/waivers.vlt)
 FLATTEN := $(PYTHON) dv/itc_env/build.py flatten
 MODEL_TESTS := $(wildcard dv/tests/test_*_stats.py)
 TEST_FILES := $(wildcard dv/tests/test_*.py) $(wildcard dv/unit/*/test_*.py)
+SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_rx.py test_payload.py test_rx_track.py test_sts.py)
+TEST_ORDER := $(filter $(SLOW_TESTS),$(TEST_FILES)) $(filter-out $(SLOW_TESTS),$(TEST_FILES))
 TEST_JOBS ?= $(shell nproc)
 
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 export PYTHONDONTWRITEBYTECODE := 1
+# Verilator's makefiles compile through ccache when it is there, which spares the mutant copies most of a build
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
 
 # COVERAGE=1 builds every model of make test with coverage and keeps the data for make coverage
 COVERAGE ?= 0
@@ -63,15 +67,12 @@ elab:
 	@yosys -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys || { grep -i -e warning -e error $(BUILD)/elab/yosys.log; exit 1; }
 	@echo "elab: itc_top has no latch, loop, undriven or multiply driven net"
 
-# one pytest per test file, as many at once as the machine has cores; -k lets every file run
+# every case runs in a pytest of its own, as many at once as the machine has cores, the longest files first
 test:
+	@rm -rf $(BUILD)/test
 	@mkdir -p $(BUILD)/test
 	@if [ "$(COVERAGE)" = 1 ]; then rm -rf $(COVERAGE_DIR)/data; mkdir -p $(COVERAGE_DIR)/data; touch $(COVERAGE_DIR)/data/started; fi
-	@$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) $(addprefix test-file/,$(TEST_FILES))
-
-test-file/%:
-	@echo "test: $*"
-	@$(PYTHON) -m pytest -p no:cacheprovider $(COVERAGE_PLUGIN) -q -rfEX --junitxml=$(BUILD)/test/$(subst /,.,$*).xml $*
+	@$(PYTHON) dv/itc_env/cases.py $(TEST_JOBS) $(BUILD)/test $(TEST_ORDER) -- $(COVERAGE_PLUGIN)
 
 model:
 	@test -n "$(MODEL_TESTS)" || { echo "model: no dv/tests/test_*_stats.py"; exit 1; }
@@ -85,9 +86,15 @@ coverage:
 	@test -x dv/coverage/run.sh || { echo "coverage: dv/coverage/run.sh is missing"; exit 1; }
 	dv/coverage/run.sh $(COVERAGE_DIR) $(BUILD)/test $(TEST_FILES)
 
+FORMAL_JOBS := $(basename $(notdir $(wildcard syn/formal/*.sby)))
+
+# the proofs run side by side, each in a folder of its own
 formal:
-	@ls syn/formal/*.sby >/dev/null 2>&1 || { echo "formal: no syn/formal/*.sby"; exit 1; }
-	@for job in syn/formal/*.sby; do sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job; done
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no syn/formal/*.sby"; exit 1; }
+	@$(MAKE) --no-print-directory -k -O -j$(TEST_JOBS) $(addprefix formal-job/,$(FORMAL_JOBS))
+
+formal-job/%:
+	sby -f -d $(BUILD)/formal/$* syn/formal/$*.sby
 
 # UNIT names one unit (itc_tx, itc_led, ...); the default is the whole block
 UNIT ?= itc_top

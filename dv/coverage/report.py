@@ -161,10 +161,8 @@ def check_data(data: Path, junit: Path, tests: list[str], problems: list[str]) -
         if (REPO / name).stat().st_mtime > stamp.stat().st_mtime:
             problems.append(f"{name} changed during the coverage run")
     outcomes: dict[str, str] = {}
-    for test in tests:
-        results = junit / f"{test.replace('/', '.')}.xml"
-        if not results.exists() or results.stat().st_mtime < stamp.stat().st_mtime:
-            problems.append(f"{test}: no results of this coverage run in {results}")
+    for results in sorted(junit.glob("*.xml")):
+        if results.stat().st_mtime < stamp.stat().st_mtime:
             continue
         root = ElementTree.parse(results).getroot()
         for case in root.iter("testcase"):
@@ -176,6 +174,9 @@ def check_data(data: Path, junit: Path, tests: list[str], problems: list[str]) -
                 elif child.tag == "skipped":
                     outcome = "xfailed" if child.get("type") == "pytest.xfail" else "skipped"
             outcomes[node] = outcome
+    for test in tests:
+        if not any(node.startswith(f"{test}::") for node in outcomes):
+            problems.append(f"{test}: no results of this coverage run in {junit}")
     runs = 0
     for manifest in sorted(data.glob("manifest.*.tsv")):
         for row in manifest.read_text().splitlines():

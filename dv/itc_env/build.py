@@ -16,7 +16,8 @@ REPO = Path(__file__).resolve().parents[2]
 TB_DIR = REPO / "dv" / "tb"
 BUILD_ROOT = Path(os.environ.get("ITC_BUILD_ROOT", REPO / "build"))
 DEFAULT_SEED = 20261220
-BUILD_JOBS = 2
+# every core this process may use, so that taskset also bounds the build
+BUILD_JOBS = int(os.environ.get("ITC_BUILD_JOBS", 0)) or len(os.sched_getaffinity(0))
 CHECKER_LIST = "itc_chk.f"
 
 TB_SOURCES = [
@@ -49,8 +50,25 @@ class _Verilator(cocotb_runner.Verilator):
     def _build_command(self):
         commands = super()._build_command()
         commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        if not coverage_enabled():
+            commands[0] = [relative_source(argument, self.build_dir) for argument in commands[0]]
         commands[1] = [*commands[1], "OPT_FAST=-O2", f"OPT_SLOW={'-O0' if coverage_enabled() else '-O1'}"]
         return commands
+
+
+def relative_source(argument: str, build_dir: Path) -> str:
+    """A repository source named from the build folder.
+
+    Verilator writes source names into the C++ it generates, so mutant copies at the same depth then
+    give identical files for every unit they leave alone, and the compiler cache can reuse them.
+    Coverage builds keep absolute names, which the coverage report resolves.
+    """
+    path = Path(argument)
+    if not path.is_absolute() or not path.exists():
+        return argument
+    if not (path.is_relative_to(REPO) or path.is_relative_to(rtl_dir())):
+        return argument
+    return os.path.relpath(path, build_dir)
 
 
 def coverage_enabled() -> bool:
@@ -159,10 +177,13 @@ def run(test_module: str, testcase: str | list[str] | None = None, name: str = "
     """Build (or reuse) build/<name>/ and run the cocotb tests of `test_module` there.
 
     Every test module runs in its own folder build/<name>/<test_module>/, which
-    holds its player files, recorder dumps and results.
+    holds its player files, recorder dumps and results, and a single named case
+    in a folder of its own below that, so that cases of one module can run at once.
     """
     runner = build(name=name, parameters=parameters)
     test_dir = BUILD_ROOT / name / test_module
+    if isinstance(testcase, str):
+        test_dir = test_dir / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
     return runner.test(
         test_module=test_module,

@@ -1,16 +1,20 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID...]
 #   runs every row of dv/mutants/mutants.tsv, or the rows given, each on its own
-#   copy of rtl/ in build/mutants/ID/, against the test named in the row;
-#   MUTANT_JOBS rows run at once (default 4)
+#   copy of rtl/ in build/mutants/ID/, against the test named in the row.
+#   The junit results of the last make test in MUTANT_BASELINE (default build/test)
+#   must show that test passing on the unmutated RTL. MUTANT_JOBS rows run at once
+#   (default: every core).
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+junit=${MUTANT_BASELINE:-build/test}
 time_limit=${MUTANT_TIME_LIMIT:-1800}
-jobs=${MUTANT_JOBS:-4}
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$cores}
 build_failure_exit=3
 out=build/mutants
 mkdir -p "$out"
@@ -23,6 +27,10 @@ fi
 if [ $# -gt 0 ]; then
   rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<<"$rows")
 fi
+if ! compgen -G "$junit/*.xml" >/dev/null; then
+  echo "run.sh: no junit results in $junit, run make test first" >&2
+  exit 1
+fi
 
 run_test() {
   # run_test RTL_DIR BUILD_DIR TEST LOG
@@ -31,23 +39,38 @@ run_test() {
     timeout "$time_limit" python3 -m pytest -q -x -p no:cacheprovider "$3" >"$4" 2>&1
 }
 
-baseline() {
-  # every catching test must pass on the unmutated RTL first
-  local test_id=$1 name
-  name=$(tr -c 'A-Za-z0-9_\n' '_' <<<"$test_id")
-  if run_test "$root/rtl" "$root/$out/baseline/$name" "$test_id" "$out/baseline.$name.log"; then
-    echo "pass" >"$out/baseline.$name.result"
-  else
-    echo "fail" >"$out/baseline.$name.result"
-  fi
+warm() {
+  # build the unmutated models once at the depth of a row's copy, so the rows compile only what they change
+  local base=$out/base
+  rm -rf "$base"
+  mkdir -p "$base"
+  cp -r rtl "$base/rtl"
+  ITC_RTL_DIR="$root/$base/rtl" ITC_BUILD_ROOT="$root/$base/build" PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
+    python3 - "$@" <<'EOF'
+import importlib.util
+import sys
+
+from itc_env import build
+
+for index, path in enumerate(sorted({test.split("::")[0] for test in sys.argv[1:]})):
+    if not path.endswith(".py"):
+        continue
+    if path.startswith("dv/tests/"):
+        build()
+        continue
+    spec = importlib.util.spec_from_file_location(f"bench_{index}", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    module.BENCH.simulator()
+EOF
 }
 
 mutant() {
-  local id=$1 file=$2 line=$3 operator=$5 old=$6 new=$7 test_id=$8 work name status
-  name=$(tr -c 'A-Za-z0-9_\n' '_' <<<"$test_id")
+  local id=$1 file=$2 line=$3 operator=$5 old=$6 new=$7 test_id=$8 work baseline status
   work=$out/$id
-  if [ "$(cat "$out/baseline.$name.result")" != pass ]; then
-    echo "$id invalid (its test fails without the mutant)" >"$out/$id.result"
+  baseline=$(python3 dv/mutants/baseline.py "$junit" "$test_id")
+  if [ "$baseline" != pass ]; then
+    echo "$id invalid (its test did not pass in make test: $baseline)" >"$out/$id.result"
     return
   fi
   rm -rf "$work"
@@ -79,10 +102,13 @@ mutant() {
   esac >"$out/$id.result"
 }
 
-export -f run_test baseline mutant
-export root out time_limit build_failure_exit
+export -f run_test mutant
+export root out junit time_limit build_failure_exit
 
-cut -f8 <<<"$rows" | sort -u | xargs -d '\n' -P "$jobs" -I{} bash -c 'baseline "$1"' _ {}
+# the warm build has the machine to itself, and the rows share its cores
+mapfile -t tests < <(cut -f8 <<<"$rows" | sort -u)
+warm "${tests[@]}"
+export ITC_BUILD_JOBS=$(( (cores + jobs - 1) / jobs ))
 while IFS=$'\t' read -r -a row; do
   printf '%s\0' "${row[@]}"
 done <<<"$rows" | xargs -0 -n 8 -P "$jobs" bash -c 'mutant "$@"' _

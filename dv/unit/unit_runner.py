@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import ast
+import fcntl
 import os
 import subprocess
 import xml.etree.ElementTree as ElementTree
@@ -12,10 +13,22 @@ from pathlib import Path
 import cocotb_tools.runner as runner
 import pytest
 
+from itc_env.build import coverage_enabled, relative_source
+
 ROOT = Path(__file__).resolve().parents[2]
-JOBS = 2
+JOBS = int(os.environ.get("ITC_BUILD_JOBS", 0)) or len(os.sched_getaffinity(0))
 BUILD_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-O2",
               "--x-assign", "unique", "--x-initial", "unique", "-j", str(JOBS)]
+
+
+class _Verilator(runner.Verilator):
+    """Sources are named from the build folder, so that mutant copies share the compiler cache."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        if not coverage_enabled():
+            commands[0] = [relative_source(argument, self.build_dir) for argument in commands[0]]
+        return commands
 
 
 def rtl_dir() -> Path:
@@ -66,7 +79,12 @@ class UnitBench:
         missing = [str(path) for path in sources if not path.exists()]
         assert not missing, f"missing sources: {missing}"
         runner.MAX_PARALLEL_BUILD_JOBS = JOBS
-        sim = runner.get_runner("verilator")
+        sim = _Verilator()
+        self.build.mkdir(parents=True, exist_ok=True)
+
+        # cases of one bench may run in several processes, which wait for one build
+        lock = open(self.build / ".build.lock", "w")
+        fcntl.flock(lock, fcntl.LOCK_EX)
         try:
             sim.build(sources=sources + [self.here / f"{self.toplevel}.sv"], hdl_toplevel=self.toplevel,
                       build_dir=self.build / "sim_build", build_args=BUILD_ARGS, always=False)
@@ -76,6 +94,9 @@ class UnitBench:
                 pytest.exit(f"{self.name} build failed: {error}",
                             returncode=int(os.environ["ITC_BUILD_FAILURE_EXIT"]))
             raise
+        finally:
+            fcntl.flock(lock, fcntl.LOCK_UN)
+            lock.close()
         return sim
 
     def run(self, sim, case: str) -> None:
