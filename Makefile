@@ -79,7 +79,7 @@ model:
 	$(PYTHON) -m pytest -p no:cacheprovider -q -rfEX $(MODEL_TESTS)
 
 mutants:
-	dv/mutants/run.sh
+	MUTANT_DIR=$(BUILD)/mutants MUTANT_BASELINE=$(BUILD)/test dv/mutants/run.sh
 
 # checks the data of the last make test COVERAGE=1 with the same BUILD
 coverage:

@@ -37,6 +37,8 @@ VERILATOR_ARGS = [
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
+    # -j would also merge the C++ into one file per job, so that a mutant recompiles half the model
+    "--output-groups", "0",
     "-j", str(BUILD_JOBS),
 ]
 

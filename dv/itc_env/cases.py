@@ -53,13 +53,13 @@ def main(argv: list[str]) -> int:
         runs = [pool.submit(run_case, index, node, junit, options) for index, node in enumerate(nodes)]
         for done in as_completed(runs):
             node, status, seconds, output = done.result()
-            print(f"test: {node} {'passed' if status == 0 else f'failed (pytest exit {status})'} in {seconds:.0f} s",
-                  flush=True)
+            summary = next((line.strip("= ") for line in reversed(output.splitlines()) if line.strip()), "no output")
+            print(f"test: {node} {summary} (pytest exit {status}, {seconds:.0f} s)", flush=True)
             if status != 0:
                 print(output, flush=True)
                 failed.append(node)
 
-    print(f"test: {len(nodes) - len(failed)} of {len(nodes)} cases passed")
+    print(f"test: {len(nodes) - len(failed)} of {len(nodes)} cases ran without a failure")
     for node in failed:
         print(f"test: failed {node}")
     return 1 if failed or problems else 0

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID...]
 #   runs every row of dv/mutants/mutants.tsv, or the rows given, each on its own
-#   copy of rtl/ in build/mutants/ID/, against the test named in the row.
+#   copy of rtl/ in MUTANT_DIR/ID/ (default build/mutants), against the test named in the row.
 #   The junit results of the last make test in MUTANT_BASELINE (default build/test)
 #   must show that test passing on the unmutated RTL. MUTANT_JOBS rows run at once
 #   (default: every core).
@@ -16,8 +16,8 @@ time_limit=${MUTANT_TIME_LIMIT:-1800}
 cores=$(nproc)
 jobs=${MUTANT_JOBS:-$cores}
 build_failure_exit=3
-out=build/mutants
-mkdir -p "$out"
+mkdir -p "${MUTANT_DIR:-build/mutants}"
+out=$(cd "${MUTANT_DIR:-build/mutants}" && pwd)
 
 rows=$(grep -v -e '^#' -e '^id	' "$table" | grep -v '^[[:space:]]*$' || true)
 if [ -z "$rows" ]; then
@@ -45,7 +45,7 @@ warm() {
   rm -rf "$base"
   mkdir -p "$base"
   cp -r rtl "$base/rtl"
-  ITC_RTL_DIR="$root/$base/rtl" ITC_BUILD_ROOT="$root/$base/build" PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
+  ITC_RTL_DIR="$base/rtl" ITC_BUILD_ROOT="$base/build" PYTHONPATH="$root/dv${PYTHONPATH:+:$PYTHONPATH}" \
     python3 - "$@" <<'EOF'
 import importlib.util
 import sys
@@ -84,7 +84,7 @@ mutant() {
   fi
 
   set +e
-  run_test "$root/$work/rtl" "$root/$work/build" "$test_id" "$work/test.log"
+  run_test "$work/rtl" "$work/build" "$test_id" "$work/test.log"
   status=$?
   set -e
   case $status in

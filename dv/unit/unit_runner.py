@@ -18,7 +18,7 @@ from itc_env.build import coverage_enabled, relative_source
 ROOT = Path(__file__).resolve().parents[2]
 JOBS = int(os.environ.get("ITC_BUILD_JOBS", 0)) or len(os.sched_getaffinity(0))
 BUILD_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-O2",
-              "--x-assign", "unique", "--x-initial", "unique", "-j", str(JOBS)]
+              "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0", "-j", str(JOBS)]
 
 
 class _Verilator(runner.Verilator):

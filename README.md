@@ -38,16 +38,18 @@ The register map and the port behaviour are in doc/interface.rst, and the units 
 
 ## Running
 
-The test command is `make lint`, `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and `make mutants`, which `.ci/run` runs in that order after installing the Python packages it needs. Verilator, slang, Yosys, SymbiYosys with Yices and the OpenROAD flow are expected on the machine.
+The test command is `make lint`, `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and `make mutants`, which `.ci/run` runs in that order after installing ccache from apt and the Python packages from pip. Verilator, slang, Yosys, SymbiYosys with Yices and the OpenROAD flow are expected on the machine.
+
+Every test case runs in a pytest process of its own, as many at once as the machine has cores, and the cases of the long top-level files are started first. Each Verilator model is built once per run with every core, and the cases that use it wait for that build. Verilator's makefiles compile through ccache when it is installed, and the models name their sources relative to the build folder, so a mutant copy recompiles only the files that its row changes. A test file that collects no case fails like a failing case.
 
 | Target | What it runs |
 |---|---|
 | make lint | Verilator -Wall and slang on every build list, waivers in dv/lint/waivers.vlt |
-| make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per test file and as many at once as the machine has cores: unit testbenches, top-level tests, model-only target tests |
+| make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per case: unit testbenches, top-level tests, model-only target tests |
 | make elab | Yosys with read_slang, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | make coverage | line and branch coverage of the RTL and the planned cover points from the data of the last `make test COVERAGE=1`, failing below 90%, on a missed cover point or on missing data; exclusions with their reasons in dv/coverage/exclusions.tsv |
-| make formal | the SymbiYosys proofs of syn/formal/, failing on a failed or undecided proof |
-| make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching test |
+| make formal | the SymbiYosys jobs of syn/formal/ side by side, failing on a failed or undecided proof |
+| make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching case, which must have passed in the junit results of the last `make test` with the same BUILD (a case that failed or did not run there makes the row invalid) |
 | make model | the model-only statistical tests |
 | make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit |
 | make pnr UNIT=itc_tx | one unit through the OpenROAD flow to a routed layout; without UNIT the whole block |
