@@ -26,9 +26,9 @@ COVERAGE ?= 0
 unexport COVERAGE
 COVERAGE_DIR := $(BUILD)/coverage
 ifeq ($(COVERAGE),1)
-export ITC_COVERAGE_DIR := $(CURDIR)/$(COVERAGE_DIR)/data
+export ITC_COVERAGE_DIR := $(abspath $(COVERAGE_DIR))/data
 # instrumented models are kept apart, so that switching does not rebuild the plain ones
-ITC_BUILD_ROOT ?= $(CURDIR)/$(COVERAGE_DIR)/sim
+ITC_BUILD_ROOT ?= $(abspath $(COVERAGE_DIR))/sim
 export ITC_BUILD_ROOT
 export PYTHONPATH := $(CURDIR)/dv/coverage:$(PYTHONPATH)
 COVERAGE_PLUGIN := -p itc_coverage

@@ -107,7 +107,10 @@ export root out junit time_limit build_failure_exit
 
 # the warm build has the machine to itself, and the rows share its cores
 mapfile -t tests < <(cut -f8 <<<"$rows" | sort -u)
-warm "${tests[@]}"
+if ! warm "${tests[@]}" >"$out/base.log" 2>&1; then
+  echo "run.sh: the unmutated models do not build, see $out/base.log" >&2
+  exit 1
+fi
 export ITC_BUILD_JOBS=$(( (cores + jobs - 1) / jobs ))
 while IFS=$'\t' read -r -a row; do
   printf '%s\0' "${row[@]}"
