@@ -11,7 +11,7 @@ WAIVERS := $(wildcard dv/lint/waivers.vlt)
 FLATTEN := $(PYTHON) dv/itc_env/build.py flatten
 MODEL_TESTS := $(wildcard dv/tests/test_*_stats.py)
 TEST_FILES := $(wildcard dv/tests/test_*.py) $(wildcard dv/unit/*/test_*.py)
-SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_rx.py test_payload.py test_rx_track.py test_sts.py)
+SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_ranging_target.py test_rx.py test_payload.py test_rx_track.py test_sts.py)
 TEST_ORDER := $(filter $(SLOW_TESTS),$(TEST_FILES)) $(filter-out $(SLOW_TESTS),$(TEST_FILES))
 TEST_JOBS ?= $(shell nproc)
 
