@@ -77,7 +77,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_tx layout | routed, no DRC, no setup or hold violation at both corners | routed, 0 DRC, +656 ps setup slack, 0 hold violations, 6,838 cells | make pnr UNIT=itc_tx |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output and the CIR ownership | proved at small sizes | 12 of 12 jobs pass (five proofs by induction, one bounded at depth 32, six cover jobs) in 2.4 minutes | make formal |
-| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | Not measured in full on the final tree. One run from a clean clone with an empty HOME shared the development machine with other jobs (load average about 22, so it had about 1.5 cores on average): lint 49 s, the instrumented test run 57 minutes for 260 of 260 cases, 15 minutes of which went to the instrumented itc_tb build, elab 15 s, coverage 11 s and formal 2 minutes, using 90 CPU-minutes up to that point. It was stopped in make mutants. A second run restricted to two cores with taskset was stopped after 26 minutes, still in the instrumented itc_tb build | .ci/run |
+| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | Not measured in full on the final tree. One run from a clean clone with an empty HOME shared the development machine with other jobs (load average about 22, so it had about 1.5 cores on average): lint 49 s, the instrumented test run 57 minutes for 260 of 260 cases, 15 minutes of which went to the instrumented itc_tb build, elab 15 s, coverage 11 s and formal 2 minutes, using 90 CPU-minutes up to that point. make mutants built the unmutated models in 4 minutes and had settled 17 of the 30 rows (15 killed, the waived rows 4 and 8 survived) 11 minutes after it started, when the run was stopped at 112 CPU-minutes in all. A second run restricted to two cores with taskset was stopped after 26 minutes, still in the instrumented itc_tb build | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was not synthesized alone):
 
