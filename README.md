@@ -38,16 +38,18 @@ The register map and the port behaviour are in doc/interface.rst, and the units 
 
 ## Running
 
-The test command is `make lint`, `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and `make mutants`, which `.ci/run` runs in that order after installing the Python packages it needs. Verilator, slang, Yosys, SymbiYosys with Yices and the OpenROAD flow are expected on the machine.
+The test command is `make lint`, `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and `make mutants`, which `.ci/run` runs in that order after installing ccache from apt and the Python packages from pip. Verilator, slang, Yosys, SymbiYosys with Yices and the OpenROAD flow are expected on the machine.
+
+Every test case runs in a pytest process of its own, as many at once as the machine has cores, and the cases of the long top-level files are started first. Each Verilator model is built once per run with every core, and the cases that use it wait for that build. Verilator's makefiles compile through ccache when it is installed, and the models name their sources relative to the build folder, so a mutant copy recompiles only the files that its row changes. A test file that collects no case fails like a failing case.
 
 | Target | What it runs |
 |---|---|
 | make lint | Verilator -Wall and slang on every build list, waivers in dv/lint/waivers.vlt |
-| make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per test file and as many at once as the machine has cores: unit testbenches, top-level tests, model-only target tests |
+| make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per case: unit testbenches, top-level tests, model-only target tests |
 | make elab | Yosys with read_slang, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | make coverage | line and branch coverage of the RTL and the planned cover points from the data of the last `make test COVERAGE=1`, failing below 90%, on a missed cover point or on missing data; exclusions with their reasons in dv/coverage/exclusions.tsv |
-| make formal | the SymbiYosys proofs of syn/formal/, failing on a failed or undecided proof |
-| make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching test |
+| make formal | the SymbiYosys jobs of syn/formal/ side by side, failing on a failed or undecided proof |
+| make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching case, which must have passed in the junit results of the last `make test` with the same BUILD (a case that failed or did not run there makes the row invalid) |
 | make model | the model-only statistical tests |
 | make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit |
 | make pnr UNIT=itc_tx | one unit through the OpenROAD flow to a routed layout; without UNIT the whole block |
@@ -85,7 +87,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the limit, gap and DE-delay cases added since. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 6.0 minutes on a machine loaded about three times over, the CIR engine proof by k-induction at depth 12 in 39 seconds | make formal |
-| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | 60 minutes in all on the final tree: lint, the instrumented test run, elab and coverage 18 minutes, formal 3 minutes and the 30 mutant rows 39 minutes | .ci/run |
+| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | Not measured in full on the final tree. One run from a clean clone with an empty HOME shared the development machine with other jobs (load average about 22, so it had about 1.5 cores on average): lint 49 s, the instrumented test run 57 minutes for 260 of 260 cases, 15 minutes of which went to the instrumented itc_tb build, elab 15 s, coverage 11 s and formal 2 minutes, using 90 CPU-minutes up to that point. make mutants built the unmutated models in 4 minutes and had settled 17 of the 30 rows (15 killed, the waived rows 4 and 8 survived) 11 minutes after it started, when the run was stopped at 112 CPU-minutes in all. A second run restricted to two cores with taskset was stopped after 26 minutes, still in the instrumented itc_tb build | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was not synthesized alone):
 
@@ -125,7 +127,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
-14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
+14. The CI time of the final tree on a dedicated machine of eight or two cores is not known (figure above). The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
 15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (83 cycles at L = 31) before the model. Its accumulation therefore starts a symbol early, and the CIR, the first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differ from the model, while the start and end cycles, the framing and STATUS agree (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A flush or tag of the tracking stream at each start is planned. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
