@@ -14,8 +14,8 @@ module itc_trk_dll
     input corr_t event_prompt,
     input corr_t event_late,
 
-    output logic                     dll_valid_s6,
-    output logic signed [RATE_W-1:0] dll_step_s6,
+    output logic                     dll_valid_s7,
+    output logic signed [RATE_W-1:0] dll_step_s7,
     output logic signed [RATE_W-1:0] dll_rate
 );
 
@@ -30,21 +30,22 @@ module itc_trk_dll
 
   typedef logic signed [SCALED_W-1:0] scaled_t;
 
-  logic        [          5:1] valid_s;
+  logic        [          6:1] valid_s;
   logic signed [   DIFF_W-1:0] diff_i_s1;
   logic signed [   DIFF_W-1:0] diff_q_s1;
   corr_t                       prompt_s1;
   logic        [ LENGTH_W-1:0] length;
   logic        [ LENGTH_W-1:0] length_s1;
-  logic        [ LENGTH_W-1:0] length_s2;
-  logic        [ LENGTH_W-1:0] length_s3;
-  logic signed [PRODUCT_W-1:0] product_i_s2;
-  logic signed [PRODUCT_W-1:0] product_q_s2;
-  logic signed [    SUM_W-1:0] error_s3;
+  logic        [ LENGTH_W-1:0] length_s4;
+  logic signed [   DIFF_W-1:0] factor_diff;
+  logic signed [   CORR_W-1:0] factor_prompt;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [PRODUCT_W-1:0] product_i_s3;
+  logic signed [    SUM_W-1:0] error_s4;
   logic signed [   WIDE_W-1:0] error_wide;
   logic signed [   WIDE_W-1:0] normalized;
-  logic signed [   WIDE_W-1:0] normalized_s4;
-  logic signed [  ERROR_W-1:0] error_q_s5;
+  logic signed [   WIDE_W-1:0] normalized_s5;
+  logic signed [  ERROR_W-1:0] error_q_s6;
   scaled_t                     error_scaled;
   logic signed [   RATE_W-1:0] step;
   scaled_t                     rate_step;
@@ -72,7 +73,7 @@ module itc_trk_dll
     end else if (clear) begin
       valid_s <= '0;
     end else if (event_valid || valid_s != '0) begin
-      valid_s <= {valid_s[4:1], event_valid && length != '0};
+      valid_s <= {valid_s[5:1], event_valid && length != '0};
     end
   end
 
@@ -86,40 +87,48 @@ module itc_trk_dll
     end
   end
 
+  // one multiplier, in phase product first
+  assign factor_diff   = valid_s[1] ? diff_i_s1 : diff_q_s1;
+  assign factor_prompt = valid_s[1] ? prompt_s1.i : prompt_s1.q;
+
   always_ff @(posedge clk) begin
-    if (valid_s[1]) begin
-      product_i_s2 <= diff_i_s1 * prompt_s1.i;
-      product_q_s2 <= diff_q_s1 * prompt_s1.q;
-      length_s2    <= length_s1;
+    if (valid_s[1] || valid_s[2]) begin
+      product <= factor_diff * factor_prompt;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s[2]) begin
-      error_s3  <= SUM_W'(product_i_s2) + SUM_W'(product_q_s2);
-      length_s3 <= length_s2;
+      product_i_s3 <= product;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s[3]) begin
+      error_s4  <= SUM_W'(product_i_s3) + SUM_W'(product);
+      length_s4 <= length_s1;
     end
   end
 
   // e * 2^12 / 2^(2z), floored
-  assign error_wide = WIDE_W'(error_s3) <<< NORM_FRAC;
-  assign normalized = error_wide >>> {length_s3, 1'b0};
+  assign error_wide = WIDE_W'(error_s4) <<< NORM_FRAC;
+  assign normalized = error_wide >>> {length_s4, 1'b0};
 
   always_ff @(posedge clk) begin
-    if (valid_s[3]) begin
-      normalized_s4 <= normalized;
+    if (valid_s[4]) begin
+      normalized_s5 <= normalized;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s[4]) begin
-      error_q_s5 <= normalized_s4 > WIDE_W'(ERROR_LIMIT) ? ERROR_LIMIT
-          : normalized_s4 < -WIDE_W'(ERROR_LIMIT) ? -ERROR_LIMIT : ERROR_W'(normalized_s4);
+    if (valid_s[5]) begin
+      error_q_s6 <= normalized_s5 > WIDE_W'(ERROR_LIMIT) ? ERROR_LIMIT
+          : normalized_s5 < -WIDE_W'(ERROR_LIMIT) ? -ERROR_LIMIT : ERROR_W'(normalized_s5);
     end
   end
 
   // proportional step and rate integrator
-  assign error_scaled = scaled_t'(error_q_s5) <<< GAIN_POINT;
+  assign error_scaled = scaled_t'(error_q_s6) <<< GAIN_POINT;
   assign step         = prop_shift == '0 ? '0 : RATE_W'(error_scaled >>> prop_shift);
   assign rate_step    = rate_shift == '0 ? scaled_t'(0) : scaled_t'(error_scaled >>> rate_shift);
   // theta falls by the rate, so a late path lowers it
@@ -127,14 +136,14 @@ module itc_trk_dll
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dll_valid_s6 <= 1'b0;
+      dll_valid_s7 <= 1'b0;
       dll_rate     <= '0;
     end else if (clear) begin
-      dll_valid_s6 <= 1'b0;
+      dll_valid_s7 <= 1'b0;
       dll_rate     <= '0;
-    end else if (valid_s[5] || dll_valid_s6) begin
-      dll_valid_s6 <= valid_s[5];
-      if (valid_s[5]) begin
+    end else if (valid_s[6] || dll_valid_s7) begin
+      dll_valid_s7 <= valid_s[6];
+      if (valid_s[6]) begin
         dll_rate <= rate_sum > scaled_t'(RATE_LIMIT) ? RATE_LIMIT
             : rate_sum < -scaled_t'(RATE_LIMIT) ? -RATE_LIMIT : RATE_W'(rate_sum);
       end
@@ -142,8 +151,8 @@ module itc_trk_dll
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s[5]) begin
-      dll_step_s6 <= step;
+    if (valid_s[6]) begin
+      dll_step_s7 <= step;
     end
   end
 

@@ -23,7 +23,7 @@ module itc_trk_loops
     output trk_result_t              trk_ctl_result
 );
 
-  localparam int unsigned ALIGN_STAGES = 10;
+  localparam int unsigned ALIGN_STAGES = 9;
   localparam int unsigned SUM_W = RATE_W + 1;
 
   tap_t                         symbol_len;
@@ -31,8 +31,8 @@ module itc_trk_loops
   logic                         dll_on;
   trk_event_t                   lags_event_s1;
 
-  logic                         dll_valid_s6;
-  logic signed [    RATE_W-1:0] dll_step_s6;
+  logic                         dll_valid_s7;
+  logic signed [    RATE_W-1:0] dll_step_s7;
   logic signed [    RATE_W-1:0] dll_rate;
   logic        [ALIGN_STAGES:1] dll_done;
 
@@ -84,8 +84,8 @@ module itc_trk_loops
       .event_early (lags_event_s1.early),
       .event_prompt(lags_event_s1.prompt),
       .event_late  (lags_event_s1.late),
-      .dll_valid_s6(dll_valid_s6),
-      .dll_step_s6 (dll_step_s6),
+      .dll_valid_s7(dll_valid_s7),
+      .dll_step_s7 (dll_step_s7),
       .dll_rate    (dll_rate)
   );
 
@@ -115,8 +115,8 @@ module itc_trk_loops
       dll_done <= '0;
     end else if (clear) begin
       dll_done <= '0;
-    end else if (dll_valid_s6 || dll_done != '0) begin
-      dll_done <= {dll_done[ALIGN_STAGES-1:1], dll_valid_s6};
+    end else if (dll_valid_s7 || dll_done != '0) begin
+      dll_done <= {dll_done[ALIGN_STAGES-1:1], dll_valid_s7};
     end
   end
 
@@ -152,7 +152,7 @@ module itc_trk_loops
     if (carrier_valid_s16 || dll_done[ALIGN_STAGES]) begin
       rate_s17 <= rate_sum > SUM_W'(RATE_LIMIT) ? RATE_LIMIT
           : rate_sum < -SUM_W'(RATE_LIMIT) ? -RATE_LIMIT : RATE_W'(rate_sum);
-      step_s17 <= dll_done[ALIGN_STAGES] ? dll_step_s6 : '0;
+      step_s17 <= dll_done[ALIGN_STAGES] ? dll_step_s7 : '0;
     end
   end
 

@@ -30,7 +30,9 @@ module itc_trk_chk
     input mu_t           [ LANES-1:0] lane_mu,
     input logic signed   [RATE_W-1:0] delay_rate,
     input logic                       loop_load,
-    input sfd_decision_t              sfd_decision_taken
+    input sfd_decision_t              sfd_decision_taken,
+    input logic                       dll_event,
+    input logic                       dll_multiplying
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -329,6 +331,10 @@ module itc_trk_chk
   a_load_after_decision :
   assert property (loop_load |-> decision_seen);
 
+  // shared dll multiplier
+  a_dll_event_spacing :
+  assert property (dll_event |-> !dll_multiplying);
+
   c_seeded :
   cover property ($rose(trk_acq_stream.seeded));
 
@@ -340,4 +346,8 @@ module itc_trk_chk
 
 endmodule
 
-bind itc_trk itc_trk_chk u_itc_trk_chk (.*);
+bind itc_trk itc_trk_chk u_itc_trk_chk (
+    .*,
+    .dll_event      (u_loops.u_dll.event_valid),
+    .dll_multiplying(u_loops.u_dll.valid_s[1] || u_loops.u_dll.valid_s[2])
+);
