@@ -155,6 +155,7 @@ module itc_trk_carrier
   ) u_cordic (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (clear),
       .vector_valid(valid_s[3]),
       .vector_x    (vector_x),
       .vector_y    (vector_y),

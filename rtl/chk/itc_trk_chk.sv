@@ -32,7 +32,9 @@ module itc_trk_chk
     input logic                       loop_load,
     input sfd_decision_t              sfd_decision_taken,
     input logic                       dll_event,
-    input logic                       dll_multiplying
+    input logic                       dll_multiplying,
+    input logic                       cordic_vector,
+    input logic                       cordic_busy
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -331,9 +333,12 @@ module itc_trk_chk
   a_load_after_decision :
   assert property (loop_load |-> decision_seen);
 
-  // shared dll multiplier
+  // shared dll multiplier and iterated cordic
   a_dll_event_spacing :
   assert property (dll_event |-> !dll_multiplying);
+
+  a_cordic_one_vector :
+  assert property (cordic_vector |-> !cordic_busy);
 
   c_seeded :
   cover property ($rose(trk_acq_stream.seeded));
@@ -349,5 +354,7 @@ endmodule
 bind itc_trk itc_trk_chk u_itc_trk_chk (
     .*,
     .dll_event      (u_loops.u_dll.event_valid),
-    .dll_multiplying(u_loops.u_dll.valid_s[1] || u_loops.u_dll.valid_s[2])
+    .dll_multiplying(u_loops.u_dll.valid_s[1] || u_loops.u_dll.valid_s[2]),
+    .cordic_vector  (u_loops.u_carrier.u_cordic.vector_valid),
+    .cordic_busy    (u_loops.u_carrier.u_cordic.busy)
 );

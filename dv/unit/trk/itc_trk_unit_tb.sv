@@ -86,6 +86,7 @@ module itc_trk_unit_tb
   ) u_cordic (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (1'b0),
       .vector_valid(vector_valid),
       .vector_x    (vector_x),
       .vector_y    (vector_y),

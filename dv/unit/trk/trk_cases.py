@@ -15,6 +15,8 @@ from model import trk as model
 CLOCK_NS = 3
 FARROW_LATENCY = 6
 CORDIC_LATENCY = 8
+# the shortest symbol, N - 1 = 63 samples at L = 8
+SYMBOL_CYCLES_MIN = 21
 SAMPLE_BITS = 8
 FRACTION_BITS = 14
 VECTOR_LIMIT = 1 << 14
@@ -116,22 +118,30 @@ async def farrow_zero_fraction(dut):
     assert not failures, "; ".join(failures[:5])
 
 
-async def cordic_stream(dut, vectors) -> list[str]:
+async def cordic_stream(dut, vectors, rng) -> list[str]:
     failures = []
+    due = []
     seen = []
-    for cycle in range(len(vectors) + CORDIC_LATENCY + 1):
+    gaps = rng.integers(CORDIC_LATENCY, SYMBOL_CYCLES_MIN + 1, len(vectors))
+    starts = np.cumsum(gaps) - gaps[0]
+    send = {int(start): index for index, start in enumerate(starts)}
+    for cycle in range(int(starts[-1]) + CORDIC_LATENCY + 2):
         await FallingEdge(dut.clk)
-        if cycle < len(vectors):
+        if cycle in send:
+            x, y = vectors[send[cycle]]
             dut.vector_valid.value = 1
-            dut.vector_x.value = int(vectors[cycle][0]) & 0x7FFF
-            dut.vector_y.value = int(vectors[cycle][1]) & 0x7FFF
+            dut.vector_x.value = int(x) & 0x7FFF
+            dut.vector_y.value = int(y) & 0x7FFF
+            due.append(cycle + CORDIC_LATENCY)
         else:
             dut.vector_valid.value = 0
         await ReadOnly()
         if dut.angle_valid.value:
+            if cycle not in due:
+                failures.append(f"angle in cycle {cycle} without a vector {CORDIC_LATENCY} cycles before")
             seen.append(dut.angle.value.to_signed())
     if len(seen) != len(vectors):
-        return [f"{len(seen)} angles for {len(vectors)} vectors"]
+        return failures + [f"{len(seen)} angles for {len(vectors)} vectors"]
     for (x, y), got in zip(vectors, seen):
         expected = model.cordic_angle(int(x), int(y))
         if got != expected:
@@ -141,7 +151,7 @@ async def cordic_stream(dut, vectors) -> list[str]:
 
 @cocotb.test()
 async def cordic_random(dut):
-    """Random vectors below 2^14 in every quadrant, on the axes and at the corners."""
+    """Random vectors below 2^14 in every quadrant, on the axes and at the corners, 8 to 21 cycles apart."""
     await reset(dut)
     rng = np.random.default_rng(seed() + 2)
     limit = VECTOR_LIMIT - 1
@@ -149,7 +159,7 @@ async def cordic_random(dut):
     vectors += [(limit, 0), (-VECTOR_LIMIT, 0), (0, limit), (0, -VECTOR_LIMIT), (limit, limit),
                 (-VECTOR_LIMIT, -VECTOR_LIMIT), (-VECTOR_LIMIT, limit), (1, 0), (0, 1), (-1, 0), (0, -1),
                 (1, -1), (-1, 1)]
-    failures = await cordic_stream(dut, vectors)
+    failures = await cordic_stream(dut, vectors, rng)
     assert not failures, f"{len(failures)} of {len(vectors)}: " + "; ".join(failures[:5])
 
 
@@ -161,7 +171,7 @@ async def cordic_accuracy(dut):
     angles = rng.uniform(-np.pi, np.pi, 500)
     radius = rng.uniform(1 << 12, VECTOR_LIMIT - 1, 500)
     vectors = [(int(r * np.cos(a)), int(r * np.sin(a))) for r, a in zip(radius, angles)]
-    failures = await cordic_stream(dut, vectors)
+    failures = await cordic_stream(dut, vectors, rng)
     for (x, y) in vectors:
         exact = np.arctan2(y, x) / (2 * np.pi) * 65536
         error = (model.cordic_angle(x, y) - exact + 32768) % 65536 - 32768
