@@ -18,7 +18,7 @@ The unit never stalls the stream. The combining keeps up with any layout that me
    * - itc_dem_soft
      - Amplitude estimate, scaling, rotation, soft values and the phase loop
    * - itc_dem_vit
-     - Branch metrics, add-compare-select array, survivor writes, traceback and byte order
+     - Branch metrics, add-compare-select in four rounds of 16 states, survivor writes, traceback and byte order
 
 Ports
 -----
@@ -189,7 +189,7 @@ Branch metrics correlate the soft pair (s133, s171) of the step with the expecte
 
    bm = (c133 ? -s133 : s133) + (c171 ? -s171 : s171)
 
-Path metrics are 12-bit values kept modulo 4,096. All 64 states are updated in one cycle per step:
+Path metrics are 12-bit values kept modulo 4,096. A step updates the 64 states in four cycles, 16 at a time:
 
 .. code-block:: text
 
@@ -197,7 +197,7 @@ Path metrics are 12-bit values kept modulo 4,096. All 64 states are updated in o
    dec(t) = 1 if (cand_1 - cand_0) mod 4096, read as signed 12-bit, is > 0, else 0
    PM'(t) = cand_dec(t)
 
-so a tie keeps the even predecessor. The metrics start at 0 for state 0 and at −512 (3,584) for every other state. The spread between any two metrics stays below 1,256, so every modular comparison equals the comparison of the unbounded sums and no normalization step is needed. A model may keep unbounded integers and reduce them modulo 4,096 only to compare with the RTL.
+so a tie keeps the even predecessor. The targets are taken in the order 0 to 15, 32 to 47, 16 to 31 and 48 to 63, so that the first two groups read the lower half of the metrics and the last two the upper half. The results of the first two groups are held until the half they read has been used, and every new metric and the survivor word are in place in the fourth cycle. Soft pairs must therefore arrive at least 4 cycles apart. The metrics start at 0 for state 0 and at −512 (3,584) for every other state. The spread between any two metrics stays below 1,256, so every modular comparison equals the comparison of the unbounded sums and no normalization step is needed. A model may keep unbounded integers and reduce them modulo 4,096 only to compare with the RTL.
 
 Survivor memory and traceback
 -----------------------------
@@ -259,8 +259,8 @@ The cycle numbers below let a model place every output. Let m be the cycle in wh
      - Cycle
    * - Soft pair of symbol n on soft_vit_pair
      - m + 19
-   * - Add-compare-select of step n, survivor write
-     - a(n) = m + 20
+   * - Last add-compare-select cycle of step n, survivor write
+     - a(n) = m + 23
    * - Traceback due after step e is taken
      - τ = max(a(e) + 1, f), where f is the cycle after the last byte of the previous traceback (f = τ' + R' + K' + 2 for the previous one)
    * - Byte k of a traceback (k = 0 for its first byte) on dem_ctl_byte
@@ -280,7 +280,7 @@ Checks
 
 rtl/chk/itc_dem_chk.sv is bound to itc_dem. It checks that consecutive symbols are at least 16 cycles apart, that half values leave only while a half is open, that every soft pair follows its half values by ten cycles, that a traceback request never finds the queue taken, that the traceback reads only steps that have been written and not yet overwritten, that dem_ctl_byte indices rise by one from 0 and stay below the byte count, and that dem_ctl_result pulses at most once per receive, after every data byte, with the configured byte count.
 
-rtl/chk/itc_dem_vit_chk.sv is bound to itc_dem_vit. It checks that the decoded byte indices run from 0 to bytes + 3 in order, each once, and that the output queue is never overwritten, which make formal also proves with the survivor RAM cut.
+rtl/chk/itc_dem_vit_chk.sv is bound to itc_dem_vit. It checks that the decoded byte indices run from 0 to bytes + 3 in order, each once, and that the output queue is never overwritten, which make formal also proves with the survivor RAM cut. It also checks that no soft pair arrives before the last add-compare-select cycle of the step before.
 
 Unit testbenches
 ----------------

@@ -17,6 +17,9 @@ module itc_dem_vit
 
   localparam int unsigned STATES = 64;
   localparam int unsigned STATE_W = 6;
+  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned UNITS = STATES / ROUNDS;
+  localparam int unsigned HALF = STATES / 2;
   localparam int unsigned PM_W = 12;
   localparam logic [PM_W-1:0] PM_START = PM_W'(-512);
   localparam int unsigned BM_W = SOFT_W + 1;
@@ -36,10 +39,20 @@ module itc_dem_vit
   } state_e;
 
   logic signed [BM_W-1:0] branch_s1[4];
-  logic acs_valid;
+  logic acs_busy;
+  logic [1:0] acs_round;
+  logic acs_last;
+  logic read_high;
+  logic input_one;
 
   logic [STATES-1:0][PM_W-1:0] metric;
-  logic [STATES-1:0][PM_W-1:0] metric_next;
+  logic [UNITS-1:0][PM_W-1:0] metric_round;
+  logic [UNITS-1:0][PM_W-1:0] metric_first;
+  logic [UNITS-1:0][PM_W-1:0] metric_second;
+  logic [UNITS-1:0] decision_round;
+  logic [UNITS-1:0] decision_first;
+  logic [UNITS-1:0] decision_second;
+  logic [UNITS-1:0] decision_third;
   logic [STATES-1:0] decision;
   logic [PAY_STEP_W-1:0] step;
 
@@ -76,31 +89,69 @@ module itc_dem_vit
     end
   end
 
+  // four rounds of 16 units per step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acs_valid <= 1'b0;
-    end else begin
-      acs_valid <= soft_vit_pair.valid && !clear;
+      acs_busy  <= 1'b0;
+      acs_round <= '0;
+    end else if (clear) begin
+      acs_busy  <= 1'b0;
+      acs_round <= '0;
+    end else if (soft_vit_pair.valid || acs_busy) begin
+      acs_busy  <= soft_vit_pair.valid || !acs_last;
+      acs_round <= acs_busy ? acs_round + 1'b1 : '0;
     end
   end
 
-  // add-compare-select for every state
-  for (genvar t = 0; t < STATES; t++) begin : g_acs
-    localparam int unsigned PRED_EVEN = (2 * t) % STATES;
-    localparam int unsigned PRED_ODD = PRED_EVEN + 1;
-    localparam logic [1:0] OUT_EVEN = branch_bits(STATE_W'(PRED_EVEN), t >= STATES / 2);
-    localparam logic [1:0] OUT_ODD = branch_bits(STATE_W'(PRED_ODD), t >= STATES / 2);
+  assign acs_last  = acs_busy && acs_round == 2'(ROUNDS - 1);
 
+  // rounds 0 to 3 take the target groups 0, 2, 1 and 3, so the lower half is read first
+  assign read_high = acs_round[1];
+  assign input_one = acs_round[0];
+
+  // add-compare-select, unit k on target 16 * group + k
+  for (genvar k = 0; k < UNITS; k++) begin : g_acs
+    logic [1:0] out_even;
+    logic [1:0] out_odd;
+    logic [PM_W-1:0] pred_even;
+    logic [PM_W-1:0] pred_odd;
     logic [PM_W-1:0] cand_even;
     logic [PM_W-1:0] cand_odd;
     logic [PM_W-1:0] difference;
 
-    assign cand_even = metric[PRED_EVEN] + PM_W'(branch_s1[OUT_EVEN]);
-    assign cand_odd = metric[PRED_ODD] + PM_W'(branch_s1[OUT_ODD]);
+    assign out_even = branch_bits({read_high, (STATE_W - 1)'(2 * k)}, input_one);
+    assign out_odd = branch_bits({read_high, (STATE_W - 1)'(2 * k + 1)}, input_one);
+    assign pred_even = read_high ? metric[HALF+2*k] : metric[2*k];
+    assign pred_odd = read_high ? metric[HALF+2*k+1] : metric[2*k+1];
+    assign cand_even = pred_even + PM_W'(branch_s1[out_even]);
+    assign cand_odd = pred_odd + PM_W'(branch_s1[out_odd]);
     assign difference = cand_odd - cand_even;
-    assign decision[t] = !difference[PM_W-1] && difference != '0;
-    assign metric_next[t] = decision[t] ? cand_odd : cand_even;
+    assign decision_round[k] = !difference[PM_W-1] && difference != '0;
+    assign metric_round[k] = decision_round[k] ? cand_odd : cand_even;
   end
+
+  // groups 0 and 2 wait until the lower half has been read
+  always_ff @(posedge clk) begin
+    if (acs_busy && acs_round == 2'd0) begin
+      metric_first   <= metric_round;
+      decision_first <= decision_round;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acs_busy && acs_round == 2'd1) begin
+      metric_second   <= metric_round;
+      decision_second <= decision_round;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acs_busy && acs_round == 2'd2) begin
+      decision_third <= decision_round;
+    end
+  end
+
+  assign decision = {decision_round, decision_second, decision_third, decision_first};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,9 +162,13 @@ module itc_dem_vit
         metric[s] <= s == 0 ? '0 : PM_START;
       end
       step <= '0;
-    end else if (acs_valid) begin
-      metric <= metric_next;
-      step   <= step + 1'b1;
+    end else if (acs_busy && acs_round == 2'd2) begin
+      metric[UNITS-1:0]       <= metric_first;
+      metric[2*UNITS-1:UNITS] <= metric_round;
+    end else if (acs_last) begin
+      metric[3*UNITS-1:2*UNITS] <= metric_second;
+      metric[STATES-1:3*UNITS]  <= metric_round;
+      step                      <= step + 1'b1;
     end
   end
 
@@ -126,15 +181,15 @@ module itc_dem_vit
       .re   (reading),
       .raddr(read_step[ADDR_W-1:0]),
       .rdata(word),
-      .we   (acs_valid),
+      .we   (acs_last),
       .waddr(step[ADDR_W-1:0]),
       .wdata(decision)
   );
 
   // traceback requests
-  assign regular_due = acs_valid && step[3:0] == 4'(BLOCK - 1)
+  assign regular_due = acs_last && step[3:0] == 4'(BLOCK - 1)
       && step >= PAY_STEP_W'(REGULAR_LEAD) && step < symbols - 1'b1;
-  assign final_due = acs_valid && step == symbols - 1'b1;
+  assign final_due = acs_last && step == symbols - 1'b1;
   assign take_queue = state == ST_IDLE && queue_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin

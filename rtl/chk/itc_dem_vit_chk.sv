@@ -16,7 +16,14 @@ module itc_dem_vit_chk
     input logic regular_due,
     input logic final_due,
     input logic queue_valid,
-    input logic take_queue
+    input logic take_queue,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // valid flag only
+    input dem_soft_t soft_vit_pair,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      acs_busy,
+    input logic      acs_last
 );
 
   localparam int unsigned CRC_BYTES = 4;
@@ -52,6 +59,10 @@ module itc_dem_vit_chk
   // a traceback request never finds the queue taken
   a_queue_free :
   assert property (regular_due || final_due |-> !queue_valid || take_queue);
+
+  // a soft pair waits for the last round of the step before
+  a_pair_spacing :
+  assert property (soft_vit_pair.valid |-> !acs_busy || acs_last);
 
 endmodule
 

@@ -1,7 +1,8 @@
 module itc_dem_vit_fv
   import itc_pkg::*;
 #(
-    // the cover job shortens the step spacing to reach the end of a payload in a short trace
+    // the cover job shortens the step spacing to reach the end of a payload in a short trace,
+    // down to the four cycles of add-compare-select per step
     parameter int unsigned STEP_GAP_MIN = 16
 ) (
     input logic clk,
@@ -20,6 +21,7 @@ module itc_dem_vit_fv
   localparam int unsigned BLOCK = 16;
   localparam int unsigned TRACE_DEPTH = 96;
   localparam int unsigned REGULAR_LEAD = BLOCK + TRACE_DEPTH - 1;
+  localparam int unsigned ACS_ROUNDS = 4;
 
   logic [PAY_STEP_W-1:0] symbols;
   logic                  vit_byte_valid;
@@ -151,7 +153,12 @@ module itc_dem_vit_fv
 
   always_comb begin
     if (rst_n && !init_q && !clear) begin
-      assert (32'(u_dut.step) + 32'(u_dut.acs_valid) == 32'(pairs_q));
+      assert (32'(u_dut.step) + 32'(u_dut.acs_busy) == 32'(pairs_q) && pairs_q <= symbols);
+      if (u_dut.acs_busy) begin
+        assert (32'(u_dut.acs_round) + 1 == 32'(gap_q));
+      end else if (pairs_q != '0 && STEP_GAP_MIN > ACS_ROUNDS) begin
+        assert (32'(gap_q) > ACS_ROUNDS);
+      end
       assert (u_dut.next_low == low_expected);
       assert (u_dut.state != 2'd3);
       if (idle) assert (!u_dut.reading && !u_dut.word_valid);
@@ -165,7 +172,7 @@ module itc_dem_vit_fv
                                       : u_dut.next_low + PAY_STEP_W'(REGULAR_LEAD - BLOCK)));
       end
       if (due_seen_q && age_q != AGE_MAX) begin
-        assert (32'(age_q) + 1 >= 32'(gap_q)
+        assert (32'(age_q) + ACS_ROUNDS >= 32'(gap_q)
                 + STEP_GAP_MIN * (32'(pairs_q) - 32'(u_dut.queue_start) - 1));
       end
 

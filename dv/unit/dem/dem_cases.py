@@ -146,7 +146,7 @@ def result_cycle(sc: Scenario, last_soft: int) -> int:
         low += BLOCK_STEPS
     traced = steps - low
     issued = sc.pay.bytes + coding.CRC_BYTES - low // 8
-    taken = last_soft + 2
+    taken = last_soft + 5
     return taken + traced + issued + 4
 
 

@@ -70,8 +70,8 @@ async def run_payload(dut, soft: np.ndarray, byte_count: int, gaps=None, metrics
         gap = SYMBOL_CYCLES_MIN - 1 if gaps is None else int(gaps[index])
         for cycle in range(gap):
             await RisingEdge(dut.clk)
-            # the metrics of a step settle two cycles after its soft pair
-            if metrics is not None and cycle == 2:
+            # the last round of a step writes its metrics four cycles after its soft pair
+            if metrics is not None and cycle == 4:
                 await ReadOnly()
                 metrics.append(read_metrics(dut))
     await ClockCycles(dut.clk, 400)
