@@ -86,9 +86,9 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | Unit | Cells | Worst slack |
 |---|---|---|
 | itc_acq | 96,621 (132,532 before the correlator's clock gate) | +262 ps |
-| itc_trk | 78,460 (80,785 before the shared rate multipliers) | +183 ps |
+| itc_trk | 73,394 (79,032 before the shared DLL multiplier and the iterated CORDIC) | +119 ps |
 | itc_fpd | 49,081 (64,206 before the shared upsampling and threshold multipliers) | +455 ps |
-| itc_dem | 54,418 (58,075 before the shared scaler and rotator) | +1,005 ps |
+| itc_dem | 49,841 (54,418 before the add-compare-select was shared over four cycles) | +976 ps |
 | itc_sfd | 42,280 (56,570 before its multipliers were shared and its dividers trimmed) | +565 ps |
 | itc_cir | 39,694 | +1,002 ps |
 | itc_ctl | 38,313 | +729 ps |
