@@ -52,8 +52,11 @@ def frame(rng, period: int, symbols: int, start_time: int, ppm: float, freq0: in
     return records
 
 
-async def play(dut, records, events, gap: int, lag: int):
-    """One record every gap cycles; acc_count changes lag cycles after the record of the next symbol."""
+async def play(dut, records, events, gap: int, lag: int, done_after_count: int | None = None):
+    """One record every gap cycles; acc_count changes lag cycles after the record of the next symbol.
+
+    acc_done comes 10 cycles after the last item, or done_after_count cycles after the last count change.
+    """
     await FallingEdge(dut.clk)
     dut.start.value = 1
     await FallingEdge(dut.clk)
@@ -66,6 +69,10 @@ async def play(dut, records, events, gap: int, lag: int):
         at = (last + 1) * gap + lag if last is not None else index
         schedule.setdefault(at, []).append(("count", count, last))
     final = max(schedule)
+    done_cycle = final + 10
+    if done_after_count is not None:
+        done_cycle = max(at for at, items in schedule.items() if any(item[0] == "count" for item in items))
+        done_cycle += done_after_count
     ready_at = None
     done_at = None
     for cycle in range(final + 200):
@@ -84,7 +91,7 @@ async def play(dut, records, events, gap: int, lag: int):
             else:
                 dut.acc_count.value = item[1]
                 dut.last_sym.value = item[2]
-        if cycle == final + 10:
+        if cycle == done_cycle:
             dut.acc_done.value = 1
             done_at = cycle
         await ReadOnly()
@@ -102,7 +109,8 @@ def compare(dut, expected) -> list[str]:
     return [f"{name} {seen[name]} expected {value}" for name, value in expected.items() if seen[name] != value]
 
 
-async def run_case(dut, rng, period, symbols, first, count, ppm, start_time, restarts=(), gap=None):
+async def run_case(dut, rng, period, symbols, first, count, ppm, start_time, restarts=(), gap=None,
+                   done_after_count=None):
     records = frame(rng, period, symbols, start_time, ppm, int(rng.integers(-(1 << 24), 1 << 24)),
                     int(rng.integers(0, 4000)))
     events = [(0, 0)]
@@ -110,7 +118,8 @@ async def run_case(dut, rng, period, symbols, first, count, ppm, start_time, res
         events += [(k, restart[0] + k - 1) for k in range(1, restart[1] + 1)] + [(0, restart[0] + restart[1])]
     events += [(k, first + k - 1) for k in range(1, count + 1)]
     gap = gap or max(period // 3, 21)
-    done_at, ready_at = await play(dut, records, events[1:], gap, lag=int(rng.integers(gap, 2 * gap + 12)))
+    done_at, ready_at = await play(dut, records, events[1:], gap, lag=int(rng.integers(gap, 2 * gap + 12)),
+                                   done_after_count=done_after_count)
     failures = compare(dut, reference.averages(records, events[1:]))
     if ready_at is None or ready_at - done_at > READY_LIMIT:
         failures.append(f"averages ready {ready_at} for acc_done at {done_at}")
@@ -137,4 +146,15 @@ async def averages_tracked(dut):
                                                          (248, 60, 30, 17, 25.0, ((3, 2), (10, 12)))]:
         start_time = reference.TIME_MASK - 64 * period * symbols // 2
         failures += await run_case(dut, rng, period, symbols, first, count, ppm, start_time, restarts)
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def done_right_after_count(dut):
+    """acc_done in the cycle after the last count change, the earliest the averages can take it."""
+    await reset(dut)
+    rng = np.random.default_rng(seed() + 2)
+    failures = []
+    for first, count in [(5, 1), (3, 16)]:
+        failures += await run_case(dut, rng, 248, 24, first, count, 0.0, 0x00_0040_0000, done_after_count=1)
     assert not failures, "; ".join(failures)
