@@ -93,7 +93,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 
 | Unit | Cells | Worst slack |
 |---|---|---|
-| itc_acq | 96,621 (132,532 before the correlator's clock gate) | +262 ps |
+| itc_acq | 98,962 (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate) | +154 ps |
 | itc_trk | 73,394 (79,032 before the shared DLL multiplier and the iterated CORDIC) | +119 ps |
 | itc_fpd | 49,081 (64,206 before the shared upsampling and threshold multipliers) | +455 ps |
 | itc_dem | 49,841 (54,418 before the add-compare-select was shared over four cycles) | +976 ps |
