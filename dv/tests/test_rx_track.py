@@ -64,6 +64,8 @@ GRID_FRACTIONS = 64
 GRID_SEED = 900
 UNIT_PS = 1000.0 / 64.0
 OUTPUT_DELAY = 14
+CORR_IN_W = 7
+LANE_BITS = 2 * CORR_IN_W + 3
 
 # positions (lane, fraction) of the four instances in each simulator run of the invariant
 RTL_POSITIONS = {
@@ -191,18 +193,19 @@ async def check_offsets(dut, tb, frame, ppm: float) -> list[str]:
 
 
 class StreamWatch:
-    """Records the lanes of trk_acq_stream with sym_start set or use_lag clear, by tb_time."""
+    """Records the lanes of trk_acq_stream with sym_start or skip set or use_lag clear, by tb_time."""
 
     def __init__(self, tb, antenna):
         self.tb = tb
         self.stream = antenna.handle.u_dut.trk_acq_stream
         self.starts: set[tuple[int, int]] = set()
         self.dropped: set[tuple[int, int]] = set()
+        self.skipped: set[tuple[int, int]] = set()
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
         # trk_stream_t from its most significant bit: valid, hold, framed, seeded, tag, lanes 2 to 0 of
-        # (use_lag, sym_start, i, q)
+        # (use_lag, sym_start, skip, i, q)
         while True:
             await RisingEdge(self.tb.clk)
             await ReadOnly()
@@ -215,10 +218,12 @@ class StreamWatch:
                 continue
             time = int(self.tb.dut.tb_time.value)
             for lane in range(LANES):
-                flags = (word >> (16 * lane + 14)) & 3
+                flags = (word >> (LANE_BITS * lane + 2 * CORR_IN_W)) & 7
                 if flags & 1:
+                    self.skipped.add((time, lane))
+                if flags & 2:
                     self.starts.add((time, lane))
-                if not flags & 2:
+                if not flags & 4:
                     self.dropped.add((time, lane))
 
     def stop(self):
@@ -295,52 +300,61 @@ async def run_frame(tb, frame, read_cir_taps: bool = True, labels: bool = False)
 
 
 def model_labels(frame, outcome, until_cycle: int):
-    """(tb_time, lane) of the model's sym_start lanes and dropped lags up to a clock cycle."""
+    """(tb_time, lane) of the model's sym_start lanes, dropped lags and skip lanes up to a clock cycle."""
     trk = outcome.units["trk"]
-    starts, dropped = set(), set()
-    for row, lane in zip(*np.nonzero(trk.sym_start & trk.valid[:, None])):
-        cycle = outcome.start + OUTPUT_DELAY + int(row)
-        if cycle <= until_cycle:
-            starts.add((frame.time_of(cycle), int(lane)))
-    for row, lane in zip(*np.nonzero(~trk.use_lag & trk.valid[:, None])):
-        cycle = outcome.start + OUTPUT_DELAY + int(row)
-        if cycle <= until_cycle:
-            dropped.add((frame.time_of(cycle), int(lane)))
-    return starts, dropped
+    labels = (trk.sym_start, ~trk.use_lag, trk.skip)
+    found = (set(), set(), set())
+    for flags, lanes in zip(labels, found):
+        for row, lane in zip(*np.nonzero(flags & trk.valid[:, None])):
+            cycle = outcome.start + OUTPUT_DELAY + int(row)
+            if cycle <= until_cycle:
+                lanes.add((frame.time_of(cycle), int(lane)))
+    return found
 
 
 def compare_labels(frame, watches) -> list[str]:
     failures = []
     for index, watch in enumerate(watches):
         outcome = frame.outcomes[index]
-        starts, dropped = model_labels(frame, outcome, outcome.end)
-        seen_starts = {item for item in watch.starts if time_difference(item[0], frame.time_of(outcome.end)) <= 0}
-        seen_dropped = {item for item in watch.dropped if time_difference(item[0], frame.time_of(outcome.end)) <= 0}
+        starts, dropped, skipped = model_labels(frame, outcome, outcome.end)
+        end = frame.time_of(outcome.end)
+        seen_starts = {item for item in watch.starts if time_difference(item[0], end) <= 0}
+        seen_dropped = {item for item in watch.dropped if time_difference(item[0], end) <= 0}
+        seen_skipped = {item for item in watch.skipped if time_difference(item[0], end) <= 0}
         if seen_starts != starts:
             extra = sorted(seen_starts - starts)[:3]
             missing = sorted(starts - seen_starts)[:3]
             failures.append(f"antenna {index}: symbol starts differ, extra {extra}, missing {missing}")
         if seen_dropped != dropped:
             failures.append(f"antenna {index}: dropped lags {sorted(seen_dropped)[:4]}, model {sorted(dropped)[:4]}")
+        if seen_skipped != skipped:
+            failures.append(f"antenna {index}: skip lanes {sorted(seen_skipped)[:4]}, model {sorted(skipped)[:4]}")
     return failures
 
 
-def slips_at_prompt_windows(cfg, outcome) -> list[str]:
-    """Every slip lies on the tap-p sample of its symbol and every symbol lasts N, or N - s with a slip."""
+def slips_at_lead_samples(cfg, outcome) -> list[str]:
+    """Every slip lies on the lead sample of its symbol (tap p - 1 of the unslipped framing), every symbol lasts
+    N - s, an early slip marks its lead sample as skip and a late slip drops the sample after it."""
+    assert cfg.peak_tap > 0, "with p = 0 the lead sample belongs to the symbol before"
     failures = []
     framing = outcome.units["framing"]
     starts = framing.starts_list
     slips = dict(framing.slips)
     for number in range(len(starts) - 1):
         length = starts[number + 1] - starts[number]
-        update = starts[number] + cfg.peak_tap
-        slip = slips.get(update, 0)
+        slip = slips.get(starts[number] + cfg.peak_tap - 1, 0)
         if length != cfg.period - slip:
             failures.append(f"symbol {number} lasts {length} samples with slip {slip}")
     for sample in slips:
         number = int(np.searchsorted(starts, sample, side="right")) - 1
-        if sample - starts[number] != cfg.peak_tap:
+        if sample - starts[number] != cfg.peak_tap - 1:
             failures.append(f"slip at sample {sample}, tap {sample - starts[number]} of symbol {number}")
+    early = sorted(sample for sample, slip in slips.items() if slip == 1)
+    late = sorted(sample + 1 for sample, slip in slips.items() if slip == -1)
+    if sorted(framing.skips) != early:
+        failures.append(f"skip lanes {sorted(framing.skips)[:4]}, early slips at {early[:4]}")
+    if sorted(framing.dropped) != late:
+        failures.append(f"dropped lags {sorted(framing.dropped)[:4]}, after late slips at {late[:4]}")
     return failures
 
 
@@ -538,7 +552,7 @@ def offset_frame(tb, cfg, ppm: float, seed: int, player_time: int | None = None,
 @cocotb.test()
 async def clock_offset_plus_40_slips_at_prompt(dut):
     """+40 ppm at L = 31 and 30 dB: CLOCK_OFFSET within 2 ppm, the stream labels of the simulator equal the
-    model's, and every slip lies at the prompt lag's window start (R6).
+    model's, and every slip lies at the lead sample just ahead of the prompt lag's window start (R6).
 
     The preamble is 128 symbols because the slip hysteresis lets the delay drift up to a whole sample, about
     100 symbols at this offset, before the first slip.
@@ -549,7 +563,7 @@ async def clock_offset_plus_40_slips_at_prompt(dut):
     frame, link = offset_frame(tb, cfg, 40.0, seed=4000)
     for outcome in frame.outcomes:
         assert outcome.units["framing"].slips, "no slip in the frame"
-        assert not slips_at_prompt_windows(cfg, outcome), slips_at_prompt_windows(cfg, outcome)
+        assert not slips_at_lead_samples(cfg, outcome), slips_at_lead_samples(cfg, outcome)
     failures = await run_frame(tb, frame, read_cir_taps=False, labels=True)
     failures += await check_offsets(dut, tb, frame, 40.0)
     report(failures)
@@ -648,7 +662,11 @@ async def marker_reference_half_sample_off_grid(dut):
 @cocotb.test()
 async def loops_follow_weighted_pattern_decisions(dut):
     """+40 ppm with a 16-symbol pattern of zeros and sign changes: the loops run through it, weighted by
-    the decisions and skipped at 0, and the timestamp stays within 3 units (R2, R3)."""
+    the decisions and skipped at 0, and the timestamp stays within 3 units (R2, R3).
+
+    A symbol with an early slip has no early lag and makes no DLL update whatever its decision. On antenna 0
+    pattern symbol 2 is such a symbol.
+    """
     tb = await boot(dut)
     pattern = (1, 0, -1, -1, 1, 1, 0, -1, 1, -1, -1, 0, 1, 1, -1, 1)
     cfg = track_config(preamble=56, pattern=pattern, match_min=len(pattern))
@@ -660,11 +678,15 @@ async def loops_follow_weighted_pattern_decisions(dut):
     for outcome in frame.outcomes:
         marker = outcome.units["sfd"].marker_sym
         decisions = {decision.sym: decision.value for decision in outcome.units["framing"].decisions}
-        updated = {update.sym for update in outcome.units["framing"].updates if update.dll}
+        framing = outcome.units["framing"]
+        updated = {update.sym for update in framing.updates if update.dll}
+        early = {int(np.searchsorted(framing.starts_list, sample, side="right")) - 1
+                 for sample, slip in framing.slips if slip == 1}
         for offset, value in enumerate(pattern):
             symbol = marker - len(pattern) + offset
+            expected = value != 0 and symbol not in early
             assert decisions[symbol] == value, f"pattern symbol {offset} decided {decisions[symbol]}"
-            assert (symbol in updated) == (value != 0), f"pattern symbol {offset}: DLL update {symbol in updated}"
+            assert (symbol in updated) == expected, f"pattern symbol {offset}: DLL update {symbol in updated}"
     failures = await run_frame(tb, frame)
     failures += await check_physics(dut, tb, frame)
     failures += await check_offsets(dut, tb, frame, 40.0)
