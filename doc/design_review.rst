@@ -290,8 +290,8 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C14
      - At −300 ppm with dll_rate_shift 8 and carrier_shift 4 (L = 31), the first DLL update has eq = −519. The model takes Rd to +2^20 and the rate to +2^20, but the RTL takes Rd to −2^20, so the symbol record shows a rate of −176,055.
      - high
-     - Not fixed. In itc_trk_dll the conditional that selects the rate step mixes the unsigned '0 with the shifted error, so the shift is logical and a negative error gives a large positive step. Casting the shifted value, as the proportional step does, would keep it arithmetic.
-     - test_rate_limits.py dll_integrator_at_limit (xfail)
+     - Fixed. The rate step in itc_trk_dll is now an arithmetic shift of the signed error, so a negative error gives a negative step, and the RTL takes Rd to +2^20 as the model does.
+     - test_rate_limits.py dll_integrator_at_limit (make test)
    * - C15
      - The upsampling FIR of itc_fpd_interp filtered I and Q of a position in the same cycle on 16 multipliers of 24 x 13 bits, and the two threshold products had a multiplier each, though both run twice per receive.
      - medium

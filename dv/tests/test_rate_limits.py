@@ -16,10 +16,7 @@ INTEGRATOR_PPM = 300.0
 PRESET_TIMEOUT_CYCLES = 6500
 INTEGRATOR_TIMEOUT_CYCLES = 4000
 
-KNOWN = {
-    "dll_integrator_at_limit": "after an early path the RTL takes the DLL rate to -2^20 where the model "
-                               "and the specification take it to +2^20",
-}
+KNOWN: dict[str, str] = {}
 
 
 def preset_word(cfg, ppm: float) -> int:

@@ -122,7 +122,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design only itc_led has been laid out with the per-corner report. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_rxin, itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led netlist through reset only, because itc_led has no unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
-11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
+11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. Since the last coverage run the rate step of itc_trk_dll has become an arithmetic shift, after which test_rate_limits.py dll_integrator_at_limit takes the DLL rate to +2^20 as the model does. Which arms of the DLL rate clamp it now reaches has not been measured.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
@@ -131,4 +131,3 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
-20. With the DLL rate integrator on (dll_rate_shift not 0), an early path (eq < 0) moves Rd the wrong way, because the rate step in itc_trk_dll is shifted logically (review C14). test_rate_limits.py dll_integrator_at_limit fails and is marked xfail. The recommended setting keeps the integrator off.
