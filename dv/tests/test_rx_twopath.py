@@ -1,5 +1,5 @@
-"""The packets of the ranging target with a stronger later path that give no timestamp on the model, as fixed
-cases: why they miss on the model, and the same packets through itc_top against the model."""
+"""The packets of the ranging target with a stronger later path and an early slip in a pattern symbol, as fixed
+cases: their timestamps on the model, and the same packets through itc_top against the model."""
 
 from __future__ import annotations
 
@@ -76,12 +76,6 @@ def early_slip_symbols(outcome) -> set[int]:
     return {int(np.searchsorted(starts, sample, side="right")) - 1 for sample, slip in framing.slips if slip == 1}
 
 
-EARLY_SLIP_REASON = ("an early slip in a pattern symbol puts its prompt on the transmitter's lag p + 1, about 0.6 of "
-                     "the peak, and the noise takes it below half the reference, so one pattern symbol is decided 0 "
-                     "and the 8-of-8 match is lost")
-
-
-@pytest.mark.xfail(strict=False, reason=EARLY_SLIP_REASON)
 @pytest.mark.parametrize("number", MISSING)
 def test_packet_gives_timestamp(number):
     """Model only: the packet commits a timestamp within half a nanosecond of the first path."""
