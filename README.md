@@ -112,9 +112,9 @@ Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UN
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
-1. After an early slip that a clock offset forces, the prompt of that symbol is the transmitter's lag p + 1 and taps p to N − 2 are labelled one lag low (review B1). The half-sample hysteresis keeps a converged loop from slipping, so this touches one symbol in about 25 at 40 ppm and L = 127, but it still biases the timestamp early at large positive offsets (2.5 to 5.5 units at +200 ppm and L = 31, measured before the hysteresis). A fix is drafted and not built: the early slip moves one sample ahead, the correlator gets a lane flag that advances the tap count by two, tap p − 1 misses that symbol and the DLL skips its update.
-2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). In each of them an early slip falls in a pattern symbol, so the prompt of that symbol is the transmitter's lag p + 1 (issue 1) at 0.3 to 0.5 of the median prompt amplitude. The noise takes it below half the reference, the symbol is decided 0 and the 8-of-8 match is never found. The same packets commit without noise and with another noise draw. At +40 ppm and L = 127 the CLOCK_OFFSET run loses 10 of 200 packets, 9 of them in the same way and one to noise alone on a symbol without a slip. The specification accepts it until the early-slip fix of issue 1 is built, and the first-path target of 95% is met. test_rx_twopath.py keeps the three packets: test_packet_gives_timestamp is an expected failure on the model for this reason, and each packet runs through the RTL bit-exact with the model.
-3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference, so the receive ends by the SFD timeout instead of CIR_SHORT (review H1). No test runs this case.
+1. After an early slip that a clock offset forces, the symbol has no lane for tap p − 1, so that tap of the CIR holds one symbol fewer than the others for every early slip in the accumulation, as the tracking specification gives it (Framing). The lag labels themselves are exact since the early slip acts at the lead sample (review B1). The shortfall moves the first path late. At +40 ppm and L = 127 with 80 accumulated symbols, instance 2 of test_rx_slip.py invariant_plus_40_second ends 3.89 units from the arrival after 4 early slips, in the model and the RTL alike, against the 3-unit invariant. That case and its model run test_offset_invariant_instances_model are marked xfail. The other three invariant runs through the RTL and the 192 positions of the model grid at each sign stay within 3 units.
+2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the last full run of the ranging target, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, and each runs through the RTL bit-exact with the model (test_rx_twopath.py). The +40 ppm CLOCK_OFFSET run, which lost 9 of 200 packets in the same way and one to noise alone, has not been repeated since the fix.
+3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. No top-level test runs that long, which takes about 700,000 cycles at L = 8.
 5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. test_rate_limits.py holds the rate at both limits of ±2^20 through itc_top, and dv/unit/trk saturates the pending step at both signs on itc_trk_delay.
 6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
@@ -126,7 +126,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time is over the aims (figure above). The mutant rows take most of it, because rows 22, 23, 39 and 40 run whole top-level test files, and test_rx.py alone takes 15 minutes with coverage.
-15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (83 cycles at L = 31) before the model. Its accumulation therefore starts a symbol early, and the CIR, the first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differ from the model, while the start and end cycles, the framing and STATUS agree (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A flush or tag of the tracking stream at each start is planned. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
+15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raised seeded one symbol (83 cycles at L = 31) before the model. Its accumulation therefore started a symbol early, and the CIR, the first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differed from the model, while the start and end cycles, the framing and STATUS agreed. The receive path now flushes at every start, and test_rx_b2b.py receive_in_first_accepted_cycle is still marked xfail. A stale angle in the carrier's CORDIC pipeline is the suspected cause. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
