@@ -69,7 +69,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, receiver opened exactly at the first preamble symbol | as above | 500 of 500 at L = 127 (at most 6 symbols), 16, 9 and 8 (at most 7 symbols) | make test (test_acq_opening.py, model) |
 | Noiseless L = 127 acquisition hand-off | the peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
-| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp; RMS 31.9 ps, mean −1.3 ps, worst −100.3 ps | make test (test_ranging_target.py, model) |
+| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 32.5 ps, mean +4.0 ps, worst +101.9 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.5 ps, mean +35.1 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 97.7 cycles at L = 8 with the last accumulated symbol just before the pattern, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.454 ppm. Worst per offset +0.403 ppm at 0, +0.348 at +10, +0.430 at −10, −0.454 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.152 ppm, mean within 0.013 ppm. 989 of the 1,000 packets give a timestamp (199 at 0 ppm, 190 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
