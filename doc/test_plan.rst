@@ -59,7 +59,7 @@ Tests in place
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
      - dv/tests/test_ranging_target.py
    * - Two-path packets without a timestamp
-     - the three later-path packets of the ranging target that give no timestamp on the model, the pattern symbol each one loses and the early slip in it, the same packets without noise and with another noise draw, and each packet through the RTL against the model
+     - the three later-path packets of the ranging target with an early slip in a pattern symbol, their timestamps within half a nanosecond of the first path on the model, every wrongly decided pattern symbol lying on an early slip, the same packets without noise and with another noise draw, and each packet through the RTL against the model
      - dv/tests/test_rx_twopath.py
    * - Timestamp latency
      - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol just before the pattern and at L = 127 with the first path almost a symbol ahead of the peak, against 600 cycles
