@@ -72,7 +72,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 32.5 ps, mean +4.0 ps, worst +101.9 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.5 ps, mean +35.1 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 97.7 cycles at L = 8 with the last accumulated symbol just before the pattern, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
-| CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.454 ppm. Worst per offset +0.403 ppm at 0, +0.348 at +10, +0.430 at −10, −0.454 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.152 ppm, mean within 0.013 ppm. 989 of the 1,000 packets give a timestamp (199 at 0 ppm, 190 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
+| CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of the 1,000 packets give a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, the timestamp group bit-exact with the model on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past marker + 2^15 with 92 word changes before the marker, and on the model in the reviewed layout (no payload decision past the limit is other than 0 there) and in a layout with 156 decisions other than 0 past the limit | make test (dv/unit/trk, test_sequence_end.py) |
 | Delayed transmit, all 192 slot and fine-delay values and across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
@@ -113,7 +113,7 @@ Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UN
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
 1. After an early slip that a clock offset forces, the symbol has no lane for tap p − 1, so that tap of the CIR holds one symbol fewer than the others for every early slip in the accumulation, as the tracking specification gives it (Framing). The lag labels themselves are exact since the early slip acts at the lead sample (review B1). The shortfall moves the first path late. At +40 ppm and L = 127 with 80 accumulated symbols, instance 2 of test_rx_slip.py invariant_plus_40_second ends 3.89 units from the arrival after 4 early slips, in the model and the RTL alike, against the 3-unit invariant. That case and its model run test_offset_invariant_instances_model are marked xfail. The other three invariant runs through the RTL and the 192 positions of the model grid at each sign stay within 3 units.
-2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The +40 ppm CLOCK_OFFSET run, which lost 9 of 200 packets in the same way and one to noise alone, has not been repeated since the fix.
+2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The CLOCK_OFFSET run at +40 ppm and L = 127 lost 10 of 200 packets before the fix, 9 of them in the same way, and now loses 1 of 200 (figures above). That packet has not been examined.
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. No top-level test runs that long, which takes about 700,000 cycles at L = 8.
 5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. test_rate_limits.py holds the rate at both limits of ±2^20 through itc_top, and dv/unit/trk saturates the pending step at both signs on itc_trk_delay.
