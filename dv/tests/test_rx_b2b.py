@@ -157,10 +157,11 @@ async def receive_edges(antenna, frame: Frame, outcomes) -> list[str]:
 
 
 class FlagWatch:
-    """tb_time of every rise of framed and of seeded on trk_acq_stream (trk_stream_t, 92 bits)."""
+    """tb_time of every rise of framed and of seeded on trk_acq_stream (trk_stream_t from its most significant
+    bit: valid, hold, framed, seeded)."""
 
-    FRAMED_BIT = 89
-    SEEDED_BIT = 88
+    FRAMED_FROM_TOP = 3
+    SEEDED_FROM_TOP = 4
 
     def __init__(self, tb, antenna):
         self.tb = tb
@@ -174,8 +175,9 @@ class FlagWatch:
             await RisingEdge(self.tb.clk)
             value = self.stream.value
             word = int(value) if value.is_resolvable else 0
-            for name, bit in (("framed", self.FRAMED_BIT), ("seeded", self.SEEDED_BIT)):
-                now = (word >> bit) & 1
+            width = len(value)
+            for name, place in (("framed", self.FRAMED_FROM_TOP), ("seeded", self.SEEDED_FROM_TOP)):
+                now = (word >> (width - place)) & 1
                 if now and not last[name]:
                     self.rises[name].append(int(self.tb.dut.tb_time.value))
                 last[name] = now
