@@ -47,7 +47,7 @@ Tests in place
      - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match
      - dv/unit/cir
    * - Tracking and timestamp
-     - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions, slips at the prompt window, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
+     - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
      - dv/tests/test_rx_track.py
    * - Slips forced by a clock offset
      - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to the lanes summed by that lag, with tap p − 1 one symbol short per early slip, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances
@@ -59,7 +59,7 @@ Tests in place
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
      - dv/tests/test_ranging_target.py
    * - Two-path packets without a timestamp
-     - the three later-path packets of the ranging target that give no timestamp on the model, the pattern symbol each one loses and the early slip in it, the same packets without noise and with another noise draw, and each packet through the RTL against the model
+     - the three later-path packets of the ranging target with an early slip in a pattern symbol, their timestamps within half a nanosecond of the first path on the model, every wrongly decided pattern symbol lying on an early slip, the same packets without noise and with another noise draw, and each packet through the RTL against the model
      - dv/tests/test_rx_twopath.py
    * - Timestamp latency
      - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol just before the pattern and at L = 127 with the first path almost a symbol ahead of the peak, against 600 cycles
@@ -185,7 +185,7 @@ A cover property of a checker that the table does not name is reported as not pl
 
 The last run of all 25 test files hit 1,339 of 1,480 line points (90.5%) and 1,443 of 1,474 branch points (97.9%), with five exclusions, and reached every planned cover point. That run did not pass ``make coverage``, because itc_pkg, itc_trk_pkg, itc_trk_delay and itc_trk_chk changed while it ran, and the itc_cir unit case idle_stream failed the assertion a_fpd_owned. Most of the missed line points (121) are rows of the reciprocal table code_len_recip in itc_trk_table_pkg. The top-level builds record no points inside package functions, so the tables of itc_trk_table_pkg, itc_sincos_pkg and itc_rxin_sin_pkg are measured by the unit testbenches alone. Verilator also leaves an if arm that ends in return at zero, even where it is taken (eps_scale_of in itc_acq returns 6 in every L = 127 case), so the missed saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay are not evidence of a gap. The misses outside functions are single arms: the DLL, loop and saturation-count limits (itc_trk_dll, itc_trk_loops, itc_rxin), a dwell that passes before its last scan and a scan cycle without valid input in itc_acq_tl, the first-path threshold limit and a negative tap move in itc_fpd, and the live first-path take in itc_ctl_res.
 
-The reciprocal table code_len_recip of itc_trk_table_pkg is excluded, because the top-level builds record no point inside a package function and the trk unit testbench, whose build records its rows, has no itc_trk_carrier. Its rows are compared with the model by test_trk_table.py. A coverage run of test_rate_limits.py alone reached both arms of the rate limit in itc_trk_loops and the −2^20 arm of the DLL rate in itc_trk_dll, the last only in the failing case. The +2^20 arm of the DLL rate cannot be reached while the rate step is shifted logically (review C14). No run of all test files has been made since these changes.
+The reciprocal table code_len_recip of itc_trk_table_pkg is excluded, because the top-level builds record no point inside a package function and the trk unit testbench, whose build records its rows, has no itc_trk_carrier. Its rows are compared with the model by test_trk_table.py. A coverage run of test_rate_limits.py alone reached both arms of the rate limit in itc_trk_loops and the −2^20 arm of the DLL rate in itc_trk_dll, the last only while the rate step was shifted logically (review C14). Since that fault was fixed the DLL integrator case takes the DLL rate to +2^20, and no coverage run has been made. No run of all test files has been made since these changes.
 
 Formal properties
 -----------------

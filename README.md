@@ -71,10 +71,10 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, receiver opened exactly at the first preamble symbol | as above | 500 of 500 at L = 127 (at most 6 symbols), 16, 9 and 8 (at most 7 symbols) | make test (test_acq_opening.py, model) |
 | Noiseless L = 127 acquisition hand-off | the peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
-| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp; RMS 31.9 ps, mean −1.3 ps, worst −100.3 ps | make test (test_ranging_target.py, model) |
-| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 997 of 1,000 (99.7%); 3 packets give no timestamp; RMS 182.0 ps, mean +34.6 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
+| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 32.5 ps, mean +4.0 ps, worst +101.9 ps | make test (test_ranging_target.py, model) |
+| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.5 ps, mean +35.1 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 97.7 cycles at L = 8 with the last accumulated symbol just before the pattern, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
-| CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.454 ppm. Worst per offset +0.403 ppm at 0, +0.348 at +10, +0.430 at −10, −0.454 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.152 ppm, mean within 0.013 ppm. 989 of the 1,000 packets give a timestamp (199 at 0 ppm, 190 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
+| CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of the 1,000 packets give a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, the timestamp group bit-exact with the model on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past marker + 2^15 with 92 word changes before the marker, and on the model in the reviewed layout (no payload decision past the limit is other than 0 there) and in a layout with 156 decisions other than 0 past the limit | make test (dv/unit/trk, test_sequence_end.py) |
 | Delayed transmit, all 192 slot and fine-delay values and across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
@@ -114,9 +114,9 @@ Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UN
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
-1. After an early slip that a clock offset forces, the prompt of that symbol is the transmitter's lag p + 1 and taps p to N − 2 are labelled one lag low (review B1). The half-sample hysteresis keeps a converged loop from slipping, so this touches one symbol in about 25 at 40 ppm and L = 127, but it still biases the timestamp early at large positive offsets (2.5 to 5.5 units at +200 ppm and L = 31, measured before the hysteresis). A fix is drafted and not built: the early slip moves one sample ahead, the correlator gets a lane flag that advances the tap count by two, tap p − 1 misses that symbol and the DLL skips its update.
-2. With a later path up to 10 dB stronger, 3 of 1,000 model packets give no timestamp (figures above). In each of them an early slip falls in a pattern symbol, so the prompt of that symbol is the transmitter's lag p + 1 (issue 1) at 0.3 to 0.5 of the median prompt amplitude. The noise takes it below half the reference, the symbol is decided 0 and the 8-of-8 match is never found. The same packets commit without noise and with another noise draw. At +40 ppm and L = 127 the CLOCK_OFFSET run loses 10 of 200 packets, 9 of them in the same way and one to noise alone on a symbol without a slip. The specification accepts it until the early-slip fix of issue 1 is built, and the first-path target of 95% is met. test_rx_twopath.py keeps the three packets: test_packet_gives_timestamp is an expected failure on the model for this reason, and each packet runs through the RTL bit-exact with the model.
-3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference, so the receive ends by the SFD timeout instead of CIR_SHORT (review H1). No test runs this case.
+1. After an early slip that a clock offset forces, the symbol has no lane for tap p − 1, so that tap of the CIR holds one symbol fewer than the others for every early slip in the accumulation, as the tracking specification gives it (Framing). The lag labels themselves are exact since the early slip acts at the lead sample (review B1). The shortfall moves the first path late. At +40 ppm and L = 127 with 80 accumulated symbols, instance 2 of test_rx_slip.py invariant_plus_40_second ends 3.89 units from the arrival after 4 early slips, in the model and the RTL alike, against the 3-unit invariant. That case and its model run test_offset_invariant_instances_model are marked xfail. The other three invariant runs through the RTL and the 192 positions of the model grid at each sign stay within 3 units.
+2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The CLOCK_OFFSET run at +40 ppm and L = 127 lost 10 of 200 packets before the fix, 9 of them in the same way, and now loses 1 of 200 (figures above). That packet has not been examined.
+3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. No top-level test runs that long, which takes about 700,000 cycles at L = 8.
 5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. test_rate_limits.py holds the rate at both limits of ±2^20 through itc_top, and dv/unit/trk saturates the pending step at both signs on itc_trk_delay.
 6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
@@ -124,13 +124,12 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design only itc_led has been laid out with the per-corner report. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_rxin, itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led netlist through reset only, because itc_led has no unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
-11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. The +2^20 arm of the DLL rate clamp in itc_trk_dll cannot be reached until the fault of item 20 is fixed, and its −2^20 arm is reached only by the failing case of item 20.
+11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. Since the last coverage run the rate step of itc_trk_dll has become an arithmetic shift, after which test_rate_limits.py dll_integrator_at_limit takes the DLL rate to +2^20 as the model does. Which arms of the DLL rate clamp it now reaches has not been measured.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed.
 14. The CI time of the final tree on a dedicated machine of eight or two cores is not known (figure above). The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
-15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (83 cycles at L = 31) before the model. Its accumulation therefore starts a symbol early, and the CIR, the first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differ from the model, while the start and end cycles, the framing and STATUS agree (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A flush or tag of the tracking stream at each start is planned. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
+15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (82 cycles at L = 31) before the model, although the receive path now flushes at every start. Its accumulation therefore starts a symbol early, and CIR0 and the timestamp and first-path group differ from the model, while framed rises as in the model (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A stale angle in the carrier's CORDIC pipeline is the suspected cause. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
-20. With the DLL rate integrator on (dll_rate_shift not 0), an early path (eq < 0) moves Rd the wrong way, because the rate step in itc_trk_dll is shifted logically (review C14). test_rate_limits.py dll_integrator_at_limit fails and is marked xfail. The recommended setting keeps the integrator off.
