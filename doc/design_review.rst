@@ -280,7 +280,7 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C12
      - Line coverage stood at 90.4%, with 123 missed lines in the generated table itc_trk_table_pkg, and no test reached the rate limit of ±2^20.
      - medium
-     - The top-level builds record no point inside a package function, and the unit build that does has no itc_trk_carrier, so the reciprocal table is excluded with that reason and compared row by row with the model. New cases hold the rate at both limits through itc_top and saturate the pending step at both signs on the trk unit testbench. The DLL integrator case fails (C14). Four more cases take single arms that the last run missed: input cycles without valid in the scan and the first dwell symbol of itc_acq_tl, the noise threshold of itc_fpd at its limit and a first path moved below tap 0, and the saturation count of itc_rxin at 65,535.
+     - The top-level builds record no point inside a package function, and the unit build that does has no itc_trk_carrier, so the reciprocal table is excluded with that reason and compared row by row with the model. New cases hold the rate at both limits through itc_top and saturate the pending step at both signs on the trk unit testbench. The DLL integrator case failed until the fault of C14 was fixed. Four more cases take single arms that the last run missed: input cycles without valid in the scan and the first dwell symbol of itc_acq_tl, the noise threshold of itc_fpd at its limit and a first path moved below tap 0, and the saturation count of itc_rxin at 65,535.
      - test_rate_limits.py, test_trk_table.py, test_rx_saturation.py, dv/unit/trk/test_trk_limits.py, dv/unit/acq/test_acq_gaps.py, dv/unit/fpd/test_fpd_limits.py
    * - C13
      - The DE player of the testbench held each bit until the next pair, so a capture one or more cycles late went unseen, and the listen tests ran at a DE sample delay of 5 ns or more.
