@@ -378,12 +378,7 @@ async def tap_p_ahead_of_first_symbol(dut):
 
 B2B_TESTS = ["receive_in_first_accepted_cycle", "turnaround_after_receive", "tap_p_ahead_of_first_symbol"]
 # cases that the RTL fails, each with its reason
-EXPECTED_FAILURES: dict[str, str] = {
-    "receive_in_first_accepted_cycle": "in receive 2 seeded rises on trk_acq_stream one symbol (83 cycles) before "
-                                       "the model, so the accumulation starts a symbol early and the CIR, the "
-                                       "first-path values, NCO_PHASE, NCO_FREQ_RX and NCO_TIME differ, while the "
-                                       "start, framing, end and STATUS agree",
-}
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(

@@ -128,7 +128,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
 14. The CI time of the final tree on a dedicated machine of eight or two cores is not known (figure above). The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
-15. A receive accepted in the first cycle after the earlier receive ends, with the next frame already in the pipeline, raises seeded one symbol (82 cycles at L = 31) before the model, although the receive path now flushes at every start. Its accumulation therefore starts a symbol early, and CIR0 and the timestamp and first-path group differ from the model, while framed rises as in the model (test_rx_b2b.py receive_in_first_accepted_cycle, xfail). A stale angle in the carrier's CORDIC pipeline is the suspected cause. A turnaround receive after a receive and a transmit without an abort agrees with the model, and so does a tap-p lane ahead of the first symbol start with the present tracking latency (turnaround_after_receive, tap_p_ahead_of_first_symbol). The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches that condition and stays xfail.
+15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
