@@ -315,7 +315,7 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
    * - C19
      - itc_trk_cordic ran its 14 steps on 7 pipelined stages, though it takes one vector per symbol. It had no clear, so a vector in flight at a start or abort could still deliver its angle to the seed of the new receive.
      - low
-     - One round of two steps is iterated 7 times on one set of registers, with the shift and the arctangent selected by the round, and the angle still comes 8 cycles after the vector. start and abort now clear the round counter and the angle valid. The unit cases cordic_random and cordic_accuracy feed vectors 8 to 21 cycles apart, the shortest being the CORDIC latency and the longest the shortest symbol, and check each angle and its cycle against the model. The bound checker asserts that no vector arrives while one is in flight (a_cordic_one_vector). No case starts a receive while a vector is in flight. With C18, itc_trk fell from 79,032 to 73,394 cells. The worst path of the unit runs from the start command to a symbol number of the framing both before (u_frame.sym_count) and after (record_sym), and its slack went from +375 ps to +119 ps with no change to that logic.
+     - One round of two steps is iterated 7 times on one set of registers, with the shift and the arctangent selected by the round, and the angle still comes 8 cycles after the vector. start and abort now clear the round counter and the angle valid. The unit cases cordic_random and cordic_accuracy feed vectors 8 to 21 cycles apart, the shortest being the CORDIC latency and the longest the shortest symbol, and check each angle and its cycle against the model. The bound checker asserts that no vector arrives while one is in flight (a_cordic_one_vector). test_rx_b2b.py receive_in_first_accepted_cycle starts a receive while an angle of the earlier one is in flight, and it failed with seeded one symbol early until the clear was added. With C18, itc_trk fell from 79,032 to 73,394 cells. The worst path of the unit runs from the start command to a symbol number of the framing both before (u_frame.sym_count) and after (record_sym), and its slack went from +375 ps to +119 ps with no change to that logic.
      - dv/unit/trk cordic_random and cordic_accuracy, test_rx.py noiseless cases, test_payload.py short, make synth UNIT=itc_trk
    * - C20
      - itc_dem_vit ran all 64 add-compare-select units in one cycle per trellis step, though a step lasts at least 16 cycles.
