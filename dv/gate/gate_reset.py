@@ -21,6 +21,7 @@ IDLE_CYCLES = 16
 CONTROL_TOP_BITS = {
     "itc_tx": {"tx_ctl_buf": 1},
     "itc_led": {"led_acq_phase": 1, "led_ctl_result": 2},
+    "itc_rxin": {"rxin_trk_stream": 2},
 }
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\\?\S+?)\s*;", re.MULTILINE)

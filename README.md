@@ -83,6 +83,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_led routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus | make gate-reset UNIT=itc_led |
+| itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led and itc_rxin met. The other units have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the limit, gap and DE-delay cases added since. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
@@ -124,7 +125,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led netlist through reset only, because itc_led has no unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
 11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. Since the last coverage run the rate step of itc_trk_dll has become an arithmetic shift, after which test_rate_limits.py dll_integrator_at_limit takes the DLL rate to +2^20 as the model does. Which arms of the DLL rate clamp it now reaches has not been measured.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
