@@ -951,7 +951,8 @@ async def scan_confirm_wrap(dut):
         cycles = 9 * taps // LANES
         slots = cycles + latency(length) + 4
         cfg = Config(length=length, pos=pos, neg=neg, warmup=2, dwell=1, tag_start=12345 << 6)
-        stream = multipath_stream(cfg, cycles, [(0, first), (taps - before, second)], 0.7)
+        # the start cycle takes no samples, so the paths are played one cycle later to keep the taps
+        stream = after_start_cycle(multipath_stream(cfg, cycles, [(0, first), (taps - before, second)], 0.7))
         lanes, detections = await run_stream(dut, cfg, stream, slots)
         dut._log.info("L %d, look-back tap %d, winner tap %d: detections %s", length, look_tap, winner_tap,
                       detections)
@@ -961,7 +962,7 @@ async def scan_confirm_wrap(dut):
         # with V = 1 a confirmed scan hands off its winner, an unconfirmed one the same tap a symbol on
         distance = min((winner_tap - look_tap) % taps, (look_tap - winner_tap) % taps)
         assert winner_lag % taps == winner_tap
-        handoff = winner_lag if distance <= 1 else winner_lag + taps
+        handoff = LANES + (winner_lag if distance <= 1 else winner_lag + taps)
         assert lag == handoff, f"hand-off at lag {lag}, expected {handoff}"
         compare(dut, model_expected(cfg, stream, slots), lanes, detections, slots)
 
