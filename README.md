@@ -86,9 +86,9 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led and itc_rxin met. The other units have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 90.4% of lines (1,323 of 1,464), 98.1% of branches (1,418 of 1,446), 11 of 11 cover points, in the last full run, which counted the 122 line points of the reciprocal table that are now excluded and ran none of the limit, gap and DE-delay cases added since. No full run has been made since | make test COVERAGE=1, make coverage (.ci/run) |
-| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi byte output, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 6.0 minutes on a machine loaded about three times over, the CIR engine proof by k-induction at depth 12 in 39 seconds | make formal |
-| CI time of `.ci/run` on eight cores | lint, test and elab aim at ten minutes, all six targets at half an hour | Not measured in full on the final tree. One run from a clean clone with an empty HOME shared the development machine with other jobs (load average about 22, so it had about 1.5 cores on average): lint 49 s, the instrumented test run 57 minutes for 260 of 260 cases, 15 minutes of which went to the instrumented itc_tb build, elab 15 s, coverage 11 s and formal 2 minutes, using 90 CPU-minutes up to that point. make mutants built the unmutated models in 4 minutes and had settled 17 of the 30 rows (15 killed, the waived rows 4 and 8 survived) 11 minutes after it started, when the run was stopped at 112 CPU-minutes in all. A second run restricted to two cores with taskset was stopped after 26 minutes, still in the instrumented itc_tb build | .ci/run |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,372 of 1,387), 98.5% of branches (1,488 of 1,510), the reciprocal table excluded. That run missed the two cover points of a scan confirmed across the wrap, because the start cycle no longer takes samples and scan_confirm_wrap had moved off the wrap. The case now plays its paths one cycle later, and an instrumented run of it alone hits both points | make test COVERAGE=1, make coverage (.ci/run) |
+| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 7.2 minutes, of which the Viterbi cover job, which reaches its covers at step 154, takes 7.0 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
+| CI time of `.ci/run` | all six targets at half an hour on eight cores, well inside two hours on two | 50 minutes on the eight-core development machine while a layout and other builds ran beside it (the run had 3.3 cores on average), 163 CPU-minutes in all: lint 13 s, the instrumented test run of 347 cases 26.6 minutes, elab 13 s, coverage 8 s, formal 7.2 minutes and the 30 mutant rows 15.8 minutes. Neither a run on a dedicated machine nor a run restricted to two cores has been made | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout):
 
@@ -126,10 +126,10 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
-11. The coverage figure above predates the exclusion of the reciprocal table of itc_trk_table_pkg and the limit, gap and DE-delay cases added since, and no full instrumented run has been made since. Two arms that the last run missed are still taken by no case: the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl. The top-level builds of Verilator 5.052 record no point inside a package function, and Verilator 5.052 counts an if arm that ends in return as missed even when it runs, which leaves the saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay at zero. Since the last coverage run the rate step of itc_trk_dll has become an arithmetic shift, after which test_rate_limits.py dll_integrator_at_limit takes the DLL rate to +2^20 as the model does. Which arms of the DLL rate clamp it now reaches has not been measured.
+11. Coverage was measured by one full instrumented run of the current RTL (figures above), which missed the two wrap cover points of the acquisition scan. Their case was corrected afterwards and checked alone, and the next full run has to show all 11 points. Lines still missed include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
-14. The CI time of the final tree on a dedicated machine of eight or two cores is not known (figure above). The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
+14. The CI time on a dedicated machine is not known, and no run restricted to two cores has been made. The measured run used 163 CPU-minutes, so two cores need at least 82 minutes even with perfect sharing, which is inside the two-hour limit of CI but not well inside it. The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
 15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
