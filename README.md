@@ -88,7 +88,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,372 of 1,387), 98.5% of branches (1,488 of 1,510), the reciprocal table excluded. That run missed the two cover points of a scan confirmed across the wrap, because the start cycle no longer takes samples and scan_confirm_wrap had moved off the wrap. The case now plays its paths one cycle later, and an instrumented run of it alone hits both points | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 7.2 minutes, of which the Viterbi cover job, which reaches its covers at step 154, takes 7.0 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | all six targets at half an hour on eight cores, well inside two hours on two | 50 minutes on the eight-core development machine while a layout and other builds ran beside it (the run had 3.3 cores on average), 163 CPU-minutes in all: lint 13 s, the instrumented test run of 347 cases 26.6 minutes, elab 13 s, coverage 8 s, formal 7.2 minutes and the 30 mutant rows 15.8 minutes. Neither a run on a dedicated machine nor a run restricted to two cores has been made | .ci/run |
+| CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour | 50 minutes on the eight-core development machine while a layout and other builds ran beside it (the run had 3.3 cores on average), 163 CPU-minutes in all: lint 13 s, the instrumented test run of 347 cases 26.6 minutes, elab 13 s, coverage 8 s, formal 7.2 minutes and the 30 mutant rows 15.8 minutes. Neither a run on a dedicated machine nor a run restricted to two cores has been made | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout):
 
