@@ -183,9 +183,9 @@ The planned cover points are these.
 
 A cover property of a checker that the table does not name is reported as not planned and does not fail the run.
 
-The last run of all 25 test files hit 1,339 of 1,480 line points (90.5%) and 1,443 of 1,474 branch points (97.9%), with five exclusions, and reached every planned cover point. That run did not pass ``make coverage``, because itc_pkg, itc_trk_pkg, itc_trk_delay and itc_trk_chk changed while it ran, and the itc_cir unit case idle_stream failed the assertion a_fpd_owned. Most of the missed line points (121) are rows of the reciprocal table code_len_recip in itc_trk_table_pkg. The top-level builds record no points inside package functions, so the tables of itc_trk_table_pkg, itc_sincos_pkg and itc_rxin_sin_pkg are measured by the unit testbenches alone. Verilator also leaves an if arm that ends in return at zero, even where it is taken (eps_scale_of in itc_acq returns 6 in every L = 127 case), so the missed saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay are not evidence of a gap. The misses outside functions are single arms: the DLL, loop and saturation-count limits (itc_trk_dll, itc_trk_loops, itc_rxin), a dwell that passes before its last scan and a scan cycle without valid input in itc_acq_tl, the first-path threshold limit and a negative tap move in itc_fpd, and the live first-path take in itc_ctl_res.
+The last full run (.ci/run, 347 cases) hit 1,372 of 1,387 line points (98.9%) and 1,488 of 1,510 branch points (98.5%) and reached every planned cover point. The top-level builds record no points inside package functions, so the tables of itc_sincos_pkg and itc_rxin_sin_pkg are measured by the unit testbenches alone. Verilator also leaves an if arm that ends in return at zero, even where it is taken (eps_scale_of in itc_acq returns 6 in every L = 127 case), so the missed saturation arms of the functions in itc_dem, itc_dem_soft, itc_rxin, itc_trk_farrow and itc_trk_delay are not evidence of a gap. The misses outside functions are single arms: a dwell that passes in the closing scan cycle of itc_acq_tl and the live first-path take in itc_ctl_res.
 
-The reciprocal table code_len_recip of itc_trk_table_pkg is excluded, because the top-level builds record no point inside a package function and the trk unit testbench, whose build records its rows, has no itc_trk_carrier. Its rows are compared with the model by test_trk_table.py. A coverage run of test_rate_limits.py alone reached both arms of the rate limit in itc_trk_loops and the −2^20 arm of the DLL rate in itc_trk_dll, the last only while the rate step was shifted logically (review C14). Since that fault was fixed the DLL integrator case takes the DLL rate to +2^20, and no coverage run has been made. No run of all test files has been made since these changes.
+The reciprocal table code_len_recip of itc_trk_table_pkg is excluded, because the top-level builds record no point inside a package function and the trk unit testbench, whose build records its rows, has no itc_trk_carrier. Its rows are compared with the model by test_trk_table.py.
 
 Formal properties
 -----------------
