@@ -52,6 +52,7 @@ module itc_fpd
   fpd_state_e                                     state;
   logic                                           rx_start;
   logic                                           rx_abort;
+  logic                                           rx_flush;
   logic                                           pass_begin;
   logic                                           pass_issue;
   logic                                           pass_drained;
@@ -142,6 +143,7 @@ module itc_fpd
 
   assign rx_start     = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort     = ctl_rx_cmd.abort;
+  assign rx_flush     = ctl_rx_cmd.start || ctl_rx_cmd.abort;
 
   assign taps         = {ctl_rx_cfg.code.len, {SLOT_W{1'b0}}};
   assign taps_half    = {1'b0, ctl_rx_cfg.code.len, {(SLOT_W - 1) {1'b0}}};
@@ -184,7 +186,7 @@ module itc_fpd
   assign pass_drained = !pass_issue && flight == '0;
 
   // a start loads a new window length, so no read may follow it
-  assign chan_issue = state == FPD_CHAN && chan_index < chan_length && !rx_start && !rx_abort;
+  assign chan_issue = state == FPD_CHAN && chan_index < chan_length && !rx_flush;
   assign chan_done = (state == FPD_CHAN && chan_index >= chan_length) || state == FPD_STS_WAIT;
   assign pass_begin = (state == FPD_WAIT && cir_fpd_status.acc_done)
       || (chan_done && (sts_seen || cir_fpd_status.sts_done));
@@ -202,18 +204,19 @@ module itc_fpd
     end
   end
 
+  // a start drops the reads in flight like an abort, because it may come while the passes run
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight         <= '0;
       tag_valid      <= '0;
       chan_tag_valid <= '0;
     end else begin
-      flight            <= rx_abort ? '0 : {flight[FLIGHT-2:0], pass_issue};
-      tag_valid[1]      <= pass_issue && !rx_abort;
+      flight            <= rx_flush ? '0 : {flight[FLIGHT-2:0], pass_issue};
+      tag_valid[1]      <= pass_issue && !rx_flush;
       chan_tag_valid[1] <= chan_issue;
       for (int s = 2; s <= CIR_RD_LATENCY; s++) begin
-        tag_valid[s]      <= tag_valid[s-1] && !rx_abort;
-        chan_tag_valid[s] <= chan_tag_valid[s-1] && !rx_abort && !rx_start;
+        tag_valid[s]      <= tag_valid[s-1] && !rx_flush;
+        chan_tag_valid[s] <= chan_tag_valid[s-1] && !rx_flush;
       end
     end
   end
@@ -243,7 +246,7 @@ module itc_fpd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_seen <= 1'b0;
-    end else if (rx_start || rx_abort) begin
+    end else if (rx_flush) begin
       sts_seen <= 1'b0;
     end else if (state != FPD_IDLE && cir_fpd_status.sts_done) begin
       sts_seen <= 1'b1;
@@ -375,7 +378,7 @@ module itc_fpd
   ) u_word (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (rx_abort),
+      .flush        (rx_flush),
       .valid_m0     (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY] && state != FPD_VALUE),
       .data_m0      (cir_fpd_rd.data),
       .addr_m0      (tag_addr[CIR_RD_LATENCY]),
@@ -463,7 +466,7 @@ module itc_fpd
   itc_fpd_interp u_interp (
       .clk  (clk),
       .rst_n(rst_n),
-      .flush(rx_abort),
+      .flush(rx_flush),
       .start(interp_start),
       .taps (around),
       .done (interp_done),
@@ -546,8 +549,8 @@ module itc_fpd
       chan_valid <= 1'b0;
       chan_last  <= 1'b0;
     end else begin
-      chan_valid <= cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY] && !rx_abort && !rx_start;
-      chan_last  <= cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY] && !rx_abort && !rx_start
+      chan_valid <= cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY] && !rx_flush;
+      chan_last  <= cir_fpd_rd.valid && chan_tag_valid[CIR_RD_LATENCY] && !rx_flush
           && chan_tag_last[CIR_RD_LATENCY];
     end
   end

@@ -20,8 +20,19 @@ module itc_fpd_chk
     input logic        offset_state,
     input tap_t        taps,
     input tap_t        sb_tap,
-    input tap_t        fp_tap
+    input tap_t        fp_tap,
+    input logic        read_take,
+    input logic        word_valid,
+    input logic        peak_write,
+    input logic        noise_write,
+    input logic        threshold_write,
+    input logic        around_write,
+    input logic        interp_start,
+    input logic        interp_flush
 );
+
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned WORD_STAGES = 4;
 
   logic                       started;
   logic                       sequence_done;
@@ -33,6 +44,19 @@ module itc_fpd_chk
   // verilator lint_off UNUSEDSIGNAL
   fpd_result_t                result;
   // verilator lint_on UNUSEDSIGNAL
+
+  // operation tags: every start and abort opens a new epoch
+  logic        [ EPOCH_W-1:0] epoch;
+  logic        [ EPOCH_W-1:0] read_tag           [CIR_RD_LATENCY];
+  logic        [ EPOCH_W-1:0] word_tag           [   WORD_STAGES];
+  logic        [ EPOCH_W-1:0] chan_tag;
+  logic                       interp_running;
+  logic        [ EPOCH_W-1:0] interp_tag;
+  logic                       peak_fresh;
+  logic                       noise_fresh;
+  logic                       threshold_fresh;
+  logic                       around_fresh;
+  logic                       fp_fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,6 +94,65 @@ module itc_fpd_chk
       if (fpd_dem_chan.valid) begin
         chan_sent <= chan_sent + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
+  // tag shadows of the read answers, the word pipeline and the channel window output
+  always_ff @(posedge clk) begin
+    read_tag[0] <= epoch;
+    for (int s = 1; s < CIR_RD_LATENCY; s++) begin
+      read_tag[s] <= read_tag[s-1];
+    end
+    word_tag[0] <= read_tag[CIR_RD_LATENCY-1];
+    for (int s = 1; s < WORD_STAGES; s++) begin
+      word_tag[s] <= word_tag[s-1];
+    end
+    chan_tag <= read_tag[CIR_RD_LATENCY-1];
+  end
+
+  // interpolation job, dropped only by the flush that the unit gives it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_running <= 1'b0;
+      interp_tag     <= '0;
+    end else if (interp_flush) begin
+      interp_running <= 1'b0;
+    end else if (interp_start && !interp_running) begin
+      interp_running <= 1'b1;
+      interp_tag     <= epoch;
+    end else if (interp_done) begin
+      interp_running <= 1'b0;
+    end
+  end
+
+  // result groups written in this operation, and again for the sequence result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_fresh      <= 1'b0;
+      noise_fresh     <= 1'b0;
+      threshold_fresh <= 1'b0;
+      around_fresh    <= 1'b0;
+      fp_fresh        <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort || fpd_unit_result.valid) begin
+      peak_fresh      <= 1'b0;
+      noise_fresh     <= 1'b0;
+      threshold_fresh <= 1'b0;
+      around_fresh    <= 1'b0;
+      fp_fresh        <= 1'b0;
+    end else begin
+      peak_fresh      <= peak_fresh || peak_write;
+      noise_fresh     <= noise_fresh || noise_write;
+      threshold_fresh <= threshold_fresh || threshold_write;
+      around_fresh    <= around_fresh || around_write;
+      fp_fresh        <= fp_fresh || interp_done;
     end
   end
 
@@ -131,6 +214,21 @@ module itc_fpd_chk
   a_chan_after_result :
   assert property (fpd_dem_chan.valid |-> reported);
 
+  // nothing of an earlier operation leaves the unit
+  a_read_current :
+  assert property (read_take |-> read_tag[CIR_RD_LATENCY-1] == epoch);
+  a_word_current :
+  assert property (word_valid |-> word_tag[WORD_STAGES-1] == epoch);
+  a_chan_current :
+  assert property (fpd_dem_chan.valid |-> chan_tag == epoch);
+  a_interp_idle :
+  assert property (interp_start |-> !interp_running);
+  a_interp_current :
+  assert property (interp_done |-> interp_running && interp_tag == epoch);
+  a_result_current :
+  assert property (fpd_unit_result.valid || fpd_sts_result.valid
+                   |-> peak_fresh && noise_fresh && threshold_fresh && around_fresh && fp_fresh);
+
 endmodule
 
 bind itc_fpd itc_fpd_chk u_fpd_chk (
@@ -149,5 +247,13 @@ bind itc_fpd itc_fpd_chk u_fpd_chk (
     .offset_state   (state == FPD_OFFSET),
     .taps           (taps),
     .sb_tap         (sb_tap),
-    .fp_tap         (fp_tap)
+    .fp_tap         (fp_tap),
+    .read_take      (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY]),
+    .word_valid     (word_valid),
+    .peak_write     (word_valid && state == FPD_PEAK),
+    .noise_write    (state == FPD_NOISE && pass_drained),
+    .threshold_write(state == FPD_THRESHOLD),
+    .around_write   (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY] && state == FPD_VALUE),
+    .interp_start   (interp_start),
+    .interp_flush   (rx_flush)
 );

@@ -373,3 +373,97 @@ async def abort_mid_pass(dut):
     assert len(bench.unit) == 1, "no result after the abort"
     check(failures, "after abort", bench.unit[0], expected, done + expected.cycles)
     report(failures)
+
+
+async def restart(bench: Bench, cfg: dict, bank, command: str, gap: int):
+    """End the running receive with command ("abort", or "start" alone), start the next one gap
+    cycles later, load its bank and end its accumulation; returns the cycle of acc_done."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    if command == "abort":
+        dut.abort.value = 1
+        for _ in range(gap):
+            await FallingEdge(dut.clk)
+            dut.abort.value = 0
+    bench.configure(cfg)
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    dut.abort.value = 0
+    if bank is not None:
+        await bench.load(0, *bank)
+    bench.unit.clear()
+    bench.sts.clear()
+    bench.chan.clear()
+    return await bench.pulse("acc_done")
+
+
+@cocotb.test()
+async def abort_every_phase(dut):
+    """Abort in every phase of a receive with a sequence bank and a channel window, the next start
+    1 to 3 cycles later: nothing of the aborted receive leaves, and the next one is exact."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 5)
+    failures = []
+    cfg_old = dict(CONFIG, code_len=8, peak_tap=12, chan_window=9, sb_window=20, noise_log2=4)
+    cfg_new = dict(CONFIG, code_len=13, peak_tap=70, chan_window=5, sb_window=24, noise_log2=5)
+    bank_old = pulse_cir(rng, 64, 12.4, 3e5, 200.0, paths=((3.0, 0.7),))
+    bank1_old = pulse_cir(rng, 64, 12.6, 2e5, 200.0)
+    bank_new = pulse_cir(rng, 104, 70.7, 1e5, 300.0)
+    expected = reference.run(cfg_new, *bank_new)
+    length = reference.run(cfg_old, *bank_old).cycles
+    for run, offset in enumerate(range(-2, 2 * length + 30, 7)):
+        gap = 1 + run % 3
+        bench.configure(cfg_old)
+        await bench.pulse("start")
+        await bench.load(0, *bank_old)
+        await bench.load(1, *bank1_old)
+        bench.unit.clear()
+        bench.sts.clear()
+        bench.chan.clear()
+        await bench.pulse("acc_done")
+        await bench.pulse("sts_done")
+        await ClockCycles(dut.clk, max(offset, 0))
+        done = await restart(bench, cfg_new, bank_new, "abort", gap)
+        await ClockCycles(dut.clk, 2 * FPD_LIMIT)
+        label = f"abort {offset} cycles into the passes, start {gap} later"
+        if len(bench.unit) != 1 or bench.sts or len(bench.chan) != cfg_new["chan_window"]:
+            failures.append(f"{label}: {len(bench.unit)} results, {len(bench.sts)} sequence results, "
+                            f"{len(bench.chan)} window taps")
+            continue
+        check(failures, label, bench.unit[0], expected, done + expected.cycles)
+    report(failures)
+
+
+@cocotb.test()
+async def start_while_running(dut):
+    """A start without abort in every phase, with acc_done of the new receive right after it: the
+    new result is exact and on time, whatever the old passes and interpolation left in flight. The
+    window length stays, because the bound checker counts the old window against the new one."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 6)
+    failures = []
+    cfg_old = dict(CONFIG, code_len=8, peak_tap=20, peak_frac=0xF0, sb_window=30, noise_log2=3, chan_window=6)
+    cfg_new = dict(CONFIG, code_len=8, peak_tap=36, peak_frac=0x20, sb_window=12, noise_log2=4, chan_window=6)
+    bank = pulse_cir(rng, 64, 30.3, 2e5, 100.0, paths=((6.0, 1.8),))
+    expected = reference.run(cfg_new, *bank)
+    old = reference.run(cfg_old, *bank)
+    if (old.fp_tap, old.fp_frac) == (expected.fp_tap, expected.fp_frac):
+        failures.append("the two configurations give the same first path")
+    for offset in range(0, old.cycles + 12, 3):
+        bench.configure(cfg_old)
+        await bench.pulse("start")
+        await bench.load(0, *bank)
+        await bench.pulse("acc_done")
+        await ClockCycles(dut.clk, offset)
+        done = await restart(bench, cfg_new, None, "start", 0)
+        await ClockCycles(dut.clk, 2 * FPD_LIMIT)
+        label = f"start {offset} cycles into the passes"
+        if len(bench.unit) != 1 or len(bench.chan) != cfg_new["chan_window"]:
+            failures.append(f"{label}: {len(bench.unit)} results, {len(bench.chan)} window taps")
+            continue
+        check(failures, label, bench.unit[0], expected, done + expected.cycles)
+        await bench.pulse("abort")
+    report(failures)
