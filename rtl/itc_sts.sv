@@ -31,6 +31,7 @@ module itc_sts
   logic                                    tx_start;
   logic                                    rx_start;
   logic                                    rx_abort;
+  logic                                    rx_flush;
 
   logic                                    tx_request;
   logic                                    tx_stop;
@@ -81,6 +82,7 @@ module itc_sts
   assign tx_start = ctl_tx_cmd.start && !ctl_tx_cmd.abort;
   assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort = ctl_rx_cmd.abort;
+  assign rx_flush = ctl_rx_cmd.start || ctl_rx_cmd.abort;
 
   // operations never overlap, so a start ends the channel of the other direction, which may
   // still hold a code after a late transmit
@@ -171,8 +173,8 @@ module itc_sts
     end
   end
 
-  // consistency check
-  assign check_start = rx_running && fpd_sts_result.valid && !rx_abort;
+  // consistency check, cancelled by a start as well, which may come without an abort in a unit testbench
+  assign check_start = rx_running && fpd_sts_result.valid && !rx_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,8 +183,8 @@ module itc_sts
       result_valid   <= 1'b0;
     end else begin
       check_valid_s1 <= check_start;
-      check_valid_s2 <= check_valid_s1 && !rx_abort;
-      result_valid   <= check_valid_s2 && !rx_abort;
+      check_valid_s2 <= check_valid_s1 && !rx_flush;
+      result_valid   <= check_valid_s2 && !rx_flush;
     end
   end
 

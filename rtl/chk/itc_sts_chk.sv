@@ -11,15 +11,26 @@ module itc_sts_chk
     input cmd_t        ctl_tx_cmd,
     input sts_key_t    ctl_sts_key,
     input logic        sfd_sts_match,
+    input fpd_result_t fpd_unit_result,
     input fpd_result_t fpd_sts_result,
     input logic        acq_sts_take,
     input logic        tx_sts_take,
 
     input sts_code_t   sts_acq_code,
     input sts_code_t   sts_tx_code,
-    input sts_result_t sts_ctl_result
+    input sts_result_t sts_ctl_result,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic tx_grant,
+    input logic rx_grant,
+    input logic core_done,
+    input logic core_owner_tx,
+    input logic check_start,
+    input logic preamble_seen
 );
+
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned CHECK_STAGES = 3;
 
   logic                    check_enable;
   logic                    rx_running;
@@ -27,6 +38,18 @@ module itc_sts_chk
   logic                    rx_first_pending;
   logic [STS_BLOCKS_W-1:0] rx_taken;
   logic [STS_BLOCKS_W-1:0] tx_taken;
+
+  // operation tags; a start of one direction also ends the channel of the other
+  logic                    tx_begin;
+  logic                    rx_begin;
+  logic [     EPOCH_W-1:0] rx_epoch;
+  logic [     EPOCH_W-1:0] tx_epoch;
+  logic [     EPOCH_W-1:0] check_epoch;
+  logic [     EPOCH_W-1:0] job_tag;
+  logic [     EPOCH_W-1:0] acq_code_tag;
+  logic [     EPOCH_W-1:0] tx_code_tag;
+  logic [     EPOCH_W-1:0] preamble_tag;
+  logic [     EPOCH_W-1:0] check_tag   [CHECK_STAGES];
 
   default clocking @(posedge clk);
   endclocking
@@ -73,6 +96,63 @@ module itc_sts_chk
       tx_taken <= tx_taken + STS_BLOCKS_W'(1);
     end
   end
+
+  assign tx_begin = ctl_tx_cmd.start && !ctl_tx_cmd.abort;
+  assign rx_begin = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_epoch    <= '0;
+      tx_epoch    <= '0;
+      check_epoch <= '0;
+    end else begin
+      if (ctl_rx_cmd.start || ctl_rx_cmd.abort || tx_begin) begin
+        rx_epoch <= rx_epoch + 1'b1;
+      end
+      if (ctl_tx_cmd.start || ctl_tx_cmd.abort || rx_begin) begin
+        tx_epoch <= tx_epoch + 1'b1;
+      end
+      if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+        check_epoch <= check_epoch + 1'b1;
+      end
+    end
+  end
+
+  // tags of the core job, the buffered codes, the preamble offset and the check pipeline
+  always_ff @(posedge clk) begin
+    if (tx_grant || rx_grant) begin
+      job_tag <= tx_grant ? tx_epoch : rx_epoch;
+    end
+    if (core_done && core_owner_tx) begin
+      tx_code_tag <= job_tag;
+    end
+    if (core_done && !core_owner_tx) begin
+      acq_code_tag <= job_tag;
+    end
+    if (fpd_unit_result.valid && !ctl_rx_cmd.start && !ctl_rx_cmd.abort) begin
+      preamble_tag <= check_epoch;
+    end
+    check_tag[0] <= check_epoch;
+    for (int s = 1; s < CHECK_STAGES; s++) begin
+      check_tag[s] <= check_tag[s-1];
+    end
+  end
+
+  // nothing of an earlier operation leaves the unit
+  a_job_current :
+  assert property (core_done |-> job_tag == (core_owner_tx ? tx_epoch : rx_epoch));
+
+  a_acq_code_current :
+  assert property (sts_acq_code.valid |-> acq_code_tag == rx_epoch);
+
+  a_tx_code_current :
+  assert property (sts_tx_code.valid |-> tx_code_tag == tx_epoch);
+
+  a_preamble_current :
+  assert property (check_start && preamble_seen |-> preamble_tag == check_epoch);
+
+  a_result_current :
+  assert property (sts_ctl_result.valid |-> check_tag[CHECK_STAGES-1] == check_epoch);
 
   // code handshakes
   a_acq_take_valid :

@@ -253,8 +253,9 @@ async def channel_restart_and_abort(dut):
 
 
 async def check_case(dut, seen: bool, d0: int, d1: int, tolerance: int, pn_floor: int, peak: int,
-                     noise: int, abort_at: int | None = None) -> None:
-    """One receive with a sequence result in cycle c; abort_at k aborts the receive in cycle c + k."""
+                     noise: int, abort_at: int | None = None, stop: str = "rx_abort") -> None:
+    """One receive with a sequence result in cycle c; abort_at k raises stop (rx_abort, or rx_start
+    for a new receive without an abort) in cycle c + k."""
     dut.tolerance.value = tolerance
     dut.pn_floor.value = pn_floor
     dut.rx_blocks.value = 0
@@ -268,12 +269,12 @@ async def check_case(dut, seen: bool, d0: int, d1: int, tolerance: int, pn_floor
     dut.sequence_peak.value = peak
     dut.sequence_noise.value = noise
     dut.sequence_valid.value = 1
-    dut.rx_abort.value = int(abort_at == 0)
+    getattr(dut, stop).value = int(abort_at == 0)
     await FallingEdge(dut.clk)
     dut.sequence_valid.value = 0
-    dut.rx_abort.value = 0
+    getattr(dut, stop).value = 0
     for cycle in range(1, CHECK_DELAY + 3):
-        dut.rx_abort.value = int(abort_at == cycle)
+        getattr(dut, stop).value = int(abort_at == cycle)
         if cycle == CHECK_DELAY and abort_at is None:
             assert int(dut.result_valid.value), "no result 3 cycles after the sequence result"
             expected = consistent_reference(seen, d0, d1, tolerance, pn_floor, peak, noise)
@@ -284,8 +285,8 @@ async def check_case(dut, seen: bool, d0: int, d1: int, tolerance: int, pn_floor
         else:
             assert not int(dut.result_valid.value), f"result in cycle c + {cycle}"
         await FallingEdge(dut.clk)
-        dut.rx_abort.value = 0
-    if abort_at is None:
+        getattr(dut, stop).value = 0
+    if abort_at is None or stop != "rx_abort":
         await pulse(dut, "rx_abort")
 
 
@@ -329,6 +330,14 @@ async def check_abort_cancels(dut):
     await reset(dut)
     for abort_at in range(3):
         await check_case(dut, True, 1, 1, 0, 0x0100, 10, 1, abort_at=abort_at)
+
+
+@cocotb.test()
+async def check_start_cancels(dut):
+    """A receive start without an abort in any of the three cycles of the check cancels the result."""
+    await reset(dut)
+    for start_at in range(3):
+        await check_case(dut, True, 1, 1, 0, 0x0100, 10, 1, abort_at=start_at, stop="rx_start")
 
 
 def model_block0(key: int, counter: int) -> int:
