@@ -275,10 +275,56 @@ Reset and restart
 
 rst_n clears every control state, the metrics and the output valid flags. start clears the positions, the channel window, the phase loop, the decoder and the CRC, and abort returns the unit to idle. The survivor memory is not cleared, because every word is written before it is read.
 
+State across operations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Start and abort act alike on every register below (the clear of the unit), except that start also sets the run flag. The table lists every register that could carry a valid flag, a count, a sum or a result from one receive into the next, and what keeps it out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Register
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - active, armed, arm_s1 to arm_s3
+     - Run flag, arming
+     - Cleared by the clear. active also falls after the last byte
+   * - fp_offset, window_shift, tap_count, window
+     - First path, window scaling, channel window
+     - Cleared by the clear, so taps that do not arrive are 0
+   * - sym_start_s0, counting, last_pos, next_base (itc_dem_comb)
+     - Payload positions
+     - Cleared by the clear, and a symbol start in its cycle is dropped
+   * - half_open, half_index, sym_count, end_cur, done_s3 to done_s7 (itc_dem_comb)
+     - Open half and its completion
+     - Cleared by the clear and loaded again by the arming
+   * - acc, half0_z, comb_soft_pair (itc_dem_comb)
+     - Half sums
+     - Cleared by the clear. Products taken in the cycle of the clear still reach acc in the five cycles after it, which does no harm because the arming clears acc again before any half of the new payload opens
+   * - take_s3 to cycle_s7, the sample history, the burst weights (itc_dem_comb)
+     - Products in flight, old samples
+     - Data stages. Every product that joins a half sum is taken while the half is open, and the history holds only samples of the receive when the first half opens
+   * - stage_valid, first_pending, amplitude, rate, theta, cos_theta, sin_theta, soft_vit_pair (itc_dem_soft)
+     - Soft pipeline, amplitude estimate, phase loop
+     - Cleared by the clear
+   * - acs_busy, acs_round, metric, step, queue_valid, queue_final, queue_start, queue_low, next_low (itc_dem_vit)
+     - Add-compare-select, path metrics, traceback requests
+     - Cleared by the clear, the metrics to their start values
+   * - state, reading, word_valid (itc_dem_vit)
+     - Traceback and its RAM read in flight
+     - Cleared by the clear. trace_final, trace_low, read_step and trace_state are loaded when a traceback starts
+   * - decoded, survivor memory (itc_dem_vit)
+     - Decoded bits, decisions
+     - Every bit and word is written in the current payload before it is read
+   * - vit_byte_valid, vit_byte_last, crc, last_seen, dem_ctl_byte, dem_ctl_result
+     - Byte output, CRC, result
+     - Dropped in the cycle of the clear and cleared by it
+
 Checks
 ------
 
-rtl/chk/itc_dem_chk.sv is bound to itc_dem. It checks that consecutive symbols are at least 16 cycles apart, that half values leave only while a half is open, that every soft pair follows its half values by ten cycles, that a traceback request never finds the queue taken, that the traceback reads only steps that have been written and not yet overwritten, that dem_ctl_byte indices rise by one from 0 and stay below the byte count, and that dem_ctl_result pulses at most once per receive, after every data byte, with the configured byte count.
+rtl/chk/itc_dem_chk.sv is bound to itc_dem. It checks that consecutive symbols are at least 16 cycles apart, that half values leave only while a half is open, that every soft pair follows its half values by ten cycles, that a traceback request never finds the queue taken, that the traceback reads only steps that have been written and not yet overwritten, that dem_ctl_byte indices rise by one from 0 and stay below the byte count, and that dem_ctl_result pulses at most once per receive, after every data byte, with the configured byte count. It also tags every operation: a counter advances at every clear, and shadows of the window products, the soft pipeline, the survivor words and the tracebacks carry the count at which their data entered. It checks that no half value, soft pair, survivor word read or byte of an earlier count leaves, and that a half sum holds no product taken before the last clear or arming.
 
 rtl/chk/itc_dem_vit_chk.sv is bound to itc_dem_vit. It checks that the decoded byte indices run from 0 to bytes + 3 in order, each once, and that the output queue is never overwritten, which make formal also proves with the survivor RAM cut. It also checks that no soft pair arrives before the last add-compare-select cycle of the step before.
 

@@ -503,6 +503,41 @@ Three changes went to a reader who had no part in them and was given only the re
      - A start without an abort is allowed. Every unit ignores all its receive-path inputs in the cycle of start or abort and clears every valid flag, and the checkers cover the whole flush window.
      - restart_mid_frame in dv/unit/cir/test_sfd.py, the restarts without abort in dv/unit/trk, test_rx_b2b.py (make test)
 
+Code review of state across operations
+--------------------------------------
+
+The receive units were read for state that one operation leaves to the next: valid flags, counts, sums, loop state and results, in multi-cycle pipelines, shared multipliers, averages, sticky flags, RAM reads in flight, registered outputs and handshakes, at a start after an abort, a start in the first cycle after an abort and a start without an abort. The control unit pulses a receive abort at every end, so at itc_top every receive start comes at least two cycles after an abort. A start without an abort is still allowed at the units (L7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X11
+     - A start without an abort in itc_fpd left the pass reads in flight, the word reductions and the interpolation running, because only abort flushed them. With acc_done of the new receive soon after, the interpolation still busy with the old job ignored the new one, and the new result took a wrong first path (fp_tap 28 for 30 at L = 8). Not reachable at itc_top, where an abort always comes first.
+     - low
+     - Start drops the reads in flight and flushes the word reductions and the interpolation like abort.
+     - start_while_running and abort_every_phase in dv/unit/fpd, a_read_current and a_interp_idle in itc_fpd_chk (make test)
+   * - X12
+     - A receive start without an abort in the three cycles of the sequence check of itc_sts let the old result out in the new receive. Not reachable at itc_top. The code channels, the core and its owner were read as well and are clean, since a stop of either direction cancels the job of that channel and no job starts in a command cycle.
+     - low
+     - A receive start cancels the check like an abort.
+     - check_start_cancels in dv/unit/sts, a_result_current in itc_sts_chk (make test)
+   * - X13
+     - itc_sfd, itc_sfd_avg and itc_sfd_div were read in full: the prompt and decision pipeline, the reference and its shared multiplier, the history and the negated threshold, the record store, the phase unwrapping, the sums, the dividers and the result pipeline. Every input is ignored in the cycle of start or abort, and every flag, count and sum is cleared by them or loaded before it is read. No fault.
+     - none
+     - None needed.
+     - The tag assertions of itc_sfd_chk on dv/unit/cir/test_sfd.py and the top-level tests (make test)
+   * - X14
+     - itc_dem, itc_dem_comb, itc_dem_soft and itc_dem_vit were read in full: arming, positions, half sums, amplitude and phase loop, metrics, traceback queue, survivor reads, bytes and CRC. Every control flag is cleared by start and abort. Window products taken in the cycle of a clear still reach the half sum in the five cycles after it, which the arming clears again before any half opens. No fault.
+     - none
+     - None needed.
+     - The tag assertions of itc_dem_chk, a_half_current among them, on dv/unit/dem and the top-level tests (make test)
+
 Findings while building
 -----------------------
 

@@ -250,7 +250,73 @@ acq_sfd_stream, trk_sfd_sym, cir_sfd_status and fpd_sfd_result are ignored in th
 
 rst_n clears every control flop, the record store and every valid flag. The reference sums are cleared by start, not by reset.
 
+State across operations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists every register that could carry a valid flag, a count, a sum or a result from one receive into the next, and what keeps it out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Register
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - running, sym_seen, restart_taken, fill_open, fill
+     - Run flag, first symbol start, seeded restart, negated window fill
+     - Cleared by start and abort, running set again by start
+   * - prompt_s1, clear_s1, restart_s1, prompt_s2, clear_s2, restart_s2, decision_out.valid
+     - Prompt pipeline
+     - Nothing enters in the cycle of start or abort, and the later stages drop what they hold in that cycle
+   * - ref_i, ref_q, ref_count, ref_empty
+     - Reference sum and count
+     - Cleared by start. Nothing updates them between an abort and the next start
+   * - ref_term, power_i, power_q, power, scaled_ref_i, scaled_ref_q
+     - Shared multiplier and its products
+     - Run only while the unit runs and settle 6 cycles after the start clears the reference. The first decision of a receive is taken with ref_empty and reads none of them
+   * - history, history_count, matched, match_pulse, negated_pulse, negated, marker_sym
+     - Decision history and match
+     - Cleared by start and abort
+   * - agree_old, negated_old
+     - Agreement counts of the history
+     - Formed from the cleared history in every cycle while the unit runs, and first read M decisions after the start
+   * - probe, probe_feed, probe_left, probe_on, hits_q, hits_valid, hits_count, count_valid, negated_threshold, negated_armed, window_mask, negated_expect
+     - Negated threshold and pattern
+     - Reloaded by start. Abort stops the probe and disarms the negated match
+   * - records, marker_seen, acc_done_seen, fp_seen
+     - Marker records, accumulation end, first path
+     - Cleared by start and abort
+   * - marker_record, fp_offset, fp_frac, cir_short
+     - Marker, first path, short flag
+     - marker_record is cleared by start and captured only after the match. fp_offset and fp_frac are read only with fp_seen, cir_short only after the match or negated match that writes it
+   * - result_done, stage_valid
+     - Result pipeline
+     - Cleared by start and abort
+   * - base_seen, valid_s1 to valid_s3, event_s1, summing, avg_missing (itc_sfd_avg)
+     - Record pipeline and sum events
+     - Cleared by start and abort
+   * - ring valid flags (itc_sfd_avg)
+     - Symbol values of the last eight symbols
+     - Cleared by start. The ring is written only while the unit runs
+   * - prev_time, prev_phase, prev_freq, prev_u (itc_sfd_avg)
+     - Previous symbol of the unwrapping
+     - The first record of a receive sets the base and u = 0, so the step from the earlier receive is never used
+   * - prev_count (itc_sfd_avg)
+     - Last accumulation count
+     - Loaded from acc_count at start and abort. The CIR engine clears acc_count at both, so the first count of the new receive is a change
+   * - first_u, first_sym, sum_x, sum_u, sum_f, div_count, avg_last_sym (itc_sfd_avg)
+     - Accumulation sums and bounds
+     - Loaded by the first count of an accumulation and by acc_done of the receive before the division reads them
+   * - div_start, dividers, have_x, have_u, have_f, centre_valid (itc_sfd_avg, itc_sfd_div)
+     - Division and means
+     - The dividers and the have flags are cleared by start and abort, which also overrides a div_start in that cycle
+   * - avg_centre_time, avg_centre_phase, avg_centre_freq and the result data stages
+     - Means and timestamp
+     - Written by the division and the result pipeline and read only with their valid flags
+
 Checks
 ------
 
 rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that a negated match comes only after M decisions since the seeded restart and the last held clear, and with T_neg formed, that no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+
+The checker also tags every operation. A counter advances at every start and abort, and shadows of the prompt, record, averaging and result pipelines carry the count at which their data entered. It checks that start clears the reference, that every decision, match, reference update and result, every symbol written to the ring, every sum event and the division belong to the current count, that the reference a decision is taken against was built in the current operation, and that the marker record and the means of a result were written in it.

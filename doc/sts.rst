@@ -120,17 +120,57 @@ fpd_unit_result.valid during a receive captures the preamble offset d0 = fpd_uni
 
 where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor is an unsigned u8.8 value (256 is 1.0), peak_mag and noise are the fields of fpd_sts_result, and seen0 says that a preamble result has been captured since the receive start. The offsets are not reduced modulo N, because both are already taken relative to the same peak tap within ±N/2.
 
-sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
+sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive start or abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
 
 Reset
 -----
 
 rst_n clears both channels, the core, the code valid flags, seen0 and the result valid flag. The data registers (state, round key, buffers, counters) are not reset.
 
+State across operations
+-----------------------
+
+The table lists every register that could carry a valid flag, a count or a result from one operation into the next, and what keeps it out. A stop of a channel is an abort of its own direction or a start of the other one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Register
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - active, in_flight, issued (itc_sts_chan)
+     - Channel run flag, job in flight, blocks asked for
+     - A start loads active, clears in_flight and issued. A stop clears active and in_flight
+   * - carry (itc_sts_chan)
+     - Counter increment in progress
+     - Cleared by start and stop
+   * - counter (itc_sts_chan)
+     - Counter block of the next job
+     - Loaded with C0 by start
+   * - code_valid (itc_sts_chan)
+     - Prepared code
+     - Cleared by start and stop
+   * - busy, done (itc_sts_aes)
+     - Core job
+     - A job ends with its channel, and done is suppressed in the cycle of a start or abort. No job starts in a cycle with a start or abort of either direction
+   * - state, round_key, rcon, round (itc_sts_aes), core_owner_tx
+     - Job data and owner
+     - Loaded when a job starts
+   * - rx_running, preamble_seen
+     - Receive flag, seen0
+     - Receive start sets rx_running and clears seen0, receive abort clears both
+   * - check_valid_s1, check_valid_s2, result_valid
+     - Consistency check
+     - Cancelled by a receive start or abort
+   * - preamble_offset, code_block, code_neg, the check data stages and the result fields
+     - Data under a valid flag
+     - Read only with seen0, the code valid flag or the result valid flag
+
 Checker
 -------
 
-rtl/chk/itc_sts_chk.sv is bound to itc_sts. It checks that each take comes with a valid code, that a valid code belongs to a running operation, carries the number of blocks taken so far and a block below K, and holds until take, abort or a start, that valid falls after a take, that block 0 is ready at the start-of-frame match, that the receive key and counter are stable while blocks remain, and that a result is a one-cycle pulse three cycles after fpd_sts_result.valid and only within a receive.
+rtl/chk/itc_sts_chk.sv is bound to itc_sts. It checks that each take comes with a valid code, that a valid code belongs to a running operation, carries the number of blocks taken so far and a block below K, and holds until take, abort or a start, that valid falls after a take, that block 0 is ready at the start-of-frame match, that the receive key and counter are stable while blocks remain, and that a result is a one-cycle pulse three cycles after fpd_sts_result.valid and only within a receive. It also tags every operation: a counter of each direction advances at its own start and abort and at a start of the other direction, and a third one at every receive start and abort. It checks that every core job completes in the operation that asked for it, that a valid code of each channel was prepared in the current operation of its direction, and that the preamble offset and the check of every result belong to the current receive.
 
 rtl/chk/itc_sts_chan_chk.sv is bound to the code channel itc_sts_chan. It checks that the block codes are offered for the counters C0 + b in order and that each is taken exactly once, which make formal also proves with the AES core replaced by the identity.
 
@@ -161,6 +201,8 @@ dv/unit/sts/ drives the core and the whole unit (test_sts.py) from flat ports. T
      - A transmit stopped 1 to 10 cycles into its job and a receive started after it, in the same cycle or alone, and the mirror case. The new direction's block 0 must come exactly 13 cycles after its start with the model's code, and the stopped direction shows no code for 26 cycles
    * - check_boundaries, check_random, check_abort_cancels
      - Tolerance and peak-to-noise boundaries, a missing preamble result, offsets at ±N/2, 200 random cases, and an abort in each cycle of the check
+   * - check_start_cancels
+     - A receive start without an abort in each cycle of the check, which must cancel the result
 
 Constants
 ---------
