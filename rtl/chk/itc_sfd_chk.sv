@@ -31,8 +31,25 @@ module itc_sfd_chk
     input logic                 negated_armed,
     input logic                 sum_event,
     input logic                 avg_missing,
-    input logic                 avg_ready
+    input logic                 avg_ready,
+    input logic                 prompt_in,
+    input logic                 record_write,
+    input logic          [ 1:0] record_index,
+    input logic                 marker_take,
+    input logic          [ 1:0] marker_index,
+    input logic                 ring_write,
+    input logic          [ 2:0] ring_index,
+    input logic                 count_event,
+    input logic          [ 2:0] count_index,
+    input logic                 sum_first,
+    input logic                 div_start,
+    input logic                 div_flush
 );
+
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned DECISION_STAGES = 3;
+  localparam int unsigned RECORD_STAGES = 3;
+  localparam int unsigned RESULT_STAGES = 7;
 
   logic matched;
   logic reported;
@@ -52,6 +69,21 @@ module itc_sfd_chk
   logic fresh_open;
   logic clear_out;
   logic [4:0] fresh;
+
+  // operation tags: every start and abort opens a new epoch
+  logic [EPOCH_W-1:0] epoch;
+  logic [EPOCH_W-1:0] decision_tag[DECISION_STAGES];
+  logic [EPOCH_W-1:0] reference_tag;
+  logic [EPOCH_W-1:0] record_tag[4];
+  logic [EPOCH_W-1:0] marker_tag;
+  logic [EPOCH_W-1:0] symbol_tag[RECORD_STAGES];
+  logic [EPOCH_W-1:0] ring_tag[8];
+  logic [EPOCH_W-1:0] event_tag;
+  logic [EPOCH_W-1:0] entry_tag;
+  logic sums_started;
+  logic [EPOCH_W-1:0] sums_tag;
+  logic [EPOCH_W-1:0] div_tag;
+  logic [EPOCH_W-1:0] result_tag[RESULT_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +167,64 @@ module itc_sfd_chk
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
+  // tag shadows of the prompt, record, averaging and result pipelines
+  always_ff @(posedge clk) begin
+    decision_tag[0] <= epoch;
+    for (int s = 1; s < DECISION_STAGES; s++) begin
+      decision_tag[s] <= decision_tag[s-1];
+    end
+    symbol_tag[0] <= epoch;
+    for (int s = 1; s < RECORD_STAGES; s++) begin
+      symbol_tag[s] <= symbol_tag[s-1];
+    end
+    result_tag[0] <= epoch;
+    for (int s = 1; s < RESULT_STAGES; s++) begin
+      result_tag[s] <= result_tag[s-1];
+    end
+    event_tag <= epoch;
+    if (ctl_rx_cmd.start && !ctl_rx_cmd.abort) begin
+      reference_tag <= epoch + 1'b1;
+    end else if (running && !matched && (prompt_s2 || clear_s2)) begin
+      reference_tag <= decision_tag[DECISION_STAGES-2];
+    end
+    if (record_write) begin
+      record_tag[record_index] <= epoch;
+    end
+    if (marker_take) begin
+      marker_tag <= record_tag[marker_index];
+    end
+    if (ring_write) begin
+      ring_tag[ring_index] <= symbol_tag[RECORD_STAGES-1];
+    end
+    if (count_event) begin
+      entry_tag <= ring_tag[count_index];
+    end
+    if (sum_event && sum_first) begin
+      sums_tag <= entry_tag;
+    end
+    if (div_start && !div_flush) begin
+      div_tag <= epoch;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sums_started <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      sums_started <= 1'b0;
+    end else if (sum_event && sum_first) begin
+      sums_started <= 1'b1;
+    end
+  end
+
   // shared reference products against the reference itself
   assign count_twice       = {1'b0, ref_count, 1'b0};
   assign power_expected    = 42'(ref_i) * 42'(ref_i) + 42'(ref_q) * 42'(ref_q);
@@ -199,6 +289,32 @@ module itc_sfd_chk
   a_averages_first :
   assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> avg_ready);
 
+  // nothing of an earlier operation leaves the unit
+  a_start_clears_reference :
+  assert property (ctl_rx_cmd.start && !ctl_rx_cmd.abort
+                   |=> ref_count == '0 && ref_i == '0 && ref_q == '0);
+  a_prompt_current :
+  assert property (prompt_in |-> running);
+  a_decision_current :
+  assert property (sfd_trk_decision.valid || sfd_ctl_match
+                   |-> decision_tag[DECISION_STAGES-1] == epoch);
+  a_reference_current :
+  assert property (running && (prompt_s2 || clear_s2) |-> decision_tag[DECISION_STAGES-2] == epoch);
+  a_reference_built_now :
+  assert property (prompt_s2 && running && !ref_empty && !ref_restart |-> reference_tag == epoch);
+  a_symbol_current :
+  assert property (ring_write |-> symbol_tag[RECORD_STAGES-1] == epoch);
+  a_sum_current :
+  assert property (sum_event |-> event_tag == epoch && entry_tag == epoch);
+  a_division_current :
+  assert property (div_start && !div_flush |-> sums_started && sums_tag == epoch);
+  a_averages_current :
+  assert property (avg_ready |-> div_tag == epoch);
+  a_marker_current :
+  assert property (sfd_ctl_result.valid && !negated |-> marker_tag == epoch);
+  a_result_current :
+  assert property (sfd_ctl_result.valid |-> result_tag[RESULT_STAGES-1] == epoch);
+
 endmodule
 
 bind itc_sfd itc_sfd_chk u_sfd_chk (
@@ -228,5 +344,17 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .negated_armed   (negated_armed),
     .sum_event       (u_avg.event_s1),
     .avg_missing     (avg_missing),
-    .avg_ready       (avg_ready)
+    .avg_ready       (avg_ready),
+    .prompt_in       (prompt_s1),
+    .record_write    (running && !rx_flush && trk_sfd_sym.valid),
+    .record_index    (trk_sfd_sym.sym[1:0]),
+    .marker_take     (matched && !marker_seen),
+    .marker_index    (marker_sym[1:0]),
+    .ring_write      (u_avg.valid_s3),
+    .ring_index      (u_avg.sym_s3[2:0]),
+    .count_event     (u_avg.count_event),
+    .count_index     (cir_sfd_status.last_sym[2:0]),
+    .sum_first       (u_avg.event_first_s1),
+    .div_start       (u_avg.div_start),
+    .div_flush       (rx_flush)
 );
