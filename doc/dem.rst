@@ -342,6 +342,6 @@ dv/unit/dem holds two testbenches, both checked against the project model (dv/mo
    * - test_dem_vit
      - itc_dem_vit alone: noisy payloads at the shortest and at random symbol spacing, the longest payload, all-zero and all-one data, an empty payload, random soft values, and a full-scale codeword whose path metrics are compared with the model at every step, wrap and reach a spread above 500
    * - test_dem
-     - itc_dem from a synthetic stream with symbol starts, a multipath channel and the window and marker inputs: half values, soft pairs and their cycles, bytes, CRC outcome and the cycle of dem_ctl_result, for a clean short payload, an empty payload, noise with a carrier phase ramp, B = 16 at the shortest half-symbol, 127 bytes at the narrowest layout, slips of both signs inside the payload, a payload whose CRC fails, two receives in a row, and a gap of 70,011 ns that needs all 20 bits of pay.gap_ns
+     - itc_dem from a synthetic stream with symbol starts, a multipath channel and the window and marker inputs: half values, soft pairs and their cycles, bytes, CRC outcome and the cycle of dem_ctl_result, for a clean short payload, an empty payload, noise with a carrier phase ramp, B = 16 at the shortest half-symbol, 127 bytes at the narrowest layout, slips of both signs inside the payload, a payload whose CRC fails, two receives in a row, a start without an abort at five points of a payload (before the arming, in the combining and decoding, in the last traceback) followed by a whole payload, and a gap of 70,011 ns that needs all 20 bits of pay.gap_ns
 
 The streams of test_dem carry no invalid or hold cycles, and the carrier phase ramp is the only impairment of the tracking loops, so the interplay with itc_trk is left to the top-level tests.

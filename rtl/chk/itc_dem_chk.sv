@@ -18,8 +18,19 @@ module itc_dem_chk
     input logic                  take_queue,
     input logic                  reading,
     input logic [PAY_STEP_W-1:0] read_step,
-    input logic [PAY_STEP_W-1:0] written_steps
+    input logic [PAY_STEP_W-1:0] written_steps,
+
+    input logic take_any,
+    input logic arm,
+    input logic done_s7,
+    input logic half_s7,
+    input logic survivor_write,
+    input logic vit_byte_valid
 );
+
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned TAKE_STAGES = 5;
+  localparam int unsigned SOFT_STAGES = 10;
 
   localparam int unsigned SYMBOL_CYCLES_MIN = 16;
   localparam int unsigned SURVIVOR_WORDS = 128;
@@ -29,6 +40,21 @@ module itc_dem_chk
   logic pair_seen;
   logic [PAY_BYTES_W:0] next_index;
   logic result_seen;
+
+  // operation tags: every start and abort opens a new epoch
+  logic [EPOCH_W-1:0] epoch;
+  logic [EPOCH_W-1:0] take_tag[TAKE_STAGES];
+  logic [TAKE_STAGES-1:0] take_pipe;
+  logic take_stale;
+  logic acc_stale;
+  logic half0_stale;
+  logic [EPOCH_W-1:0] pair_tag;
+  logic [EPOCH_W-1:0] soft_tag[SOFT_STAGES];
+  logic [EPOCH_W-1:0] step_tag;
+  logic [EPOCH_W-1:0] survivor_tag[SURVIVOR_WORDS];
+  logic [EPOCH_W-1:0] queue_tag;
+  logic [EPOCH_W-1:0] trace_tag;
+  logic [EPOCH_W-1:0] byte_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,6 +81,65 @@ module itc_dem_chk
         result_seen <= 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (clear) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
+  // window products on their way into the half sums, and the sums they reach
+  always_ff @(posedge clk) begin
+    take_tag[0]  <= epoch;
+    take_pipe[0] <= take_any;
+    for (int s = 1; s < TAKE_STAGES; s++) begin
+      take_tag[s]  <= take_tag[s-1];
+      take_pipe[s] <= take_pipe[s-1];
+    end
+  end
+
+  assign take_stale = take_pipe[TAKE_STAGES-1] && take_tag[TAKE_STAGES-1] != epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_stale   <= 1'b0;
+      half0_stale <= 1'b0;
+    end else if (clear || arm) begin
+      acc_stale   <= 1'b0;
+      half0_stale <= clear ? 1'b0 : half0_stale;
+    end else if (done_s7) begin
+      acc_stale <= 1'b0;
+      if (!half_s7) begin
+        half0_stale <= acc_stale || take_stale;
+      end
+    end else begin
+      acc_stale <= acc_stale || take_stale;
+    end
+  end
+
+  // soft values, survivor words, tracebacks and bytes
+  always_ff @(posedge clk) begin
+    pair_tag    <= epoch;
+    soft_tag[0] <= pair_tag;
+    for (int s = 1; s < SOFT_STAGES; s++) begin
+      soft_tag[s] <= soft_tag[s-1];
+    end
+    if (soft_valid) begin
+      step_tag <= epoch;
+    end
+    if (survivor_write) begin
+      survivor_tag[written_steps[6:0]] <= step_tag;
+    end
+    if (due) begin
+      queue_tag <= epoch;
+    end
+    if (take_queue) begin
+      trace_tag <= queue_tag;
+    end
+    byte_tag <= trace_tag;
   end
 
   default clocking cb @(posedge clk);
@@ -89,6 +174,19 @@ module itc_dem_chk
   a_result_bytes :
   assert property (dem_ctl_result.valid |-> dem_ctl_result.bytes == bytes);
 
+  // nothing of an earlier operation leaves the unit
+  a_half_current :
+  assert property (done_s7 && !clear && !arm
+                   |-> !acc_stale && !take_stale && (!half_s7 || !half0_stale));
+  a_pair_current :
+  assert property (pair_valid |-> pair_tag == epoch);
+  a_soft_current :
+  assert property (soft_valid |-> soft_tag[SOFT_STAGES-1] == epoch);
+  a_survivor_current :
+  assert property (reading && !clear |-> survivor_tag[read_step[6:0]] == epoch);
+  a_byte_current :
+  assert property (vit_byte_valid || dem_ctl_result.valid |-> byte_tag == epoch);
+
   c_payload_decoded :
   cover property (dem_ctl_result.valid && dem_ctl_result.crc_ok);
   c_crc_fail :
@@ -114,5 +212,11 @@ bind itc_dem itc_dem_chk u_dem_chk (
     .take_queue    (u_vit.take_queue),
     .reading       (u_vit.reading),
     .read_step     (u_vit.read_step),
-    .written_steps (u_vit.step)
+    .written_steps (u_vit.step),
+    .take_any      (|u_comb.take),
+    .arm           (u_comb.arm),
+    .done_s7       (u_comb.done_s7),
+    .half_s7       (u_comb.half_s7),
+    .survivor_write(u_vit.acs_last),
+    .vit_byte_valid(vit_byte_valid)
 );

@@ -154,7 +154,8 @@ def signed(value: int, bits: int) -> int:
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
-async def run(dut, sc: Scenario, rng, fresh: bool = True) -> dict:
+async def run(dut, sc: Scenario, rng, fresh: bool = True, stop_at: float | None = None) -> dict:
+    """Play one receive; stop_at leaves it after that fraction of its stimulus rows."""
     st = build(sc, rng)
     if not fresh:
         await RisingEdge(dut.clk)
@@ -193,6 +194,8 @@ async def run(dut, sc: Scenario, rng, fresh: bool = True) -> dict:
     seen = {"halves": [], "soft": [], "bytes": [], "result": None, "result_row": None}
     row_base = None
     for cycle in range(st.rows + 2000):
+        if stop_at is not None and cycle >= stop_at * st.rows:
+            break
         await RisingEdge(dut.clk)
         await ReadOnly()
         if row_base is None and int(dut.playing.value):
@@ -333,6 +336,23 @@ async def two_frames(dut):
                   amplitude=9.0, noise=2.0, phase=0.1, marker_sym=25, fp_offset=5, chan_window=7)
     seen = await run(dut, sc, rng, fresh=False)
     check(sc, seen, expect_clean=True)
+
+
+@cocotb.test()
+async def restart_in_payload(dut):
+    """A start without an abort while the combining, the phase loop, the decoder or the last traceback
+    of a payload runs, then a whole payload that must match the model. The layout stays the same,
+    because the bound checker reads it for both."""
+    rng = np.random.default_rng(SEED + 9)
+    layout = PayConfig(sym_ns=90, burst=2, bytes=8, burst_code=2, gap_ns=900)
+    for run_index, stop_at in enumerate((0.3, 0.6, 0.85, 0.97, 1.02)):
+        first = bytes(rng.integers(0, 256, layout.bytes, dtype=np.uint8))
+        sc = Scenario(first, layout, amplitude=8.0, noise=2.0, phase_step=0.02)
+        await run(dut, sc, rng, fresh=run_index == 0, stop_at=stop_at)
+        second = bytes(rng.integers(0, 256, layout.bytes, dtype=np.uint8))
+        sc = Scenario(second, layout, amplitude=9.0, noise=2.0, phase=0.4, marker_sym=31, fp_offset=-3)
+        seen = await run(dut, sc, rng, fresh=False)
+        check(sc, seen, expect_clean=True)
 
 
 @cocotb.test()
