@@ -536,7 +536,7 @@ The receive units were read for state that one operation leaves to the next: val
      - itc_dem, itc_dem_comb, itc_dem_soft and itc_dem_vit were read in full: arming, positions, half sums, amplitude and phase loop, metrics, traceback queue, survivor reads, bytes and CRC. Every control flag is cleared by start and abort. Window products taken in the cycle of a clear still reach the half sum in the five cycles after it, which the arming clears again before any half opens. No fault.
      - none
      - None needed.
-     - The tag assertions of itc_dem_chk, a_half_current among them, on dv/unit/dem and the top-level tests (make test)
+     - restart_in_payload in dv/unit/dem, and the tag assertions of itc_dem_chk, a_half_current among them, on dv/unit/dem and the top-level tests (make test)
 
 Findings while building
 -----------------------
