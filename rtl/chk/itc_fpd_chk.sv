@@ -47,8 +47,8 @@ module itc_fpd_chk
 
   // operation tags: every start and abort opens a new epoch
   logic        [ EPOCH_W-1:0] epoch;
-  logic        [ EPOCH_W-1:0] read_tag           [CIR_RD_LATENCY];
-  logic        [ EPOCH_W-1:0] word_tag           [   WORD_STAGES];
+  logic        [ EPOCH_W-1:0] read_tag        [CIR_RD_LATENCY];
+  logic        [ EPOCH_W-1:0] word_tag        [   WORD_STAGES];
   logic        [ EPOCH_W-1:0] chan_tag;
   logic                       interp_running;
   logic        [ EPOCH_W-1:0] interp_tag;

@@ -49,7 +49,7 @@ module itc_sts_chk
   logic [     EPOCH_W-1:0] acq_code_tag;
   logic [     EPOCH_W-1:0] tx_code_tag;
   logic [     EPOCH_W-1:0] preamble_tag;
-  logic [     EPOCH_W-1:0] check_tag   [CHECK_STAGES];
+  logic [     EPOCH_W-1:0] check_tag        [CHECK_STAGES];
 
   default clocking @(posedge clk);
   endclocking
