@@ -235,9 +235,54 @@ Start, abort and reset
 
 start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start or abort, so no lane or visit of an earlier receive reaches a bank after a start, also when the start restarts a turnaround receive without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
 
+State across operations
+-----------------------
+
+The engine keeps no result of its own from one receive to the next apart from the bank contents. The table lists every register that carries a valid flag, a count, a loop state or a result, and what clears it at a start and at an abort. Registers not listed hold stage data that is loaded together with a valid flag of the table and read only under it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Register or group
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - running
+     - Ownership of the banks
+     - Set by start, cleared by abort
+   * - acc_state, acc_count, last_sym, lock
+     - Accumulation mode, symbol count, last symbol, lock
+     - Cleared by start and by abort
+   * - seq_state
+     - Sequence pass
+     - Returned to its wait state by start and by abort
+   * - visited_acc, visited_tl, buffer_count
+     - First visit of each word in the pass, word buffer rotation
+     - Cleared by start. An abort needs no clear, because no visit is decoded until the next start
+   * - valid_s0
+     - Stream cycle taken
+     - Not set in the cycle of start or abort, and not set while the banks are not owned
+   * - valid_s1 to valid_s5, lane controls of s1 to s4, write_pipe, done_pipe, seq_done_pipe
+     - Lanes, visits, bank writes and the two done pulses in flight
+     - Cancelled by start and by abort
+   * - word_buffer
+     - The word of a visit
+     - No clear. Every visit loads its buffer in s2, with zero on its first visit in the pass or with the bank word, before a lane reads it
+   * - read_bank_s2, fpd_bank_s1, apb_bank_s1, apb_slot_s1, apb_imag_s1
+     - Bank and field of a read in flight
+     - No clear. Loaded with every request and read only with its answer
+   * - fpd_valid_s1, fpd_valid_s2, apb_valid_s1, apb_valid_s2, apb_err_s1, apb_err_s2
+     - Read answers in flight
+     - No clear. Every request is answered exactly two cycles later whatever start or abort comes between. First-path detection drops the answers of an aborted receive by its own read tags, and a window answer belongs to the APB access that waits for it
+   * - Bank contents
+     - CIR and Trigg-Leach state
+     - Kept, as described under CIR contents seen by software. A pass writes a word first with a sum from zero, so nothing of an earlier receive enters a sum
+
+A start ends a running receive in the unit even when no abort came before it, so it cancels the stages in the same way as an abort. The control unit always sends an abort at the end of a receive and its next start at least two cycles later, so at the top level the pipeline is already empty at every start.
+
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
 
 The same checker also holds the ownership properties that make formal proves with the RAMs cut: a window read reaches a bank only while no receive owns the banks and no start is pulsed, it reads the addressed word and shares its cycle with no other access to that bank, and a window request while the banks are owned is answered with err and zero data two cycles later. Under the stream rules listed in Formal properties of the test plan, make formal also proves by induction that no bank sees two accesses of the engine, first-path detection and the windows in one cycle.

@@ -70,6 +70,7 @@ module itc_cir
   // receive control
   logic                                         rx_start;
   logic                                         rx_abort;
+  logic                                         flush;
   logic                                         running;
   logic                                         running_next;
   tap_t                                         taps;
@@ -196,6 +197,9 @@ module itc_cir
   assign rx_start     = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort     = ctl_rx_cmd.abort;
   assign running_next = (running || rx_start) && !rx_abort;
+
+  // a start cancels the stages like an abort, because it can also end a receive that ran
+  assign flush        = ctl_rx_cmd.start || ctl_rx_cmd.abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,10 +382,10 @@ module itc_cir
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      ctl_next[l].engaged = engaged[l] && !rx_abort;
-      ctl_next[l].update  = update[l] && !rx_abort;
-      ctl_next[l].start   = start[l] && !rx_abort;
-      ctl_next[l].first   = first[l] && !rx_abort;
+      ctl_next[l].engaged = engaged[l] && !flush;
+      ctl_next[l].update  = update[l] && !flush;
+      ctl_next[l].start   = start[l] && !flush;
+      ctl_next[l].first   = first[l] && !flush;
       data_next[l].trigg  = trigg_lane[l];
       data_next[l].word   = word[l];
       data_next[l].slot   = stream_s0.lane[l].tap[SLOT_W-1:0];
@@ -423,7 +427,7 @@ module itc_cir
       valid_s1 <= 1'b0;
       ctl_s1   <= '0;
     end else begin
-      valid_s1 <= valid_s0 && !rx_abort;
+      valid_s1 <= valid_s0 && !flush;
       ctl_s1   <= ctl_next;
     end
   end
@@ -469,11 +473,11 @@ module itc_cir
       ctl_s2   <= '0;
       ctl_s3   <= '0;
     end else begin
-      valid_s2 <= valid_s1 && !rx_abort;
-      valid_s3 <= valid_s2 && !rx_abort;
+      valid_s2 <= valid_s1 && !flush;
+      valid_s3 <= valid_s2 && !flush;
       for (int l = 0; l < LANES; l++) begin
-        ctl_s2[l] <= rx_abort ? '0 : ctl_s1[l];
-        ctl_s3[l] <= rx_abort ? '0 : ctl_s2[l];
+        ctl_s2[l] <= flush ? '0 : ctl_s1[l];
+        ctl_s3[l] <= flush ? '0 : ctl_s2[l];
       end
     end
   end
@@ -524,7 +528,7 @@ module itc_cir
     itc_cir_lane u_lane (
         .clk            (clk),
         .rst_n          (rst_n),
-        .flush          (rx_abort),
+        .flush          (flush),
         .valid_s3       (valid_s3),
         .engaged_s3     (ctl_s3[l].engaged),
         .update_s3      (ctl_s3[l].update),
@@ -549,8 +553,8 @@ module itc_cir
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
     end else begin
-      valid_s4 <= valid_s3 && !rx_abort;
-      valid_s5 <= valid_s4 && !rx_abort;
+      valid_s4 <= valid_s3 && !flush;
+      valid_s5 <= valid_s4 && !flush;
     end
   end
 
@@ -583,7 +587,7 @@ module itc_cir
     end else begin
       write_pipe[2] <= '0;
       for (int l = 0; l < LANES; l++) begin
-        if (end_s1[l] && !rx_abort) begin
+        if (end_s1[l] && !flush) begin
           write_pipe[2].valid  <= 1'b1;
           write_pipe[2].bank   <= bank_s1;
           write_pipe[2].word   <= data_s1[l].word;
@@ -592,15 +596,15 @@ module itc_cir
       end
       for (int s = 3; s <= WRITE_STAGE; s++) begin
         write_pipe[s]       <= write_pipe[s-1];
-        write_pipe[s].valid <= write_pipe[s-1].valid && !rx_abort;
+        write_pipe[s].valid <= write_pipe[s-1].valid && !flush;
       end
       write_pipe[LATE_STAGE]       <= write_pipe[WRITE_STAGE];
-      write_pipe[LATE_STAGE].valid <= write_defer && !rx_abort;
-      done_pipe[1]                 <= running && acc_finish && !rx_abort;
-      seq_done_pipe[1]             <= seq_end && !rx_abort;
+      write_pipe[LATE_STAGE].valid <= write_defer && !flush;
+      done_pipe[1]                 <= running && acc_finish && !flush;
+      seq_done_pipe[1]             <= seq_end && !flush;
       for (int s = 2; s <= DONE_STAGE; s++) begin
-        done_pipe[s] <= done_pipe[s-1] && !rx_abort;
-        seq_done_pipe[s] <= seq_done_pipe[s-1] && !rx_abort;
+        done_pipe[s] <= done_pipe[s-1] && !flush;
+        seq_done_pipe[s] <= seq_done_pipe[s-1] && !flush;
       end
     end
   end

@@ -3,36 +3,37 @@
 module itc_cir_chk
   import itc_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
+    input logic                                            clk,
+    input logic                                            rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    input cmd_t                                          ctl_rx_cmd,
-    input acq_stream_t                                   acq_cir_stream,
-    input cir_rd_req_t                                   fpd_cir_rd,
-    input cir_rd_rsp_t                                   cir_fpd_rd,
-    input cir_apb_req_t                                  ctl_cir_rd,
-    input cir_apb_rsp_t                                  cir_ctl_rd,
-    input cir_status_t                                   cir_unit_status,
+    input cmd_t                                            ctl_rx_cmd,
+    input acq_stream_t                                     acq_cir_stream,
+    input cir_rd_req_t                                     fpd_cir_rd,
+    input cir_rd_rsp_t                                     cir_fpd_rd,
+    input cir_apb_req_t                                    ctl_cir_rd,
+    input cir_apb_rsp_t                                    cir_ctl_rd,
+    input cir_status_t                                     cir_unit_status,
+    input cir_tl_stream_t                                  cir_acq_tl,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                          running,
-    input logic                                          lock,
-    input logic                                          acc_enter,
-    input logic                                          seq_enter,
-    input logic         [ ACC_SYM_W-1:0]                 acc_target,
-    input logic         [ CIR_BANKS-1:0]                 bank_en,
-    input logic         [ CIR_BANKS-1:0]                 bank_we,
-    input logic         [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
-    input logic                                          read_valid_s1,
-    input logic                                          read_bank_s1,
-    input logic         [CIR_ADDR_W-1:0]                 read_word_s1,
-    input logic                                          apb_take,
-    input logic         [     LANES-1:0]                 end_s1,
-    input logic         [     LANES-1:0]                 capture_s2,
-    input logic         [     LANES-1:0][           1:0] capture_buffer_s2,
-    input logic         [     LANES-1:0]                 lane_write_s4,
-    input logic         [     LANES-1:0][           1:0] lane_write_buffer_s4,
-    input logic         [           8:2][          10:0] write_pipe,
-    input logic                                          write_defer
+    input logic                                            running,
+    input logic                                            lock,
+    input logic                                            acc_enter,
+    input logic                                            seq_enter,
+    input logic           [ ACC_SYM_W-1:0]                 acc_target,
+    input logic           [ CIR_BANKS-1:0]                 bank_en,
+    input logic           [ CIR_BANKS-1:0]                 bank_we,
+    input logic           [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
+    input logic                                            read_valid_s1,
+    input logic                                            read_bank_s1,
+    input logic           [CIR_ADDR_W-1:0]                 read_word_s1,
+    input logic                                            apb_take,
+    input logic           [     LANES-1:0]                 end_s1,
+    input logic           [     LANES-1:0]                 capture_s2,
+    input logic           [     LANES-1:0][           1:0] capture_buffer_s2,
+    input logic           [     LANES-1:0]                 lane_write_s4,
+    input logic           [     LANES-1:0][           1:0] lane_write_buffer_s4,
+    input logic           [           8:2][          10:0] write_pipe,
+    input logic                                            write_defer
 );
 
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
@@ -54,6 +55,16 @@ module itc_cir_chk
   logic                                   seq_seen;
   logic                                   seq_done_seen;
   logic    [CIR_BANKS-1:0][          3:0] users;
+
+  // every start and abort opens a new operation, and each stage carries the operation it entered in
+  localparam int unsigned TL_STAGE = 5;
+  localparam int unsigned DONE_STAGE = 9;
+  localparam int unsigned OPERATION_W = 8;
+
+  logic [OPERATION_W-1:0] operation;
+  logic [OPERATION_W-1:0] stage_operation[  0:TL_STAGE];
+  logic [OPERATION_W-1:0] write_operation[2:LATE_STAGE];
+  logic [OPERATION_W-1:0] done_operation [1:DONE_STAGE];
 
   // words written since the pass began
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,6 +101,31 @@ module itc_cir_chk
     end else begin
       if (seq_enter) seq_seen <= 1'b1;
       if (cir_unit_status.sts_done) seq_done_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation <= '0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      operation <= operation + 1'b1;
+    end
+  end
+
+  // stream cycles are taken only when no start or abort comes, so s0 holds the operation of the
+  // cycle before; the stages move every cycle
+  always_ff @(posedge clk) begin
+    stage_operation[0] <= operation;
+    for (int s = 1; s <= TL_STAGE; s++) begin
+      stage_operation[s] <= stage_operation[s-1];
+    end
+    done_operation[1] <= stage_operation[0];
+    for (int s = 2; s <= DONE_STAGE; s++) begin
+      done_operation[s] <= done_operation[s-1];
+    end
+    write_operation[2] <= stage_operation[1];
+    for (int s = 3; s <= LATE_STAGE; s++) begin
+      write_operation[s] <= write_operation[s-1];
     end
   end
 
@@ -164,6 +200,18 @@ module itc_cir_chk
   a_owned :
   assert property (cir_unit_status.owned == running);
 
+  // nothing of an earlier operation leaves the engine after a start or an abort
+  a_tl_current :
+  assert property (cir_acq_tl.valid |-> stage_operation[TL_STAGE] == operation);
+  a_write_current :
+  assert property (writes[WRITE_STAGE].valid && !write_defer
+                   |-> write_operation[WRITE_STAGE] == operation);
+  a_late_write_current :
+  assert property (writes[LATE_STAGE].valid |-> write_operation[LATE_STAGE] == operation);
+  a_done_current :
+  assert property (cir_unit_status.acc_done || cir_unit_status.sts_done
+                   |-> done_operation[DONE_STAGE] == operation);
+
   // read ports
   a_fpd_owned :
   assert property (fpd_cir_rd.req |-> running);
@@ -200,6 +248,7 @@ bind itc_cir itc_cir_chk u_cir_chk (
     .ctl_cir_rd          (ctl_cir_rd),
     .cir_ctl_rd          (cir_ctl_rd),
     .cir_unit_status     (cir_unit_status),
+    .cir_acq_tl          (cir_acq_tl),
     .running             (running),
     .lock                (lock),
     .acc_enter           (acc_enter),

@@ -736,6 +736,28 @@ async def ownership_edges(dut):
 
 
 @cocotb.test()
+async def start_without_abort(dut):
+    """A start that ends a running receive without an abort lets nothing of it out after the start."""
+    rng = np.random.default_rng(seed() + 8)
+    bench = await start_bench(dut)
+    cfg = config(8, acc_symbols=6, lock_symbols=2, rho_shift=2)
+    plan = Plan(tl_cycles=60, first_tap=5, symbols=12, slip_rate=0.3, slip_tap=3)
+    stream = generate(rng, cfg, plan)
+    done_cycle = expect(cfg, stream, 0).accumulation.done_cycle
+    assert done_cycle is not None and done_cycle > 60, "the plan must finish its accumulation"
+
+    # the second receive starts 3 cycles after the wait, inside the Trigg-Leach pass and then
+    # with the last accumulation writes and acc_done of the first still in the pipeline
+    for wait in (40, done_cycle - 8):
+        await bench.configure(cfg, stream, int(rng.integers(0, 1 << 40)))
+        bench.go ^= 1
+        dut.go_request.value = bench.go
+        await ClockCycles(dut.clk, wait)
+        assert owned(dut) == 1, "the first receive must still run"
+        await run_receive(bench, rng, cfg, plan, stream=stream)
+
+
+@cocotb.test()
 async def first_path(dut):
     """Paths before the peak, one wrapping through tap 0, and the clamped block and window."""
     rng = np.random.default_rng(seed() + 5)

@@ -100,12 +100,16 @@ module itc_cir_unit_tb
 
   // stream player: word 0 is presented in the cycle after start, cycle counts words.
   // go_idle plays the stream with no start, as an idle engine would meet it.
+  // The record restarts with every play, so that a start without abort records
+  // only what follows it.
   always @(posedge clk) begin
     ctl_rx_cmd.start <= 1'b0;
     ctl_rx_cmd.abort <= 1'b0;
     if (load_request != load_acknowledge) begin
       load_acknowledge <= load_request;
       $readmemh("cir_in.hex", memory);
+    end
+    if (load_request != load_acknowledge || go_request != go_acknowledge) begin
       if (out_file != 0) $fclose(out_file);
       out_file = $fopen("cir_out.txt", "w");
     end
@@ -156,9 +160,11 @@ module itc_cir_unit_tb
     acq_cir_stream.tag = tag;
   end
 
-  // recorder, stamped with the stream cycle of the current output
+  // recorder, stamped with the stream cycle of the current output. The edges that reopen the
+  // record and the start cycle, whose outputs are still those of an earlier receive, are skipped.
   always @(posedge clk) begin
-    if (out_file != 0 && playing) begin
+    if (out_file != 0 && playing && !ctl_rx_cmd.start && load_request == load_acknowledge
+        && go_request == go_acknowledge) begin
       if (cir_acq_tl.valid) begin
         $fwrite(out_file, "T %0d %0d %0d", cycle, cir_acq_tl.tag, cir_acq_tl.sym);
         for (int k = 0; k < LANES; k++) begin
