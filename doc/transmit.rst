@@ -226,6 +226,46 @@ ctl_tx_cmd.abort in cycle a returns the unit to idle in cycle a + 1, whatever it
 
 An abort also clears the encoder and drops a TX_BUF answer still on its way. rst_n clears the state, the slots, rf_tx_on, tx_fine_delay, tx_sts_take, tx_ctl_buf.req and every status field at once, and no start is taken while it is low. A start in the first cycle after the release is accepted. The design has a single clock domain, so a reset of the transmitter is a reset of the whole block.
 
+State across operations
+-----------------------
+
+Every register that carries a valid flag, a count, a loop state or a result from one frame into the next is listed below with what clears it. The bound checker counts accepted starts and aborts and asserts that no pulse, take, done or TX_BUF read leaves the unit with the count of an earlier frame (a_pulses_current, a_status_current, a_encoder_current).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Register or group
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - state
+     - Operation state
+     - Idle after an abort, a late decision or the end of the frame
+   * - immediate_s1, time_at_s1, first_chip_s1, symbols_s1, the s2 and s3 arming registers
+     - Chip-0 time, target, marker, frame length and gap
+     - No clear. They are loaded at the start and in the load, prep and wait states of each frame before the wait state reads them
+   * - phase, chip_index, symbol, pulse_index, section
+     - Position in the frame
+     - Reloaded when the frame fires
+   * - take, sequence_neg
+     - Take pulse and the code of the current block
+     - take is cleared by an abort. sequence_neg needs no clear, because a take loads it before the first chip of each block
+   * - current_half, current_negate, current_last
+     - The payload symbol being sent
+     - No clear. The first symbol shift of the payload loads them, and they are read only in the payload section
+   * - Encoder running, bit_index, read_req, read_due, next_valid, symbol_valid
+     - Encoder progress, TX_BUF read in flight, the symbol ready
+     - Cleared or reloaded by a start with a payload and by an abort. running also falls after the last tail bit, so the encoder is idle when a frame without payload starts
+   * - Encoder crc, history, read_index, data_byte, next_byte
+     - CRC, code state and byte position
+     - Reloaded by a start with a payload, or loaded by the first byte before use
+   * - tx_fine_delay
+     - Fine delay of the last frame
+     - Loaded when a frame fires. It is held afterwards and has no effect while every slot is 0
+   * - status_timestamp, status_marker_time
+     - TX timestamp and marker
+     - Loaded at the end of each frame and read with ts_valid only
+
 Latency summary
 ---------------
 
@@ -305,3 +345,5 @@ dv/unit/sts/test_tx_unit.py runs itc_tx with itc_sts and a TX_BUF stand-in that 
      - 127 bytes after 64 blocks, two-pulse bursts, across a timebase wrap
    * - abort_in_payload
      - Abort in the payload, then a whole frame
+   * - payload_then_plain_frame
+     - A payload frame, a frame without payload whose PAY_CFG0 still holds 40 bytes, then another payload frame

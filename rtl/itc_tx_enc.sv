@@ -32,6 +32,7 @@ module itc_tx_enc
   logic                   in_data;
   logic                   in_crc;
   logic                   byte_start;
+  logic                   last_bit;
 
   logic [            7:0] data_byte;
   logic [            7:0] next_byte;
@@ -55,6 +56,7 @@ module itc_tx_enc
   assign in_data     = bit_index < data_bits;
   assign in_crc      = !in_data && bit_index < crc_end;
   assign byte_start  = in_data && bit_index[2:0] == 3'd0;
+  assign last_bit    = bit_index == total_bits - BITS_W'(1);
 
   assign bit_ready   = !byte_start || next_valid;
   assign produce     = running && bit_index < total_bits && (!symbol_valid || consume) && bit_ready;
@@ -72,6 +74,7 @@ module itc_tx_enc
     end
   end
 
+  // the encoder stops after the last tail bit, because a frame without payload does not restart it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running   <= 1'b0;
@@ -82,6 +85,7 @@ module itc_tx_enc
       running   <= 1'b1;
       bit_index <= '0;
     end else if (produce) begin
+      running   <= !last_bit;
       bit_index <= bit_index + BITS_W'(1);
     end
   end
@@ -160,7 +164,7 @@ module itc_tx_enc
     if (produce) begin
       symbol_half   <= input_bit ^ history[1] ^ history[2] ^ history[4] ^ history[5];
       symbol_negate <= input_bit ^ history[0] ^ history[1] ^ history[2] ^ history[5];
-      symbol_last   <= bit_index == total_bits - BITS_W'(1);
+      symbol_last   <= last_bit;
     end
   end
 

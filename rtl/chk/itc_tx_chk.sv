@@ -15,6 +15,9 @@ module itc_tx_chk
     input tx_buf_rsp_t ctl_tx_buf,
     input logic        symbol_shift,
     input logic        symbol_valid,
+    input logic        start_accept,
+    input logic        fire,
+    input logic        has_payload,
 
     input logic       [ LANES-1:0] tx_pulse_pos,
     input logic       [ LANES-1:0] tx_pulse_neg,
@@ -40,6 +43,12 @@ module itc_tx_chk
   tb_t                   first_seen;
 
   logic                  check_enable;
+
+  localparam int unsigned OPERATION_W = 8;
+
+  logic [OPERATION_W-1:0] operation;
+  logic [OPERATION_W-1:0] fired_operation;
+  logic [OPERATION_W-1:0] payload_operation;
 
   assign pulses = tx_pulse_pos | tx_pulse_neg;
 
@@ -96,6 +105,25 @@ module itc_tx_chk
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (pulses[lane]) begin
         first_seen = ctl_unit_tb + TB_STEP_TIME + tb_t'(lane * UNITS_PER_NS) + tb_t'(tx_fine_delay);
+      end
+    end
+  end
+
+  // every accepted start and every abort opens a new operation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation         <= '0;
+      fired_operation   <= '1;
+      payload_operation <= '1;
+    end else begin
+      if (start_accept || ctl_tx_cmd.abort) begin
+        operation <= operation + 1'b1;
+      end
+      if (fire) begin
+        fired_operation <= operation;
+      end
+      if (start_accept && has_payload) begin
+        payload_operation <= operation + 1'b1;
       end
     end
   end
@@ -194,6 +222,16 @@ module itc_tx_chk
 
   a_symbol_ready :
   assert property (symbol_shift |-> symbol_valid);
+
+  // nothing of an earlier frame leaves the unit, and the encoder works only for a payload frame
+  a_pulses_current :
+  assert property (pulses != '0 |-> fired_operation == operation);
+
+  a_status_current :
+  assert property (tx_ctl_status.done || tx_sts_take |-> fired_operation == operation);
+
+  a_encoder_current :
+  assert property (symbol_valid || tx_ctl_buf.req |-> payload_operation == operation);
 
   // TX_BUF reads
   a_buf_index :

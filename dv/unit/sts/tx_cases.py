@@ -4,6 +4,7 @@ from __future__ import annotations
 
 import os
 import random
+from dataclasses import replace
 
 import numpy as np
 
@@ -209,4 +210,17 @@ async def abort_in_payload(dut):
     assert record.get("aborted") and record["done"] is None, "done after abort"
     assert not int(dut.busy.value) and not int(dut.rf_on.value)
     cfg = config(rng, 16, 3, sym_ns=64, burst=4, size=3, extra_gap=100)
+    check_frame(cfg, await send(dut, cfg))
+
+
+@cocotb.test()
+async def payload_then_plain_frame(dut):
+    """A frame without payload after a payload frame, with a larger byte count left in its fields."""
+    rng = seeded("payload_then_plain_frame")
+    await reset(dut, rng.getrandbits(40))
+    cfg = config(rng, 8, 1, sym_ns=32, burst=1, size=2, extra_gap=40)
+    check_frame(cfg, await send(dut, cfg))
+    plain = replace(config(rng, 8, 1), pay=tx.PayConfig(sym_ns=0, burst=1, bytes=40))
+    check_frame(plain, await send(dut, plain))
+    cfg = config(rng, 16, 2, sym_ns=48, burst=2, size=5, extra_gap=8)
     check_frame(cfg, await send(dut, cfg))
