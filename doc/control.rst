@@ -230,9 +230,76 @@ Every RAM, clock gate and synchronizer of the design sits behind one of these mo
 
 With ITC_ASAP7_MACROS defined, a RAM of more than 4,096 bits is built from ASAP7 macros, fakeram7_128x64 for itc_ram_sp and fakeregfile_128x64 for itc_ram_1r1w, tiled in rows of 128 words and columns of 64 bits. A CIR bank of 128 words by 384 bits takes six macros. Without the define, and for smaller arrays, the behavioural model is used.
 
+State across operations
+-----------------------
+
+The sequencer takes a unit's report only while the operation of that unit runs, so a report that arrives after an abort or an error is dropped. At the end of a receive the abort pulse reaches every receive unit, and the next receive start follows it by at least two cycles, because the new command is judged in the cycle after the end at the earliest. Transmit and listen end on their own report and return their unit to idle in the same cycle. The registers that carry anything from one operation into the next are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Register or group
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - pend_q
+     - A start that waits for its time or tb_sync
+     - Set by an accepted start or a turnaround arm, cleared when it fires or when any end stops all operations
+   * - pend_op_q, pend_when_q, pend_time_q
+     - Operation, trigger and time of the waiting start
+     - Rewritten at every accepted start and turnaround arm, read only while pend_q is set
+   * - turn_q, turn_delay_q
+     - Turnaround armed by a transmit with TURN
+     - Rewritten at every accepted start. turn_q is cleared at the arm and at the end of the transmit. A transmit with TURN cancelled while it waits for tb_sync leaves turn_q set, which needs no clear because turn_q is read only together with ts_valid of a running transmit and the next accepted start rewrites it
+   * - rx_run_q, tx_run_q, led_run_q
+     - The running operations
+     - Set when the start fires, cleared at the normal end, an error or an abort
+   * - frame_q
+     - Frame count
+     - Never cleared, as the interface specification numbers frames across operations
+   * - rx_frame_q, tx_frame_q, led_frame_q
+     - Frame number of the running operation
+     - Loaded when the start of that operation fires
+   * - ctl_rx_cfg, ctl_tx_cfg, ctl_led_cfg, ctl_sts_key
+     - Active configuration and key
+     - Loaded by an accepted start and held after the end. No unit reads them while idle
+   * - detected_q, matched_q, acc_done_q, fpd_done_q, ts_done_q, sts_done_q, pay_done_q, rx_invalid_q
+     - Receive progress and the done flags of the three groups
+     - Cleared when a receive fires, updated only while it runs
+   * - run_count_q
+     - Cycles since the receive start
+     - Zero when a receive fires
+   * - sfd_count_q
+     - Cycles since the first detect
+     - No clear. It is set to one in the cycle after the first acq_ctl_detect of the receive and read only after it
+   * - phase_q
+     - STATE phase
+     - Idle at an accepted start and search when a receive fires. An error or abort freezes it, as the interface specification states
+   * - ctl_rx_cmd, ctl_tx_cmd, ctl_led_cmd
+     - Start and abort pulses, when and time_at
+     - The pulses last one cycle. when and time_at are loaded whenever a start fires
+   * - fpd_pending_q
+     - First-path figures held for the timestamp group
+     - No clear. Each receive loads it with its own first-path result, and its timestamp group commits only after that result or in the same cycle (start-of-frame specification), so the group never takes the figures of an earlier receive. The checker asserts it (a_first_path_current)
+   * - Result groups and the captured high words
+     - The last committed RX, STS, PAY, TX and LED groups
+     - Held until the next commit of the same group, with the frame number that identifies the operation. An abort commits nothing
+   * - RX_BUF
+     - Decoded bytes
+     - Cleared at the start of a receive with a payload. A receive that ends before its payload group commits leaves the bytes it wrote, as the interface specification states
+   * - STATUS, irq
+     - Events since the last W1C clear
+     - Sticky by design. An abort sets ABORTED and OP_END only, and after the end of an operation no group, completion bit or interrupt of it can follow
+   * - cmd_q
+     - The command in the cycle after its write
+     - Valid for one cycle
+   * - H in itc_ctl_key
+     - High-water mark of the counters
+     - Moved at an accepted start and kept after an abort, as the interface specification states
+
 Assertions
 ----------
 
-itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, and a high-water mark that only grows between clears.
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, and a high-water mark that only grows between clears. It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
 
 itc_ctl_apb_chk is bound to itc_ctl_apb and itc_ctl_key_chk to itc_ctl_key. They carry the properties that make formal proves on the same modules: PREADY within 65 cycles and never in reset, one window request per window read, a failed window read completing with PSLVERR and zero data, and for the key window that the counter checks follow the table of doc/interface.rst and that no counter value is used twice between key writes.

@@ -37,9 +37,24 @@ module itc_ctl_chk
     input logic                          tx_run_q,
     input logic                          led_run_q,
     input logic                          pend_q,
-    input when_e                         pend_when_q
+    input when_e                         pend_when_q,
+    input logic                          fire_rx,
+    input logic                          fire_tx,
+    input logic                          fire_led,
+    input logic                          seq_res_fpd_take,
+    input logic                          seq_res_rx_commit,
+    input logic                          seq_res_sts_commit,
+    input logic                          seq_res_pay_commit,
+    input logic                          seq_res_tx_commit,
+    input logic                          seq_res_led_commit,
+    input logic         [    WORD_W-1:0] seq_reg_status_set
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned OPERATION_W = 8;
+  localparam logic [WORD_W-1:0] COMPLETION_BITS = (WORD_W'(1) << ST_RX_TS)
+      | (WORD_W'(1) << ST_RX_STS) | (WORD_W'(1) << ST_RX_PAYLOAD) | (WORD_W'(1) << ST_TX_DONE)
+      | (WORD_W'(1) << ST_LISTEN_DONE);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -167,6 +182,44 @@ module itc_ctl_chk
   a_pend_alone :
   assert property (pend_q |-> !rx_run_q && !led_run_q);
 
+  // receives are counted from their fire, and the held first-path figures carry the count of
+  // the receive that took them
+  logic [OPERATION_W-1:0] rx_operation;
+  logic [OPERATION_W-1:0] first_path_operation;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_operation         <= '0;
+      first_path_operation <= '0;
+    end else begin
+      if (fire_rx) begin
+        rx_operation <= rx_operation + 1'b1;
+      end
+      if (seq_res_fpd_take) begin
+        first_path_operation <= rx_operation;
+      end
+    end
+  end
+
+  // nothing of an earlier operation is committed or signalled after its end
+  a_first_path_current :
+  assert property (seq_res_rx_commit |-> seq_res_fpd_take || first_path_operation == rx_operation);
+  a_rx_groups_in_run :
+  assert property (seq_res_rx_commit || seq_res_sts_commit || seq_res_pay_commit |-> rx_run_q);
+  a_tx_group_in_run :
+  assert property (seq_res_tx_commit |-> tx_run_q);
+  a_led_group_in_run :
+  assert property (seq_res_led_commit |-> led_run_q);
+  a_completion_in_run :
+  assert property ((seq_reg_status_set & COMPLETION_BITS) != '0
+                   |-> rx_run_q || tx_run_q || led_run_q);
+  a_rx_start_fired :
+  assert property (ctl_rx_cmd.start |-> $past(fire_rx));
+  a_tx_start_fired :
+  assert property (ctl_tx_cmd.start |-> $past(fire_tx));
+  a_led_start_fired :
+  assert property (ctl_led_cmd.start |-> $past(fire_led));
+
   // timebase register and interrupt
   a_tb_register :
   assert property (seen_cycle_q |-> ctl_unit_tb == $past(tb_time));
@@ -176,38 +229,48 @@ module itc_ctl_chk
 endmodule
 
 bind itc_ctl itc_ctl_chk u_ctl_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .tb_time    (tb_time),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .paddr      (paddr),
-    .pwdata     (pwdata),
-    .prdata     (prdata),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .irq        (irq),
-    .rf_rx_on   (rf_rx_on),
-    .ctl_unit_tb(ctl_unit_tb),
-    .ctl_rx_cfg (ctl_rx_cfg),
-    .ctl_tx_cfg (ctl_tx_cfg),
-    .ctl_led_cfg(ctl_led_cfg),
-    .ctl_rx_cmd (ctl_rx_cmd),
-    .ctl_tx_cmd (ctl_tx_cmd),
-    .ctl_led_cmd(ctl_led_cmd),
-    .ctl_cir_rd (ctl_cir_rd),
-    .ctl_led_rd (ctl_led_rd),
-    .ctl_sts_key(ctl_sts_key),
-    .tx_ctl_buf (tx_ctl_buf),
-    .ctl_tx_buf (ctl_tx_buf),
-    .mark_q     (u_key.mark_q),
-    .key_clear  (u_key.key_clear),
-    .status_q   (u_regs.status_q),
-    .irq_en_q   (u_regs.irq_en_q),
-    .rx_run_q   (u_seq.rx_run_q),
-    .tx_run_q   (u_seq.tx_run_q),
-    .led_run_q  (u_seq.led_run_q),
-    .pend_q     (u_seq.pend_q),
-    .pend_when_q(u_seq.pend_when_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tb_time           (tb_time),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .paddr             (paddr),
+    .pwdata            (pwdata),
+    .prdata            (prdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .irq               (irq),
+    .rf_rx_on          (rf_rx_on),
+    .ctl_unit_tb       (ctl_unit_tb),
+    .ctl_rx_cfg        (ctl_rx_cfg),
+    .ctl_tx_cfg        (ctl_tx_cfg),
+    .ctl_led_cfg       (ctl_led_cfg),
+    .ctl_rx_cmd        (ctl_rx_cmd),
+    .ctl_tx_cmd        (ctl_tx_cmd),
+    .ctl_led_cmd       (ctl_led_cmd),
+    .ctl_cir_rd        (ctl_cir_rd),
+    .ctl_led_rd        (ctl_led_rd),
+    .ctl_sts_key       (ctl_sts_key),
+    .tx_ctl_buf        (tx_ctl_buf),
+    .ctl_tx_buf        (ctl_tx_buf),
+    .mark_q            (u_key.mark_q),
+    .key_clear         (u_key.key_clear),
+    .status_q          (u_regs.status_q),
+    .irq_en_q          (u_regs.irq_en_q),
+    .rx_run_q          (u_seq.rx_run_q),
+    .tx_run_q          (u_seq.tx_run_q),
+    .led_run_q         (u_seq.led_run_q),
+    .pend_q            (u_seq.pend_q),
+    .pend_when_q       (u_seq.pend_when_q),
+    .fire_rx           (u_seq.fire_rx),
+    .fire_tx           (u_seq.fire_tx),
+    .fire_led          (u_seq.fire_led),
+    .seq_res_fpd_take  (seq_res_fpd_take),
+    .seq_res_rx_commit (seq_res_rx_commit),
+    .seq_res_sts_commit(seq_res_sts_commit),
+    .seq_res_pay_commit(seq_res_pay_commit),
+    .seq_res_tx_commit (seq_res_tx_commit),
+    .seq_res_led_commit(seq_res_led_commit),
+    .seq_reg_status_set(seq_reg_status_set)
 );
