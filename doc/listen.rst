@@ -258,6 +258,61 @@ An abort in cycle a ends a waiting or running sweep. Every strobe and rf_listen_
 
 A reset clears every control state, drops every strobe and rf_listen_on, clears led_acq_phase.valid and marks the ADE memory invalid. Read requests during reset are not answered. The RAM contents are not reset.
 
+State across operations
+-----------------------
+
+Every register that carries a valid flag, a count, a loop state or a result from one sweep into the next is listed below with what clears it. The bound checker counts accepted starts and aborts, carries that count with each DE sample through the capture stages and asserts that no strobe, DE sample, ADE result or listen result leaves with the count of an earlier sweep (strobes_current, de_current, result_current).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Register or group
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - state, lead_count
+     - Operation state and lead
+     - Idle after an abort, a late start or the analysis. lead_count is loaded when the sweep fires
+   * - valid_s1, valid_s2
+     - Start decision in flight
+     - Cleared by an abort, at the fire and at a late start
+   * - gen_valid, next_ready, pair_valid
+     - Pair generator and the current pair
+     - Loaded at the fire and cleared by an abort
+   * - window, reset_left
+     - Nanosecond count and reset pulse
+     - Zero outside the sweep state and at an abort
+   * - capture_valid
+     - DE samples in the synchronizer stages
+     - Cleared by an abort. At the end of a normal sweep the stages are empty before the analysis ends
+   * - analysis_done
+     - Searchback finished
+     - Cleared at the fire and by an abort
+   * - ADE valid_s1, candidate_s2, last_pair_s2, searching, read_valid_s1, above_valid_s2, done
+     - Read-modify-write, maximum and searchback in flight
+     - Cancelled by an abort of a waiting or running sweep. searching is also cleared at the fire
+   * - ADE max_valid, max_value, max_index
+     - Maximum of the last pass
+     - Cleared at the fire
+   * - ADE run, word_phase, found_index, found_phase, threshold
+     - Searchback state
+     - Reloaded by the last pair of the sweep before the search reads them
+   * - ADE memory_valid, positions
+     - ADE memory readable, and its position count
+     - Cleared and reloaded at the fire. An abort before the fire leaves the counts of the previous sweep readable
+   * - Sweep constants, offset_sample, sweep_start, stage data
+     - Edges and times of the sweep
+     - No clear. They are loaded at the start, in the wait state or at the fire, before they are read
+   * - result_valid, result_late
+     - Result pulses
+     - One cycle each, never from an aborted sweep
+   * - Result fields, phase_time, phase_period
+     - Result of the last complete sweep
+     - Loaded at the end of each sweep and held for the control unit and acquisition
+   * - phase_valid
+     - Hand-off to acquisition
+     - Cleared by an accepted start and set at the end of a sweep with handoff, so an aborted sweep leaves no hand-off
+
 Latencies and constants
 -----------------------
 

@@ -29,16 +29,29 @@ module itc_led_chk
     input logic ram_update_read,
     input logic ram_update_write,
     input logic ram_search_read,
-    input logic ram_readout
+    input logic ram_readout,
+
+    input logic start_accept,
+    input logic fire,
+    input logic de_valid,
+    input logic ade_done
 );
 
   localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned CAPTURE_STAGES = 3;
+  localparam int unsigned OPERATION_W = 8;
   localparam int unsigned CAPTURE_NS = 3;
 
   logic active;
   logic [LANES-1:0] strobes;
   logic gap_minus_ok;
   logic gap_plus_ok;
+
+  // every accepted start and every abort opens a new operation, and each de sample carries the
+  // operation of its pair through the capture stages
+  logic [OPERATION_W-1:0] operation;
+  logic [OPERATION_W-1:0] fired_operation;
+  logic [OPERATION_W-1:0] capture_operation[CAPTURE_STAGES];
 
   // Checks follow a flop cleared by the reset, so that the reset stays a pure
   // asynchronous net for lint.
@@ -47,6 +60,27 @@ module itc_led_chk
       active <= 1'b0;
     end else begin
       active <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation       <= '0;
+      fired_operation <= '1;
+    end else begin
+      if (start_accept || ctl_led_cmd.abort) begin
+        operation <= operation + 1'b1;
+      end
+      if (fire) begin
+        fired_operation <= operation;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    capture_operation[0] <= operation;
+    for (int stage = 1; stage < CAPTURE_STAGES; stage++) begin
+      capture_operation[stage] <= capture_operation[stage-1];
     end
   end
 
@@ -81,6 +115,18 @@ module itc_led_chk
   abort_quiet :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_cmd.abort |=> strobes == '0 && !rf_listen_on);
+
+  // nothing of an earlier sweep leaves the unit or reaches the ade memory
+  strobes_current :
+  assert property (@(posedge clk) disable iff (!active) strobes != '0 |-> fired_operation == operation);
+
+  de_current :
+  assert property (@(posedge clk) disable iff (!active)
+                   de_valid |-> capture_operation[CAPTURE_STAGES-1] == operation);
+
+  result_current :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_result.valid || ade_done |-> fired_operation == operation);
 
   // sequencer invariants
   next_pair_ready :
@@ -153,5 +199,9 @@ bind itc_led itc_led_chk u_led_chk (
     .ram_update_read (u_ade.update_read),
     .ram_update_write(u_ade.update_write),
     .ram_search_read (u_ade.search_read),
-    .ram_readout     (u_ade.readout_s1 && !u_ade.error_s1)
+    .ram_readout     (u_ade.readout_s1 && !u_ade.error_s1),
+    .start_accept    (start_accept),
+    .fire            (fire),
+    .de_valid        (capture_valid[CAPTURE_DELAY-1]),
+    .ade_done        (u_ade.done)
 );
