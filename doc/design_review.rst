@@ -581,9 +581,9 @@ The RTL was read unit by unit for state of one operation that reaches the next: 
      - A start cancels every stage, the write schedule and the done pulses in the same way as an abort.
      - start_without_abort in dv/unit/cir (restarts in the Trigg-Leach pass and just before acc_done), a_tl_current, a_write_current, a_late_write_current and a_done_current in itc_cir_chk
    * - X22
-     - After a payload frame the transmit encoder stayed running at its last bit. A following frame without payload does not restart it, so with 40 bytes left in PAY_CFG0 it produced a symbol from that stale position. No section consumed it and the next payload start reset the encoder, so nothing reached the ports.
+     - After a payload frame the transmit encoder stayed running at its last bit, and after a late payload frame it kept the symbol it had made ahead. A following frame without payload does not restart it, so with 40 bytes left in PAY_CFG0 it held or produced a symbol of the earlier frame. No section consumed it and the next payload start reset the encoder, and the control unit aborts every late transmit, so nothing reached the ports.
      - low
-     - The encoder stops after the last tail bit.
+     - The encoder stops after the last tail bit and is cleared by the late decision as by an abort.
      - payload_then_plain_frame in dv/unit/sts (a_encoder_current fails without the fix), a_pulses_current and a_status_current in itc_tx_chk
    * - X23
      - itc_ctl was read for its pending start, turnaround, run flags, frame numbers, progress flags and timeout counters, the held first-path figures, the result groups, RX_BUF, STATUS and irq, and the unit commands after an abort or an error. No missing clear was found. fpd_pending_q and sfd_count_q have no clear and need none, and a transmit with TURN cancelled while it waits for tb_sync leaves turn_q set, which is never read before the next accepted start rewrites it.

@@ -224,7 +224,7 @@ Abort and reset
 
 ctl_tx_cmd.abort in cycle a returns the unit to idle in cycle a + 1, whatever its state. The slots of cycle a can still carry a pulse. From cycle a + 1 every slot is 0, rf_tx_on is low, and done, late and ts_valid are not pulsed for that frame. An abort while the unit waits for its target sends nothing and does not flag late.
 
-An abort also clears the encoder and drops a TX_BUF answer still on its way. rst_n clears the state, the slots, rf_tx_on, tx_fine_delay, tx_sts_take, tx_ctl_buf.req and every status field at once, and no start is taken while it is low. A start in the first cycle after the release is accepted. The design has a single clock domain, so a reset of the transmitter is a reset of the whole block.
+An abort also clears the encoder and drops a TX_BUF answer still on its way, and so does the late decision. rst_n clears the state, the slots, rf_tx_on, tx_fine_delay, tx_sts_take, tx_ctl_buf.req and every status field at once, and no start is taken while it is low. A start in the first cycle after the release is accepted. The design has a single clock domain, so a reset of the transmitter is a reset of the whole block.
 
 State across operations
 -----------------------
@@ -255,7 +255,7 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - No clear. The first symbol shift of the payload loads them, and they are read only in the payload section
    * - Encoder running, bit_index, read_req, read_due, next_valid, symbol_valid
      - Encoder progress, TX_BUF read in flight, the symbol ready
-     - Cleared or reloaded by a start with a payload and by an abort. running also falls after the last tail bit, so the encoder is idle when a frame without payload starts
+     - Cleared or reloaded by a start with a payload, by an abort and by a late decision. running also falls after the last tail bit, so the encoder is idle when a frame without payload starts
    * - Encoder crc, history, read_index, data_byte, next_byte
      - CRC, code state and byte position
      - Reloaded by a start with a payload, or loaded by the first byte before use
@@ -346,4 +346,4 @@ dv/unit/sts/test_tx_unit.py runs itc_tx with itc_sts and a TX_BUF stand-in that 
    * - abort_in_payload
      - Abort in the payload, then a whole frame
    * - payload_then_plain_frame
-     - A payload frame, a frame without payload whose PAY_CFG0 still holds 40 bytes, then another payload frame
+     - A payload frame, a frame without payload whose PAY_CFG0 still holds 40 bytes, a late payload frame without an abort after it, the frame without payload again, then another payload frame

@@ -88,6 +88,7 @@ module itc_tx
   logic                         remaining_late;
   logic                         remaining_fire;
   logic                         fire;
+  logic                         frame_late;
 
   // pulse sequencer
   logic     [      PHASE_W-1:0] phase;
@@ -228,6 +229,7 @@ module itc_tx
   assign remaining_late = remaining_s3[TB_W-1] || behind_s3;
   assign remaining_fire = !remaining_late && remaining_s3 < TB_STEP_TIME;
   assign fire = state == STATE_WAIT && remaining_fire && !command_abort;
+  assign frame_late = state == STATE_WAIT && remaining_late && !command_abort;
 
   // pulse sequencer
   assign emit = state == STATE_SEND && phase < PHASE_W'(LANES);
@@ -363,7 +365,7 @@ module itc_tx
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start_accept && has_payload),
-      .abort        (command_abort),
+      .abort        (command_abort || frame_late),
       .bytes        (ctl_tx_cfg.pay.bytes),
       .tx_ctl_buf   (tx_ctl_buf),
       .ctl_tx_buf   (ctl_tx_buf),
@@ -509,7 +511,7 @@ module itc_tx
     end else begin
       status_busy <= state_next != STATE_IDLE;
       status_done <= frame_done;
-      status_late <= state == STATE_WAIT && remaining_late && !command_abort;
+      status_late <= frame_late;
     end
   end
 

@@ -215,12 +215,27 @@ async def abort_in_payload(dut):
 
 @cocotb.test()
 async def payload_then_plain_frame(dut):
-    """A frame without payload after a payload frame, with a larger byte count left in its fields."""
+    """Frames without payload after a payload frame and after a late one, with 40 bytes left in PAY_CFG0."""
     rng = seeded("payload_then_plain_frame")
     await reset(dut, rng.getrandbits(40))
     cfg = config(rng, 8, 1, sym_ns=32, burst=1, size=2, extra_gap=40)
     check_frame(cfg, await send(dut, cfg))
     plain = replace(config(rng, 8, 1), pay=tx.PayConfig(sym_ns=0, burst=1, bytes=40))
+    check_frame(plain, await send(dut, plain))
+
+    # a late payload frame with no abort after it, then again a frame without payload
+    cfg = config(rng, 8, 1, sym_ns=32, burst=1, size=4, extra_gap=40)
+    late = {"seen": 0}
+
+    async def watch_late() -> None:
+        while True:
+            await FallingEdge(dut.clk)
+            late["seen"] += int(dut.late.value)
+
+    watcher = cocotb.start_soon(watch_late())
+    record = await send(dut, cfg, delay=0)
+    watcher.cancel()
+    assert late["seen"] == 1 and not record["pulses"] and record["done"] is None, "the frame must be late"
     check_frame(plain, await send(dut, plain))
     cfg = config(rng, 16, 2, sym_ns=48, burst=2, size=5, extra_gap=8)
     check_frame(cfg, await send(dut, cfg))
