@@ -233,7 +233,7 @@ With ITC_ASAP7_MACROS defined, a RAM of more than 4,096 bits is built from ASAP7
 State across operations
 -----------------------
 
-The sequencer takes a unit's report only while the operation of that unit runs, so a report that arrives after an abort or an error is dropped. At the end of a receive the abort pulse reaches every receive unit, and the next receive start follows it by at least two cycles, because the new command is judged in the cycle after the end at the earliest. Transmit and listen end on their own report and return their unit to idle in the same cycle. The registers that carry anything from one operation into the next are listed below.
+The sequencer takes a unit's report only while the operation of that unit runs, so a report that arrives after an abort or an error is dropped. At the end of a receive the abort pulse reaches every receive unit, and the next receive start follows it by at least two cycles, because the new command is judged in the cycle after the end at the earliest. Transmit and listen end on their unit's own report, and the unit is idle from the cycle of that report. The registers that carry anything from one operation into the next are listed below.
 
 .. list-table::
    :header-rows: 1
