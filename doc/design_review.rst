@@ -506,7 +506,7 @@ Three changes went to a reader who had no part in them and was given only the re
 Code review of state across operations
 --------------------------------------
 
-The receive units were read for state that one operation leaves to the next: valid flags, counts, sums, loop state and results, in multi-cycle pipelines, shared multipliers, averages, sticky flags, RAM reads in flight, registered outputs and handshakes, at a start after an abort, a start in the first cycle after an abort and a start without an abort. The control unit pulses a receive abort at every end, so at itc_top every receive start comes at least two cycles after an abort. A start without an abort is still allowed at the units (L7).
+The RTL was read unit by unit for state of one operation that reaches the next: valid flags, counts, sums, loop states and results, in multi-cycle pipelines, shared multipliers, averages, sticky flags, RAM reads in flight, registered outputs and handshakes, at a start after an abort, a start in the first cycle after an abort or after the end of the earlier operation, and a start without an abort. Each unit's specification lists what it keeps and what clears it (State across operations), and each bound checker tags what enters the unit with the operation it belongs to. The control unit pulses a receive abort at every end, so at itc_top every receive start comes at least two cycles after an abort. A start without an abort is still allowed at the units (L7).
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +537,26 @@ The receive units were read for state that one operation leaves to the next: val
      - none
      - None needed.
      - restart_in_payload in dv/unit/dem, and the tag assertions of itc_dem_chk, a_half_current among them, on dv/unit/dem and the top-level tests (make test)
+   * - X21
+     - A start without an abort while itc_cir still runs a receive, which the flush rule of L7 allows, cancelled only the stream input. Stages s1 to s9 kept the earlier receive, so five Trigg-Leach returns with its tags reached acquisition after the start, and a bank write, acc_done or sts_done of the earlier receive could follow it. Through itc_top the control unit always aborts first and starts at least two cycles later, so the pipeline is empty there.
+     - medium
+     - A start cancels every stage, the write schedule and the done pulses in the same way as an abort.
+     - start_without_abort in dv/unit/cir (restarts in the Trigg-Leach pass and just before acc_done), a_tl_current, a_write_current, a_late_write_current and a_done_current in itc_cir_chk
+   * - X22
+     - After a payload frame the transmit encoder stayed running at its last bit, and after a late payload frame it kept the symbol it had made ahead. A following frame without payload does not restart it, so with 40 bytes left in PAY_CFG0 it held or produced a symbol of the earlier frame. No section consumed it and the next payload start reset the encoder, and the control unit aborts every late transmit, so nothing reached the ports.
+     - low
+     - The encoder stops after the last tail bit and is cleared by the late decision as by an abort.
+     - payload_then_plain_frame in dv/unit/sts (a_encoder_current fails without the fix), a_pulses_current and a_status_current in itc_tx_chk
+   * - X23
+     - itc_ctl was read for its pending start, turnaround, run flags, frame numbers, progress flags and timeout counters, the held first-path figures, the result groups, RX_BUF, STATUS and irq, and the unit commands after an abort or an error. No missing clear was found. fpd_pending_q and sfd_count_q have no clear and need none, and a transmit with TURN cancelled while it waits for tb_sync leaves turn_q set, which is never read before the next accepted start rewrites it.
+     - none
+     - None needed. The checker now tags the held first-path figures with their receive and requires every group commit, completion bit and unit start to belong to a running or fired operation.
+     - a_first_path_current, a_rx_groups_in_run, a_completion_in_run and the start checks in itc_ctl_chk, on test_smoke.py, test_rx_b2b.py, test_control.py and test_listen.py
+   * - X24
+     - itc_led was read for its start decision stages, pair generator, strobes, DE capture stages, the ADE read-modify-write, maximum and searchback stages, the result and the hand-off. No missing clear was found. An aborted sweep leaves no strobe, DE write, result or hand-off, and a sweep aborted before its fire keeps the counts of the last complete sweep readable, as specified.
+     - none
+     - None needed. The checker carries the operation through the capture stages.
+     - strobes_current, de_current and result_current in itc_led_chk, on test_listen.py
 
 Findings while building
 -----------------------
@@ -595,38 +615,3 @@ Findings while building
      - high
      - The reference restarts at the first prompt taken after the loops are seeded (reviewed as H1 to H4).
      - test_ranging_target.py (model), test_rx_track.py clock_offset_plus_40_slips_at_prompt and clock_offset_minus_40_wrap_in_accumulation, seeded_restart in dv/unit/cir/test_sfd.py (make test)
-
-Code review of state across operations
---------------------------------------
-
-The RTL was read unit by unit for state of one operation that reaches the next: valid flags, counts, accumulators, loop states and results, pipelines and handshakes cut by an abort, and a start in the first cycle after an abort or after the end of the earlier operation. Each unit's specification lists what it keeps and what clears it (State across operations), and each bound checker tags what enters the unit with the operation it belongs to.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 30 8 32 25
-
-   * - Id
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - X21
-     - A start without an abort while itc_cir still runs a receive, which the flush rule of L7 allows, cancelled only the stream input. Stages s1 to s9 kept the earlier receive, so five Trigg-Leach returns with its tags reached acquisition after the start, and a bank write, acc_done or sts_done of the earlier receive could follow it. Through itc_top the control unit always aborts first and starts at least two cycles later, so the pipeline is empty there.
-     - medium
-     - A start cancels every stage, the write schedule and the done pulses in the same way as an abort.
-     - start_without_abort in dv/unit/cir (restarts in the Trigg-Leach pass and just before acc_done), a_tl_current, a_write_current, a_late_write_current and a_done_current in itc_cir_chk
-   * - X22
-     - After a payload frame the transmit encoder stayed running at its last bit, and after a late payload frame it kept the symbol it had made ahead. A following frame without payload does not restart it, so with 40 bytes left in PAY_CFG0 it held or produced a symbol of the earlier frame. No section consumed it and the next payload start reset the encoder, and the control unit aborts every late transmit, so nothing reached the ports.
-     - low
-     - The encoder stops after the last tail bit and is cleared by the late decision as by an abort.
-     - payload_then_plain_frame in dv/unit/sts (a_encoder_current fails without the fix), a_pulses_current and a_status_current in itc_tx_chk
-   * - X23
-     - itc_ctl was read for its pending start, turnaround, run flags, frame numbers, progress flags and timeout counters, the held first-path figures, the result groups, RX_BUF, STATUS and irq, and the unit commands after an abort or an error. No missing clear was found. fpd_pending_q and sfd_count_q have no clear and need none, and a transmit with TURN cancelled while it waits for tb_sync leaves turn_q set, which is never read before the next accepted start rewrites it.
-     - none
-     - None needed. The checker now tags the held first-path figures with their receive and requires every group commit, completion bit and unit start to belong to a running or fired operation.
-     - a_first_path_current, a_rx_groups_in_run, a_completion_in_run and the start checks in itc_ctl_chk, on test_smoke.py, test_rx_b2b.py, test_control.py and test_listen.py
-   * - X24
-     - itc_led was read for its start decision stages, pair generator, strobes, DE capture stages, the ADE read-modify-write, maximum and searchback stages, the result and the hand-off. No missing clear was found. An aborted sweep leaves no strobe, DE write, result or hand-off, and a sweep aborted before its fire keeps the counts of the last complete sweep readable, as specified.
-     - none
-     - None needed. The checker carries the operation through the capture stages.
-     - strobes_current, de_current and result_current in itc_led_chk, on test_listen.py
