@@ -67,6 +67,9 @@ Tests in place
    * - Clock offset
      - CLOCK_OFFSET on the model at 0, ±10 and ±40 ppm at 30 dB with L = 127, and packets at +10 and −40 ppm through the RTL
      - dv/tests/test_clock_offset.py
+   * - Clock-offset packet without a timestamp
+     - the packet of the +40 ppm run that gives none, its pattern prompts split on the model into the noiseless signal, run through the NCO words and delays that the loops took, and the noise, with the one pattern symbol decided 0 taken there by the noise alone and the noise of the preamble against the SNR of the run; the packet through the RTL against the model, ended by the start-of-frame timeout
+     - dv/tests/test_offset_lost_packet.py
    * - Back-to-back receives
      - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
      - dv/tests/test_rx_b2b.py
