@@ -116,6 +116,13 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
+# one receive past marker + 2^15 symbols at L = 8 through itc_top, about 780,000 cycles, with its own build of a
+# longer ADC player, so it stays out of make test
+.PHONY: long-receive
+
+long-receive:
+	ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/long_receive.py
+
 # per-corner timing and routed nets of each laid-out unit, then one results row per unit
 PNR_UNITS ?= $(UNIT)
 GATE_NETLIST ?= $(BUILD)/pnr/itc_tx/results/asap7/itc_tx/base/6_final.v
