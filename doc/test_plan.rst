@@ -77,7 +77,7 @@ Tests in place
      - the loops held past marker + 2^15 on the model with L = 8 and K = 0, in the reviewed layout (127 bytes at 1,000 ns per symbol after a gap of 1,048,575 ns) and in a layout whose payload bursts fall on the prompt lag
      - dv/tests/test_sequence_end.py
    * - Sequence end through itc_top
-     - one receive at L = 8 and K = 0 run 54 payload symbols past marker + 2^15, with 35 bytes at 3,968 ns per symbol after a gap of 1,048,512 ns so that every burst lies on the prompt lag and the decisions there are other than 0, the NCO word and CLOCK_OFFSET of the loops against the model and held from the last update before the marker, every symbol record, the groups, CIR0 and RX_BUF bit-exact; on the model, the same receive with the sequence end taken from the 16-bit distance alone updates the DLL past the limit and moves CLOCK_OFFSET. It runs outside make test, by make long-receive
+     - one receive at L = 8 and K = 0 run 53 payload symbols past marker + 2^15, with 35 bytes at 3,968 ns per symbol after a gap of 1,048,512 ns so that every burst lies on the prompt lag and 27 decisions there are other than 0, the NCO word and CLOCK_OFFSET of the loops against the model and held from the last update before the marker, every symbol record, the groups, CIR0 and RX_BUF bit-exact; on the model, the same receive with the sequence end taken from the 16-bit distance alone updates the DLL past the limit and moves CLOCK_OFFSET. It runs outside make test, by make long-receive
      - dv/tests/long_receive.py
    * - Acquisition hand-off and opening
      - noiseless L = 127 hand-off lag exact; target 4 with the receiver listening before the preamble and opened at its first symbol, at L = 8 and 127

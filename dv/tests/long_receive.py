@@ -1,5 +1,5 @@
 """One receive through itc_top that runs past marker + 2^15 symbols at L = 8, with payload bursts on the prompt lag,
-so that decisions other than 0 come after the symbol numbers have run 2^15 past the marker. It takes about 780,000
+so that decisions other than 0 come after the symbol numbers have run 2^15 past the marker. It takes about 770,000
 cycles and needs an ADC player of 2^20 cycles, so it runs outside make test (make long-receive)."""
 
 from __future__ import annotations
@@ -37,7 +37,7 @@ WORD_MASK = 0xFFFFFFFF
 
 # bursts of eight pulses that repeat the code, after a gap and at a symbol length of whole symbol periods, so that
 # every burst lies on the prompt lag and is decided like a symbol; 35 bytes take 318 payload symbols, of which the
-# last 54 lie past marker + 2^15
+# last 53 lie past marker + 2^15
 SYMBOL_NS = 3968
 GAP_NS = 1_048_512
 BYTES = 35
@@ -48,7 +48,7 @@ DLL_RATE_SHIFT = 24
 
 
 def layout():
-    # the weakest DLL rate integrator, so that an update past the limit would move CLOCK_OFFSET while the
+    # a weak DLL rate integrator, so that an update past the limit would move CLOCK_OFFSET while the
     # preamble leaves the rate within a tenth of a ppm
     cfg = rx_config(code=CODE_8, peak_tap=20, preamble=64, pattern=PATTERN, match_min=len(PATTERN), sb_window=8,
                     chan_window=8, dll_prop_shift=2, dll_rate_shift=DLL_RATE_SHIFT, carrier_shift=4)

@@ -51,6 +51,7 @@ Every test case runs in a pytest process of its own, as many at once as the mach
 | make formal | the SymbiYosys jobs of syn/formal/ side by side, failing on a failed or undecided proof |
 | make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching case, which must have passed in the junit results of the last `make test` with the same BUILD (a case that failed or did not run there makes the row invalid) |
 | make model | the model-only statistical tests |
+| make long-receive | one receive through itc_top past marker + 2^15 symbols at L = 8, outside make test because of its length, in its own testbench build with an ADC player of 2^20 cycles |
 | make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit |
 | make pnr UNIT=itc_tx | one unit through the OpenROAD flow to a routed layout; without UNIT the whole block |
 | make pnr-report PNR_UNITS="itc_led itc_tx" | worst setup and hold slack of each laid-out unit at both corners from the extracted parasitics, its routed nets, then one results row per unit; fails on a missing report, an unparsed figure or a missed target |
