@@ -116,7 +116,7 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# one receive past marker + 2^15 symbols at L = 8 through itc_top, about 780,000 cycles, with its own build of a
+# one receive past marker + 2^15 symbols at L = 8 through itc_top, about 770,000 cycles, with its own build of a
 # longer ADC player, so it stays out of make test
 .PHONY: long-receive
 
