@@ -67,12 +67,18 @@ Tests in place
    * - Clock offset
      - CLOCK_OFFSET on the model at 0, ±10 and ±40 ppm at 30 dB with L = 127, and packets at +10 and −40 ppm through the RTL
      - dv/tests/test_clock_offset.py
+   * - Clock-offset packet without a timestamp
+     - the packet of the +40 ppm run that gives none, its pattern prompts split on the model into the noiseless signal, run through the NCO words and delays that the loops took, and the noise, with the one pattern symbol decided 0 taken there by the noise alone and the noise of the preamble against the SNR of the run; the packet through the RTL against the model, ended by the start-of-frame timeout
+     - dv/tests/test_offset_lost_packet.py
    * - Back-to-back receives
      - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
      - dv/tests/test_rx_b2b.py
    * - Sequence end
      - the loops held past marker + 2^15 on the model with L = 8 and K = 0, in the reviewed layout (127 bytes at 1,000 ns per symbol after a gap of 1,048,575 ns) and in a layout whose payload bursts fall on the prompt lag
      - dv/tests/test_sequence_end.py
+   * - Sequence end through itc_top
+     - one receive at L = 8 and K = 0 run 53 payload symbols past marker + 2^15, with 35 bytes at 3,968 ns per symbol after a gap of 1,048,512 ns so that every burst lies on the prompt lag and 27 decisions there are other than 0, the NCO word and CLOCK_OFFSET of the loops against the model and held from the last update before the marker, every symbol record, the groups, CIR0 and RX_BUF bit-exact; on the model, the same receive with the sequence end taken from the 16-bit distance alone updates the DLL past the limit and moves CLOCK_OFFSET. It runs outside make test, by make long-receive
+     - dv/tests/long_receive.py
    * - Acquisition hand-off and opening
      - noiseless L = 127 hand-off lag exact; target 4 with the receiver listening before the preamble and opened at its first symbol, at L = 8 and 127
      - dv/tests/test_acq_handoff.py, dv/tests/test_acq_opening.py
