@@ -391,7 +391,7 @@ Two changes went to a reader who had no part in them and was given only the requ
      - L = 8, K = 0, a 127-byte payload at 1,000 ns per symbol and G = 1,048,575 ns. The last payload symbol lies 32,837 symbols after the marker, so the 16-bit test (k − M) mod 2^16 < 2^15 lets the loops update again on payload decisions.
      - medium
      - The sequence end is sticky until the next start or abort, in itc_trk and the model.
-     - test_sequence_end.py (model, the reviewed layout and one with bursts on the prompt lag) and the sequence-end case of dv/unit/trk, which runs itc_trk 2^15 + 64 symbols past the marker (make test)
+     - test_sequence_end.py (model, the reviewed layout and one with bursts on the prompt lag) and the sequence-end case of dv/unit/trk, which runs itc_trk 2^15 + 64 symbols past the marker (make test), and one receive through itc_top at L = 8 to 3,309 symbol records past marker + 2^15, bit-exact with the model (dv/tests/long_receive.py, make long-receive)
 
 Review of the neighbour-tap confirmation
 ----------------------------------------
