@@ -5,7 +5,7 @@ depth 160
 skip 148
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang itc_pkg.sv itc_ram_1r1w.sv itc_dem_vit.sv itc_dem_vit_fv.sv --top itc_dem_vit_fv -G STEP_GAP_MIN=4
