@@ -12,7 +12,7 @@ from __future__ import annotations
 import math
 
 import numpy as np
-from scipy import special, stats
+from scipy import special
 
 
 def sweep_length(ts_ns: int, tstep_ns: int) -> int:
@@ -75,6 +75,9 @@ def bit_probability(x):
 
 def ade_pmf(pg: int, x) -> np.ndarray:
     """P(ADE_i = K) for K = 0..PG (eq. 11)."""
+    # scipy.stats takes seconds to import, and most test processes never call this
+    from scipy import stats
+
     counts = np.arange(pg + 1)
     return stats.binom.pmf(counts, pg, bit_probability(x))
 
