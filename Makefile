@@ -152,3 +152,13 @@ gate-top:
 	$(PYTHON) dv/gate/swap_unit.py $(UNIT) $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(BUILD)/gate/rtl_$(UNIT)
 	ITC_RTL_DIR=$(abspath $(BUILD))/gate/rtl_$(UNIT) ITC_BUILD_ROOT=$(abspath $(BUILD))/gate/top_$(UNIT) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider $(GATE_TEST) -k $(GATE_CASE)
+
+# random abort-and-restart sequences of test_abort_restart.py until ABORT_OPERATIONS operations have run, outside make test
+ABORT_OPERATIONS ?= 200
+ABORT_SEED ?= 1700
+
+.PHONY: abort-soak
+
+abort-soak:
+	ITC_ABORT_OPERATIONS=$(ABORT_OPERATIONS) ITC_ABORT_SEED=$(ABORT_SEED) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} \
+	  $(PYTHON) -m pytest -p no:cacheprovider -q -rfEX dv/tests/test_abort_restart.py::test_abort_soak
