@@ -70,6 +70,9 @@ Tests in place
    * - Back-to-back receives
      - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
      - dv/tests/test_rx_b2b.py
+   * - Abort and restart
+     - sequences drawn from a seed, one on each instance: receive after receive, receive then transmit then its turnaround receive, listen with hand-off then receive, and transmit then receive. The first operation is aborted in a cycle drawn from one phase (gain settle, acquisition, accumulation, first-path search, start-of-frame wait, sequence pass, payload, transmit chips, listen sweep), and the next start comes 0 to 64 cycles after the earliest access that the APB allows. Every receive is compared with a fresh receive of the model in STATUS, every result group, CIR0, CIR1 and RX_BUF, the gain pulses and the rf_rx_on edges, and every transmit pulse, strobe and rf_tx_on and rf_listen_on edge with the model. make test runs four cases of four sequences, and make abort-soak runs random sequences until ABORT_OPERATIONS operations have run
+     - dv/tests/test_abort_restart.py
    * - Sequence end
      - the loops held past marker + 2^15 on the model with L = 8 and K = 0, in the reviewed layout (127 bytes at 1,000 ns per symbol after a gap of 1,048,575 ns) and in a layout whose payload bursts fall on the prompt lag
      - dv/tests/test_sequence_end.py

@@ -17,7 +17,7 @@ from itc_env import REGISTERS, STATUS_BITS, Testbench, run, status_mask, time_ad
 from itc_env.harness import CLOCK_PERIOD_PS
 from model import channel, de_gen, dem, listen, sts, tx
 from model.receive import ListenPhase, ReceiveChain, RxConfig, port_stream_from_reception
-from model.timebase import TB_STEP, TIME_MASK
+from model.timebase import TB_STEP, TIME_MASK, UNITS_PER_NS
 
 BOOT_TIME = 0x00_3456_7800
 CODE_8 = (1, 0, 0, 1, -1, 0, 0, 1)
@@ -58,15 +58,21 @@ RESULT_ADDRESSES = (0x0200, 0x0204, 0x0208, 0x020C, 0x0210, *range(0x0214, 0x022
                     0x0270, 0x0274, 0x0278, 0x0280, 0x0284, 0x0288, 0x028C)
 TX_INFO, TX_TS_LO, TX_TS_HI = 0x0270, 0x0274, 0x0278
 LISTEN = listen.LedConfig(100, 5, 30, 1, de_delay_ns=5, dump_ns=2, reset_ns=2, sb_window=4, handoff=True)
+# one sweep position per 4 ns of the 64 ns symbol of L = 8, so the found phase repeats with the symbols
+HANDOFF = listen.LedConfig(64, 4, 30, 1, de_delay_ns=5, dump_ns=2, reset_ns=2, sb_window=0, handoff=True)
+HANDOFF_WINDOW_NS = 8
+LED_INFO, LED_RESULT, LED_START_LO, LED_START_HI = 0x0280, 0x0284, 0x0288, 0x028C
 
 RECEIVE_PHASES = ("gain_settle", "acquisition", "accumulation", "first_path", "sfd_wait", "sequence", "payload")
 KINDS = {
     "receive_receive": RECEIVE_PHASES,
     "receive_transmit_turnaround": RECEIVE_PHASES[:5],
+    "listen_handoff_receive": RECEIVE_PHASES[:5],
     "listen_receive": ("listen_sweep",),
     "transmit_receive": ("transmit_chips",),
 }
-OPERATIONS = {"receive_receive": 2, "receive_transmit_turnaround": 3, "listen_receive": 2, "transmit_receive": 2}
+OPERATIONS = {"receive_receive": 2, "receive_transmit_turnaround": 3, "listen_handoff_receive": 3, "listen_receive": 2,
+              "transmit_receive": 2}
 STATE_PHASE = {"search": 1, "seed": 2, "accumulate": 3, "first_path": 4, "sfd": 5, "groups": 7}
 
 
@@ -104,6 +110,8 @@ class Plan:
     sts_cfg: sts.StsConfig
     pay: tx.PayConfig
     counters: list
+    listen_cfg: listen.LedConfig = LISTEN
+    handed: ListenPhase | None = None
     player_time: int = 0
     rows: int = 0
     i: np.ndarray | None = None
@@ -120,11 +128,10 @@ class Plan:
     frames: int = 0
     pulses: list = field(default_factory=list)
     strobes: dict = field(default_factory=dict)
-    strobe_limit: int | None = None
     edges: dict = field(default_factory=dict)
     state_phase: int | None = None
-    settle_window: int | None = None
     wait_row: int = 0
+    ports: object = None
 
     def time_of(self, row: int) -> int:
         return (self.player_time + TB_STEP * row) & TIME_MASK
@@ -349,18 +356,22 @@ def plan_receive_first(plan: Plan, rng, link) -> None:
     cfg = plan.cfg
     symbol = symbol_units(cfg)
     access1 = FIRST_COMMAND_ROW
+    commands = []
+    if plan.kind == "listen_handoff_receive":
+        commands = [(access1, "LISTEN")]
+        access1 = plan_handoff(plan, rng, access1)
     start1 = access1 + START_CYCLES
-    first1 = plan.player_time + TB_STEP * start1 + int(rng.uniform(0.3, 2.5) * symbol)
+    first1 = aligned(plan, link, plan.player_time + TB_STEP * start1 + int(rng.uniform(0.3, 2.5) * symbol), rng)
     frame1 = air_pulses(plan, plan.counters[0], first1, rng)
     frame1_end = int(frame1[0][-1])
     end_bound = (frame1_end - plan.player_time) // TB_STEP + END_BOUND_CYCLES
     frame_rows = (int(frame1[0][-1]) - first1) // TB_STEP
-    turn_rows = 0 if plan.kind == "receive_receive" else 2 * frame_rows + TURN_DELAY_CYCLES + 40
+    turn_rows = 2 * frame_rows + TURN_DELAY_CYCLES + 40 if plan.kind == "receive_transmit_turnaround" else 0
     rows = end_bound + RESTART_DELAY_MAX + turn_rows + 3 * symbol // TB_STEP + frame_rows + TAIL_CYCLES \
         + END_BOUND_CYCLES
     lay_out(plan, link, [frame1], rows)
 
-    natural = receive_outcome(plan, start1, plan.frames + 1, plan.counters[0])
+    natural = receive_outcome(plan, start1, plan.frames + 1, plan.counters[0], handed=plan.handed)
     if natural.end is None or natural.end > end_bound:
         raise ValueError(f"receive 1 ends at {natural.end}, beyond the planned bound {end_bound}")
     # with a sequence, the counter of receive 2 is written while receive 1 runs, so the abort comes later
@@ -371,30 +382,31 @@ def plan_receive_first(plan: Plan, rng, link) -> None:
     plan.state_phase = state_phase(natural, abort)
     plan.delay = pick_delay(rng)
     access2 = abort + 1 + plan.delay
-    plan.commands = [(access1, "RECEIVE"), (abort - 1, "ABORT")]
+    plan.commands = commands + [(access1, "RECEIVE"), (abort - 1, "ABORT")]
     if plan.sts_cfg.blocks:
         plan.counter_write = plan.counters[1]
 
-    if plan.kind == "receive_receive":
+    if plan.kind != "receive_transmit_turnaround":
         start2 = access2 + START_CYCLES
     else:
         frame, cycles = transmit_frame(plan, access2)
         start2 = plan.row_of(time_add(frame.marker_time, TURN_DELAY_CYCLES * TB_STEP)) + 1
     first2 = max(plan.player_time + TB_STEP * start2 + int(rng.uniform(-1.0, 2.5) * symbol), frame1_end + symbol)
+    first2 = aligned(plan, link, first2, rng)
     frame2 = air_pulses(plan, plan.counters[1], first2, rng)
     if (int(frame2[0][-1]) - plan.player_time) // TB_STEP + TAIL_CYCLES > rows:
         raise ValueError("frame 2 does not fit the stimulus")
     lay_out(plan, link, [frame1, frame2], rows)
 
-    first = receive_outcome(plan, start1, plan.frames + 1, plan.counters[0], abort=abort)
+    first = receive_outcome(plan, start1, plan.frames + 1, plan.counters[0], abort=abort, handed=plan.handed)
     if "ABORTED" not in first.events or first.end != abort:
         raise ValueError(f"receive 1 does not end by the abort on the whole stimulus {sorted(first.events)}")
     plan.receives.append(first)
     plan.status |= first.events
     plan.groups.update(first.groups)
-    if plan.kind == "receive_receive":
+    if plan.kind != "receive_transmit_turnaround":
         plan.commands.append((access2, "RECEIVE"))
-        second = receive_outcome(plan, start2, plan.frames + 2, plan.counters[1])
+        second = receive_outcome(plan, start2, plan.frames + 2, plan.counters[1], handed=plan.handed)
         finish_receive(plan, second, plan.frames + 2, plan.counters[1])
         plan.frames += 2
         return
@@ -409,6 +421,38 @@ def plan_receive_first(plan: Plan, rng, link) -> None:
     third = receive_outcome(plan, start2, number + 1, plan.counters[1])
     finish_receive(plan, third, number + 1, plan.counters[1])
     plan.frames += 3
+
+
+def plan_handoff(plan: Plan, rng, access: int) -> int:
+    """A complete listen with hand-off from the CMD access in row access; returns the row for the next CMD."""
+    cfg = plan.listen_cfg
+    timing = listen.immediate_start(plan.time_of(access + 2))
+    found = int(rng.integers(0, cfg.positions))
+    plan.de_bits = np.array([int(listen.position_of_pair(pair, cfg.positions, cfg.pg) == found)
+                             for pair in range(cfg.pairs)])
+    result = listen.ItcLed().sweep(cfg, timing, plan.de_bits)
+    plan.handed = ListenPhase(True, result.phase_time, cfg.ts_ns)
+    start_row = plan.row_of(timing.start_time)
+    _, last = listen.listen_on_cycles(cfg, timing.start_lane)
+    plan.strobes = listen.expected_masks(cfg, timing.start_time, timing.start_lane)
+    plan.edges[RF_LISTEN_ON] = ([plan.time_of(start_row)], [plan.time_of(start_row + last + 1)])
+    plan.status |= {"LISTEN_DONE", "OP_END"}
+    number = plan.frames + 1
+    plan.groups.update({LED_INFO: number | 1 << 16,
+                        LED_RESULT: result.found_index | result.max_index << 16 | result.max_value << 26,
+                        LED_START_LO: result.sweep_start & 0xFFFFFFFF, LED_START_HI: result.sweep_start >> 32 & 0xFF})
+    plan.frames += 1
+    return start_row + last + listen.ItcLed.result_cycle_bound(cfg, result.max_index) + 16
+
+
+def aligned(plan: Plan, link, first_chip: int, rng) -> int:
+    """With a handed phase, chip 0 moved later so that the first path arrives just after the phase."""
+    if plan.handed is None:
+        return first_chip
+    period = UNITS_PER_NS * plan.handed.period_ns
+    offset = int(rng.integers(-HANDOFF_WINDOW_NS * UNITS_PER_NS // 2, HANDOFF_WINDOW_NS * UNITS_PER_NS // 2))
+    arrival = first_chip + int(link.delay)
+    return first_chip + (plan.handed.phase_time + offset - arrival) % period
 
 
 def finish_receive(plan: Plan, expect: ReceiveExpect, number: int, counter: int) -> None:
@@ -455,7 +499,6 @@ def plan_listen_first(plan: Plan, rng, link) -> None:
     quiet = plan.time_of(abort + QUIET_CYCLES)
     masks = listen.expected_masks(LISTEN, timing.start_time, timing.start_lane)
     plan.strobes = {time: value for time, value in masks.items() if time_difference(time, quiet) < 0}
-    plan.strobe_limit = quiet
     plan.edges[RF_LISTEN_ON] = ([plan.time_of(start_row)], [quiet])
     plan.de_bits = de_gen.random_bits(LISTEN.pairs, seed=int(rng.integers(1 << 30)))
     plan.status |= {"ABORTED", "OP_END"}
@@ -479,17 +522,20 @@ def choose(rng, kind: str, phase: str, frames: int, counter: int) -> Plan:
     cfg, sts_cfg, pay = receive_config(rng, phase)
     if kind != "receive_receive" and phase in ("sequence", "payload"):
         raise ValueError(f"{kind} runs without sequence and payload")
-    if kind == "listen_receive":
-        cfg = cfg.replace(window_enable=True, window_ns=8)
+    if kind in ("listen_receive", "listen_handoff_receive"):
+        cfg = cfg.replace(window_enable=True, window_ns=HANDOFF_WINDOW_NS)
     blocks = sts_cfg.blocks
-    return Plan(kind, phase, cfg, sts_cfg, pay, [counter, counter + blocks], frames=frames)
+    plan = Plan(kind, phase, cfg, sts_cfg, pay, [counter, counter + blocks], frames=frames)
+    if kind == "listen_handoff_receive":
+        plan.listen_cfg = HANDOFF
+    return plan
 
 
 def lay_plan(plan: Plan, rng, player_time: int) -> Plan:
     """Stimulus, command rows and expectations of a chosen sequence from the player start on."""
     plan.player_time = player_time
     link = link_of(rng, plan.cfg)
-    if plan.kind in ("receive_receive", "receive_transmit_turnaround"):
+    if plan.kind in ("receive_receive", "receive_transmit_turnaround", "listen_handoff_receive"):
         plan_receive_first(plan, rng, link)
     elif plan.kind == "transmit_receive":
         plan_transmit_first(plan, rng, link)
@@ -571,9 +617,9 @@ class Lane:
         await antenna.write("PAY_CFG1", cfg1)
         await antenna.write("TX_ANT_DELAY", 0)
         await antenna.write("TURN_DELAY", TURN_DELAY_CYCLES * TB_STEP)
-        await antenna.write("LED_CFG0", LISTEN.cfg0())
-        await antenna.write("LED_CFG1", LISTEN.cfg1())
-        await antenna.write("LED_CFG2", LISTEN.cfg2())
+        await antenna.write("LED_CFG0", plan.listen_cfg.cfg0())
+        await antenna.write("LED_CFG1", plan.listen_cfg.cfg1())
+        await antenna.write("LED_CFG2", plan.listen_cfg.cfg2())
         if plan.sts_cfg.blocks:
             for index, word in enumerate(words_of(KEY) + words_of(plan.counters[0]) + words_of(plan.counters[0])):
                 await antenna.apb.write(KEY_WINDOW + 4 * index, word, prot=ApbProt(0))
@@ -590,7 +636,7 @@ class Lane:
         reasons = []
         for _ in range(4):
             plan = Plan(chosen.kind, chosen.phase, chosen.cfg, chosen.sts_cfg, chosen.pay, list(chosen.counters),
-                        frames=chosen.frames)
+                        chosen.listen_cfg, frames=chosen.frames)
             try:
                 return lay_plan(plan, self.rng, player_time)
             except ValueError as error:
@@ -599,7 +645,7 @@ class Lane:
 
     async def execute(self, plan: Plan) -> dict:
         antenna = self.antenna
-        antenna.de.de_delay_ns.value = LISTEN.de_delay_ns
+        antenna.de.de_delay_ns.value = plan.listen_cfg.de_delay_ns
         if plan.de_bits is not None:
             await antenna.play_de(plan.de_bits)
         antenna.arm_adc(plan.i, plan.q, plan.player_time, plan.valid)
@@ -775,7 +821,7 @@ PHASE_TABLES = {
     "phases_groups": (1602, [[("receive_receive", "sfd_wait"), ("receive_receive", "sequence"),
                               ("receive_receive", "payload"), ("receive_transmit_turnaround", "accumulation")]]),
     "phases_other": (1603, [[("transmit_receive", "transmit_chips"), ("listen_receive", "listen_sweep"),
-                             ("receive_transmit_turnaround", "sfd_wait"), ("transmit_receive", "transmit_chips")]]),
+                             ("receive_transmit_turnaround", "sfd_wait"), ("listen_handoff_receive", "first_path")]]),
     "gain_settle_restart": (1601, [[("receive_receive", "gain_settle"),
                                     ("receive_transmit_turnaround", "gain_settle"),
                                     ("receive_receive", "gain_settle"), ("receive_receive", "gain_settle")]]),
@@ -800,8 +846,9 @@ async def phases_groups(dut):
 
 @cocotb.test()
 async def phases_other(dut):
-    """Transmits aborted during their chips and a listen aborted during its sweep, each followed by a receive,
-    and a receive aborted in the start-of-frame wait followed by a transmit and its turnaround receive."""
+    """A transmit aborted during its chips and a listen aborted during its sweep, each followed by a receive, a
+    receive aborted in the start-of-frame wait followed by a transmit and its turnaround receive, and a listen that
+    hands off its phase followed by a receive aborted in first-path search and a receive that uses the phase."""
     seed, table = PHASE_TABLES["phases_other"]
     await sequences(dut, seed, table)
 
