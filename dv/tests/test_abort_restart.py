@@ -130,6 +130,7 @@ class Plan:
     strobes: dict = field(default_factory=dict)
     edges: dict = field(default_factory=dict)
     state_phase: int | None = None
+    status_at_abort: set = field(default_factory=set)
     wait_row: int = 0
     ports: object = None
 
@@ -403,11 +404,12 @@ def plan_receive_first(plan: Plan, rng, link) -> None:
         raise ValueError(f"receive 1 does not end by the abort on the whole stimulus {sorted(first.events)}")
     plan.receives.append(first)
     plan.status |= first.events
+    plan.status_at_abort = set(plan.status)
     plan.groups.update(first.groups)
     if plan.kind != "receive_transmit_turnaround":
         plan.commands.append((access2, "RECEIVE"))
         second = receive_outcome(plan, start2, plan.frames + 2, plan.counters[1], handed=plan.handed)
-        finish_receive(plan, second, plan.frames + 2, plan.counters[1])
+        finish_receive(plan, second, plan.frames + 2, plan.counters[1], plan.handed)
         plan.frames += 2
         return
 
@@ -455,11 +457,11 @@ def aligned(plan: Plan, link, first_chip: int, rng) -> int:
     return first_chip + (plan.handed.phase_time + offset - arrival) % period
 
 
-def finish_receive(plan: Plan, expect: ReceiveExpect, number: int, counter: int) -> None:
+def finish_receive(plan: Plan, expect: ReceiveExpect, number: int, counter: int, handed=None) -> None:
     """The last receive of a sequence, closed by an abort at the end of the stimulus if it has no end there."""
     if expect.end is None or expect.end > plan.rows - 20:
         cleanup = plan.rows - 20
-        expect = receive_outcome(plan, expect.start, number, counter, abort=cleanup)
+        expect = receive_outcome(plan, expect.start, number, counter, abort=cleanup, handed=handed)
         plan.commands.append((cleanup - 1, "ABORT"))
     plan.receives.append(expect)
     plan.status |= expect.events
@@ -482,6 +484,7 @@ def plan_transmit_first(plan: Plan, rng, link) -> None:
                    if time_difference(time & TIME_MASK, quiet) < 0]
     plan.edges[RF_TX_ON] = ([plan.time_of(cycles["rf_on"])], [quiet])
     plan.status |= {"ABORTED", "OP_END"}
+    plan.status_at_abort = set(plan.status)
     receive_after(plan, rng, link, access2, plan.frames + 2)
 
 
@@ -502,6 +505,7 @@ def plan_listen_first(plan: Plan, rng, link) -> None:
     plan.edges[RF_LISTEN_ON] = ([plan.time_of(start_row)], [quiet])
     plan.de_bits = de_gen.random_bits(LISTEN.pairs, seed=int(rng.integers(1 << 30)))
     plan.status |= {"ABORTED", "OP_END"}
+    plan.status_at_abort = set(plan.status)
     # the listen start withdrew every earlier hand-off and the aborted sweep hands none
     receive_after(plan, rng, link, access2, plan.frames + 2, ListenPhase(False, 0, 0))
 
@@ -513,7 +517,7 @@ def receive_after(plan: Plan, rng, link, access: int, number: int, handed=None) 
     tail = (int(frame[0][-1]) - plan.player_time) // TB_STEP + TAIL_CYCLES
     lay_out(plan, link, [frame], tail)
     expect = receive_outcome(plan, start, number, plan.counters[0], handed=handed)
-    finish_receive(plan, expect, number, plan.counters[0])
+    finish_receive(plan, expect, number, plan.counters[0], handed)
     plan.frames += 2
 
 
@@ -655,9 +659,12 @@ class Lane:
             if number == 0 and plan.counter_write is not None:
                 for index, word in enumerate(words_of(plan.counter_write)):
                     await antenna.apb.write(RX_COUNTER + 4 * index, word, prot=ApbProt(0))
-            if name == "ABORT" and number == 1 and plan.state_phase is not None \
+            # between the abort and a late enough restart, the abort must show in STATUS and STATE
+            if name == "ABORT" and plan.time_of(row) == plan.time_of(plan.abort - 1) \
                     and plan.delay >= STATE_READ_DELAY:
-                seen["state"] = await antenna.read("STATE")
+                seen["status"] = await antenna.read("STATUS")
+                if plan.state_phase is not None:
+                    seen["state"] = await antenna.read("STATE")
         remaining = time_difference(plan.time_of(plan.wait_row), self.tb.time) // TB_STEP
         if remaining > 0:
             await self.tb.cycles(remaining)
@@ -670,6 +677,9 @@ class Lane:
         if "state" in seen and (seen["state"] >> 4 & 0xF) != plan.state_phase:
             failures.append(f"{label}: STATE phase {seen['state'] >> 4 & 0xF} after the abort, model "
                             f"{plan.state_phase}")
+        if "status" in seen and seen["status"] != status_mask(*plan.status_at_abort):
+            failures.append(f"{label}: STATUS 0x{seen['status']:08x} after the abort, model "
+                            f"0x{status_mask(*plan.status_at_abort):08x} {sorted(plan.status_at_abort)}")
         status = await antenna.read("STATUS")
         expected = status_mask(*plan.status)
         if status != expected:
