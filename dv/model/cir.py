@@ -18,12 +18,17 @@ DONE_DELAY = 10
 SYM_MASK = (1 << 16) - 1
 TAPS_PER_WORD = 8
 
-WAIT, RUN, DONE = range(3)
+WAIT, RUN, DONE, OWE = range(4)
 
 
 def wrap24(values):
     values = np.asarray(values, dtype=np.int64) & CIR_MASK
     return np.where(values >> (CIR_BITS - 1), values - (1 << CIR_BITS), values)
+
+
+def owed_tap(cfg) -> int:
+    """Tap (p - 1) mod N, which a symbol with an early slip does not hold."""
+    return (int(cfg.peak_tap) - 1) % (8 * int(cfg.code_len))
 
 
 def accumulation_shift(symbols: int) -> int:
@@ -153,6 +158,9 @@ class Accumulation:
     last_sym: int
     first_sym: int | None
     symbols: list[int] = field(default_factory=list)
+    final_sym: int | None = None
+    owed: int = 0
+    owed_lanes: list[int] = field(default_factory=list)
     restarts: list[int] = field(default_factory=list)
     count_events: list[tuple[int, int]] = field(default_factory=list)
 
@@ -244,6 +252,46 @@ class ItcCir:
         position = 0
         cursor = 0
 
+        tap_flat = acq.tap.reshape(-1)
+        use_flat = acq.use_lag.reshape(-1)
+        before = owed_tap(cfg)
+        word = before // TAPS_PER_WORD
+        owed = 0
+        owed_lanes: list[int] = []
+        final_sym = None
+
+        def hit(lane):
+            return bool(valid[lane // LANES] and use_flat[lane] and tap_flat[lane] == before)
+
+        def owed_symbols(low, high):
+            """Accumulated symbols in [low, high) without a lane of tap p - 1."""
+            bounds = starts_flat[(starts_flat >= low) & (starts_flat <= high)]
+            lanes = np.arange(low, high)
+            hits = lanes[valid[lanes // LANES] & use_flat[lanes] & (tap_flat[lanes] == before)]
+            return int(bounds.size - 1 - np.unique(np.searchsorted(bounds, hits, side="right")).size)
+
+        def owe(lane, owed_left):
+            """Scan from the lane that completed the count; returns (WAIT, held lane), (DONE, DONE lane, owed
+            lanes, final_sym) or (None,) when the stream or a gap ends it."""
+            taken = []
+            last = None
+            total = tap_flat.size
+            while lane < total:
+                row = lane // LANES
+                if not valid[row]:
+                    return (None,)
+                if hold[row]:
+                    return (WAIT, lane)
+                inside = tap_flat[lane] // TAPS_PER_WORD == word
+                if owed_left and inside and hit(lane):
+                    taken.append(lane)
+                    owed_left -= 1
+                    last = int(sym_flat[lane])
+                elif not owed_left and not inside:
+                    return (DONE, lane, taken, last)
+                lane += 1
+            return (None,)
+
         def lock(at_row):
             nonlocal lock_cycle
             if lock_cycle is None:
@@ -303,19 +351,37 @@ class ItcCir:
             if count == lock_target:
                 lock(row)
             if count == target:
-                state = DONE
                 lock(row)
-                done_cycle = acq.offset + row + DONE_DELAY
-                running_to = next_start
+                owed = owed_symbols(running_from, next_start)
+                if not owed:
+                    state = DONE
+                    final_sym = last_sym
+                    done_cycle = acq.offset + row + DONE_DELAY
+                    running_to = next_start
+                    break
+                outcome = owe(next_start, owed)
+                if outcome[0] == WAIT:
+                    restarts.append(acq.offset + outcome[1] // LANES)
+                    count = 0
+                    count_events.append((acq.offset + outcome[1] // LANES + COUNT_DELAY, 0))
+                    state = WAIT
+                    cursor = outcome[1] + 1
+                    continue
+                state = DONE
+                if outcome[0] == DONE:
+                    _, done_lane, owed_lanes, final_sym = outcome
+                    done_cycle = acq.offset + done_lane // LANES + DONE_DELAY
+                    running_to = next_start
                 break
             symbols.append(int(sym_flat[next_start]))
             cursor = next_start + 1
 
         bank_i = np.zeros(period, dtype=np.int64)
         bank_q = np.zeros(period, dtype=np.int64)
-        if state == DONE:
-            # every lane from the start that entered RUN up to the start that entered DONE
-            span = np.arange(running_from, running_to)
+        if done_cycle is not None:
+            # every lane from the start that entered RUN up to the start that completed the count, and the
+            # owed lanes of tap p - 1 after it
+            span = np.concatenate([np.arange(running_from, running_to), np.array(owed_lanes, dtype=np.int64)])
             taps = acq.tap.reshape(-1)[span]
             update = acq.use_lag.reshape(-1)[span] & valid[span // LANES] & (taps < period)
             np.add.at(bank_i, taps[update], acq.y_i.reshape(-1)[span][update] >> shift)
@@ -324,4 +390,5 @@ class ItcCir:
             bank_q = wrap24(bank_q)
         return Accumulation(bank_i=bank_i, bank_q=bank_q, count=count, done_cycle=done_cycle,
                             lock_cycle=lock_cycle, last_sym=last_sym, first_sym=first_sym, symbols=symbols,
-                            restarts=restarts, count_events=count_events)
+                            restarts=restarts, count_events=count_events, final_sym=final_sym,
+                            owed=owed, owed_lanes=owed_lanes)

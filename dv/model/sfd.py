@@ -31,6 +31,13 @@ def pattern_symbols(pos: int, neg: int, length: int) -> list[int]:
     return symbols
 
 
+def wrap_margin(cfg) -> int:
+    """1 when the taps that first-path detection reads below a peak at p wrap through tap 0, so that they hold
+    the symbol after the one they were accumulated in."""
+    period = 8 * int(cfg.code_len)
+    return int(int(cfg.peak_tap) < min(int(cfg.sb_window), period - 1) + 4)
+
+
 def negated_threshold(pattern, minimum: int) -> int:
     """T_neg: one above the negated count of any noiseless window of preamble symbols running into the
     pattern, and at least match_min. Above M it is never reached."""
@@ -274,8 +281,9 @@ class ItcSfd:
         marker = next((record for record in records if record.sym == marker_sym), None)
         length = int(cfg.sfd_len)
         done_seen = accumulation.done_cycle is not None and accumulation.done_cycle < match_cycle
+        last = accumulation.last_sym if accumulation.final_sym is None else accumulation.final_sym
         short = (not done_seen
-                 or ((accumulation.last_sym - (marker_sym - length)) & SYM_MASK) < (1 << 15))
+                 or ((last - (marker_sym - length - wrap_margin(cfg))) & SYM_MASK) < (1 << 15))
         inputs = [match_cycle + RESULT_DELAY, None if marker is None else marker.cycle + RECORD_DELAY]
         if not short:
             inputs.append(None if fpd_result is None else fpd_result.cycle + RESULT_DELAY)

@@ -92,7 +92,14 @@ def slips_inside(outcome, kind: int) -> int:
     return sum(1 for sample, slip in outcome.units["framing"].slips if slip == kind and low <= sample < high)
 
 
-def transmitted_lags(frame, outcome, antenna: int = 0):
+def owed_end(outcome) -> int:
+    """Sample after the last lane that bank 0 took, the last owed lane of tap p - 1 when there is one."""
+    accumulation = outcome.units["accumulation"]
+    _, high = accumulated_span(outcome)
+    return max([high] + [lane + 1 for lane in accumulation.owed_lanes])
+
+
+def transmitted_lags(frame, outcome, antenna: int = 0, high: int | None = None):
     """Lag of the transmitted symbol that every lane of the accumulation holds, from the channel's arrivals.
 
     A lane correlates the samples from its own on, so it holds lag t of transmitter symbol j when its sampling
@@ -101,8 +108,8 @@ def transmitted_lags(frame, outcome, antenna: int = 0):
     """
     cfg = frame.cfg
     trk = outcome.units["trk"]
-    low, high = accumulated_span(outcome)
-    samples = np.arange(low, high)
+    low, span_high = accumulated_span(outcome)
+    samples = np.arange(low, span_high if high is None else high)
     rows, lanes = np.divmod(samples, LANES)
     tags = np.array([time_difference(int(tag), frame.player_time) for tag in trk.tag], dtype=np.int64)
     sampled = tags[rows] + 64 * lanes + 64 * trk.theta.reshape(-1)[samples] / 2.0 ** 32
@@ -118,11 +125,12 @@ def transmitted_lags(frame, outcome, antenna: int = 0):
 
 
 def label_failures(frame, outcome) -> list[str]:
-    """Labels of the accumulation against the arrivals, and CIR0 against the lanes grouped by those lags."""
+    """Labels against the arrivals, and CIR0 against an ideal accumulation that takes, for every lag, the first
+    acc_symbols lanes that hold it from the first accumulated symbol on."""
     cfg = frame.cfg
     acq = outcome.units["acq"]
     accumulation = outcome.units["accumulation"]
-    samples, lags, residual = transmitted_lags(frame, outcome)
+    samples, lags, residual = transmitted_lags(frame, outcome, high=owed_end(outcome))
     use = acq.use_lag.reshape(-1)[samples]
     skip = acq.skip.reshape(-1)[samples]
     taps = acq.tap.reshape(-1)[samples]
@@ -143,22 +151,26 @@ def label_failures(frame, outcome) -> list[str]:
     if np.any(lags[skip] != cfg.peak_tap):
         failures.append(f"a skip lane holds lag {lags[skip][:3]}, not p")
 
-    # every tap once per symbol, tap p - 1 once less per early slip
-    counts = np.bincount(lags[use], minlength=cfg.period)
-    expected = np.full(cfg.period, accumulation.count)
-    expected[before] -= slips_inside(outcome, 1)
-    if not np.array_equal(counts, expected):
-        tap = int(np.flatnonzero(counts != expected)[0])
-        failures.append(f"tap {tap} sums {counts[tap]} symbols, expected {expected[tap]}")
+    # the first acc_symbols lanes of every lag
+    chosen = np.zeros(samples.size, dtype=bool)
+    for lag in range(cfg.period):
+        lanes = np.flatnonzero(use & (lags == lag))[:cfg.acc_symbols]
+        chosen[lanes] = True
+    counts = np.bincount(lags[chosen], minlength=cfg.period)
+    if np.any(counts != cfg.acc_symbols):
+        tap = int(np.flatnonzero(counts != cfg.acc_symbols)[0])
+        failures.append(f"lag {tap} is held by {counts[tap]} lanes up to the last owed lane, expected "
+                        f"{cfg.acc_symbols}")
 
     shift = accumulation_shift(cfg.acc_symbols)
     for name, bank in (("y_i", accumulation.bank_i), ("y_q", accumulation.bank_q)):
         sums = np.zeros(cfg.period, dtype=np.int64)
-        np.add.at(sums, lags[use], getattr(acq, name).reshape(-1)[samples][use] >> shift)
+        np.add.at(sums, lags[chosen], getattr(acq, name).reshape(-1)[samples][chosen] >> shift)
         ideal = wrap24(sums)
         if not np.array_equal(ideal, bank):
             tap = int(np.flatnonzero(ideal != bank)[0])
-            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the lanes of lag {tap} sum to {int(ideal[tap])}")
+            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the first lanes of lag {tap} sum to "
+                            f"{int(ideal[tap])}")
     return failures
 
 
