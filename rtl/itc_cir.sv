@@ -34,7 +34,8 @@ module itc_cir
   typedef enum logic [1:0] {
     ACC_WAIT,
     ACC_RUN,
-    ACC_DONE
+    ACC_DONE,
+    ACC_OWE
   } acc_state_e;
 
   typedef enum logic [1:0] {
@@ -119,7 +120,24 @@ module itc_cir
   logic                                         acc_restart;
   logic                                         acc_symbol_end;
   logic                                         acc_finish;
+  logic                                         acc_complete;
   logic                                         lock_set;
+
+  // owed lanes of tap p - 1
+  tap_t                                         owed_tap;
+  logic        [CIR_ADDR_W-1:0]                 owed_word;
+  logic        [ ACC_SYM_W-1:0]                 owed_count;
+  logic        [ ACC_SYM_W-1:0]                 owed_next;
+  logic                                         owed_seen;
+  logic                                         seen_next;
+  sym_t                                         final_sym;
+  sym_t                                         final_next;
+  logic                                         owe_cut;
+  logic        [     LANES-1:0]                 lane_hit;
+  logic        [     LANES-1:0]                 lane_owed_word;
+  logic        [     LANES-1:0]                 owed_take;
+  logic        [     LANES-1:0]                 owed_quiet;
+  sym_t        [     LANES-1:0]                 lane_sym;
 
   // sequence pass control
   seq_state_e                                   seq_state;
@@ -272,50 +290,99 @@ module itc_cir
 
   // accumulation state per cycle
   assign acc_count_inc = acc_count + 1'b1;
+  assign owed_tap = (ctl_rx_cfg.cir.peak_tap == '0) ? taps - 1'b1 : ctl_rx_cfg.cir.peak_tap - 1'b1;
+  assign owed_word = owed_tap[TAP_W-1:SLOT_W];
+  assign owe_cut = running && acc_state == ACC_OWE && (!valid_s0 || seq_cycle);
 
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_hit[l] = stream_s0.lane[l].use_lag && stream_s0.lane[l].tap == owed_tap;
+      lane_owed_word[l] = stream_s0.lane[l].tap[TAP_W-1:SLOT_W] == owed_word;
+      lane_sym[l] = stream_s0.sym
+          + sym_t'(sym_any_s0 && sym_lane_s0 != '0 && LANE_W'(l) >= sym_lane_s0);
+    end
+  end
+
+  // lanes in stream order: one cycle can end a symbol, enter OWE, take an owed lane and enter DONE
   always_comb begin
     acc_enter      = 1'b0;
     acc_restart    = 1'b0;
     acc_symbol_end = 1'b0;
     acc_finish     = 1'b0;
+    acc_complete   = 1'b0;
     acc_state_next = acc_state;
+    owed_next      = owed_count;
+    seen_next      = owed_seen;
+    final_next     = final_sym;
     for (int l = 0; l < LANES; l++) begin
       tap_ok[l]     = stream_s0.lane[l].tap < taps;
       trigg_lane[l] = running && valid_s0 && !stream_s0.framed && !seq_cycle && tap_ok[l];
       acc_lane[l]   = 1'b0;
+      owed_take[l]  = 1'b0;
+      owed_quiet[l] = 1'b0;
     end
 
-    if (running && valid_s0 && !seq_cycle) begin
-      unique case (acc_state)
-        ACC_WAIT: begin
-          if (stream_s0.framed && stream_s0.seeded && !stream_s0.hold && sym_any_s0) begin
-            acc_enter      = 1'b1;
-            acc_state_next = ACC_RUN;
-            for (int l = 0; l < LANES; l++) begin
-              acc_lane[l] = tap_ok[l] && (LANE_W'(l) >= sym_lane_s0);
+    if (owe_cut) begin
+      acc_state_next = ACC_DONE;
+    end else if (running && valid_s0 && !seq_cycle) begin
+      if (acc_state == ACC_WAIT) begin
+        if (stream_s0.framed && stream_s0.seeded && !stream_s0.hold && sym_any_s0) begin
+          acc_enter      = 1'b1;
+          acc_state_next = ACC_RUN;
+          owed_next      = '0;
+          seen_next      = 1'b0;
+          for (int l = 0; l < LANES; l++) begin
+            if (LANE_W'(l) >= sym_lane_s0) begin
+              acc_lane[l] = tap_ok[l];
+              seen_next   = seen_next || lane_hit[l];
             end
           end
         end
-        ACC_RUN: begin
-          if (stream_s0.hold) begin
-            acc_restart    = 1'b1;
-            acc_state_next = ACC_WAIT;
-          end else if (sym_any_s0) begin
-            acc_symbol_end = 1'b1;
-            acc_finish     = acc_count_inc >= acc_target;
-            if (acc_finish) begin
+      end else if (acc_state != ACC_DONE && stream_s0.hold) begin
+        acc_restart    = 1'b1;
+        acc_state_next = ACC_WAIT;
+        owed_next      = '0;
+        seen_next      = 1'b0;
+      end else begin
+        for (int l = 0; l < LANES; l++) begin
+          if (acc_state_next == ACC_RUN) begin
+            if (sym_any_s0 && LANE_W'(l) == sym_lane_s0) begin
+              acc_symbol_end = 1'b1;
+              acc_finish     = acc_count_inc >= acc_target;
+              owed_next      = owed_next + ACC_SYM_W'(!seen_next);
+              if (acc_finish && owed_next == '0) begin
+                acc_state_next = ACC_DONE;
+                acc_complete   = 1'b1;
+                final_next     = sym_next_s0 - 1'b1;
+              end else if (acc_finish) begin
+                acc_state_next = ACC_OWE;
+              end else begin
+                acc_lane[l] = tap_ok[l];
+                seen_next   = lane_hit[l];
+              end
+            end else begin
+              acc_lane[l] = tap_ok[l];
+              seen_next   = seen_next || lane_hit[l];
+            end
+          end
+
+          // owed lanes: whole visits of the word of tap p - 1, only the lane of that tap updated
+          if (acc_state_next == ACC_OWE) begin
+            if (lane_owed_word[l]) begin
+              owed_take[l]  = owed_next != '0 && lane_hit[l];
+              owed_quiet[l] = !owed_take[l];
+              acc_lane[l]   = tap_ok[l];
+              if (owed_take[l]) begin
+                owed_next  = owed_next - 1'b1;
+                final_next = lane_sym[l];
+              end
+            end else if (owed_next == '0) begin
               acc_state_next = ACC_DONE;
+              acc_complete   = 1'b1;
             end
-            for (int l = 0; l < LANES; l++) begin
-              acc_lane[l] = tap_ok[l] && (LANE_W'(l) < sym_lane_s0 || !acc_finish);
-            end
-          end else begin
-            acc_lane = tap_ok;
           end
         end
-        default: begin
-        end
-      endcase
+      end
     end
   end
 
@@ -324,17 +391,26 @@ module itc_cir
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_state <= ACC_WAIT;
-      acc_count <= '0;
-      last_sym  <= '0;
-      lock      <= 1'b0;
+      acc_state  <= ACC_WAIT;
+      acc_count  <= '0;
+      last_sym   <= '0;
+      lock       <= 1'b0;
+      owed_count <= '0;
+      owed_seen  <= 1'b0;
+      final_sym  <= '0;
     end else if (rx_start || rx_abort) begin
-      acc_state <= ACC_WAIT;
-      acc_count <= '0;
-      last_sym  <= '0;
-      lock      <= 1'b0;
+      acc_state  <= ACC_WAIT;
+      acc_count  <= '0;
+      last_sym   <= '0;
+      lock       <= 1'b0;
+      owed_count <= '0;
+      owed_seen  <= 1'b0;
+      final_sym  <= '0;
     end else if (running) begin
-      acc_state <= acc_state_next;
+      acc_state  <= acc_state_next;
+      owed_count <= owed_next;
+      owed_seen  <= seen_next;
+      final_sym  <= final_next;
       if (acc_enter || acc_restart) begin
         acc_count <= '0;
       end else if (acc_symbol_end) begin
@@ -367,7 +443,8 @@ module itc_cir
       end
       start[l]  = engaged[l] && (!prev_engaged[l] || prev_word[l] != word[l]);
       first[l]  = start[l] && !visited_view[word[l]];
-      update[l] = engaged[l] && stream_s0.lane[l].use_lag && !(trigg_lane[l] && stream_s0.hold);
+      update[l] = engaged[l] && stream_s0.lane[l].use_lag && !(trigg_lane[l] && stream_s0.hold)
+          && !owed_quiet[l];
       if (start[l]) begin
         visited_set[word[l]] = 1'b1;
         buffer_base = buffer_base + 1'b1;
@@ -596,7 +673,7 @@ module itc_cir
       end
       write_pipe[LATE_STAGE]       <= write_pipe[WRITE_STAGE];
       write_pipe[LATE_STAGE].valid <= write_defer && !rx_abort;
-      done_pipe[1]                 <= running && acc_finish && !rx_abort;
+      done_pipe[1]                 <= running && acc_complete && !rx_abort;
       seq_done_pipe[1]             <= seq_end && !rx_abort;
       for (int s = 2; s <= DONE_STAGE; s++) begin
         done_pipe[s] <= done_pipe[s-1] && !rx_abort;
@@ -708,6 +785,7 @@ module itc_cir
     cir_unit_status.owned     = running;
     cir_unit_status.acc_count = acc_count;
     cir_unit_status.last_sym  = last_sym;
+    cir_unit_status.final_sym = final_sym;
   end
 
 endmodule

@@ -418,6 +418,7 @@ package itc_pkg;
     logic owned;
     logic [ACC_SYM_W-1:0] acc_count;
     sym_t last_sym;
+    sym_t final_sym;
   } cir_status_t;
 
   typedef struct packed {

@@ -147,6 +147,8 @@ module itc_sfd
   sym_t                              marker_sym;
   logic                              cir_short;
   sym_t                              short_distance;
+  tap_t                              back_window;
+  logic                              taps_wrap;
 
   // timestamp inputs
   trk_sym_t      [      RECORDS-1:0] records;
@@ -632,8 +634,13 @@ module itc_sfd
 
   assign sfd_ctl_match  = match_pulse;
 
-  // cir short: last accumulated symbol at or after the first pattern symbol
-  assign short_distance = cir_sfd_status.last_sym - (marker_sym - sym_t'(ctl_rx_cfg.sfd.len));
+  // cir short: last symbol of the accumulation at or after the first pattern symbol, or one
+  // symbol earlier when the taps read below the peak wrap through tap 0, because those taps hold
+  // the symbol after the one they were accumulated in
+  assign back_window = (ctl_rx_cfg.fpd.sb_window < taps) ? ctl_rx_cfg.fpd.sb_window : taps - 1'b1;
+  assign taps_wrap = {1'b0, ctl_rx_cfg.cir.peak_tap} < {1'b0, back_window} + (TAP_W + 1)'(4);
+  assign short_distance = cir_sfd_status.final_sym
+      - (marker_sym - sym_t'(ctl_rx_cfg.sfd.len) - sym_t'(taps_wrap));
 
   // marker record, first path and accumulation status
   always_ff @(posedge clk or negedge rst_n) begin

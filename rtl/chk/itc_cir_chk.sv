@@ -19,6 +19,14 @@ module itc_cir_chk
     input logic                                          acc_enter,
     input logic                                          seq_enter,
     input logic         [ ACC_SYM_W-1:0]                 acc_target,
+    input logic         [           1:0]                 acc_state,
+    input logic         [ ACC_SYM_W-1:0]                 acc_count,
+    input logic         [ ACC_SYM_W-1:0]                 owed_count,
+    input tap_t                                          owed_tap,
+    input tap_t                                          taps,
+    input logic         [     LANES-1:0]                 acc_lane,
+    input logic         [     LANES-1:0]                 acc_update,
+    input tap_t         [     LANES-1:0]                 lane_tap,
     input logic         [ CIR_BANKS-1:0]                 bank_en,
     input logic         [ CIR_BANKS-1:0]                 bank_we,
     input logic         [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
@@ -38,6 +46,7 @@ module itc_cir_chk
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
   localparam int unsigned WRITE_STAGE = 7;
   localparam int unsigned LATE_STAGE = 8;
+  localparam logic [1:0] ACC_OWE = 2'd3;
 
   typedef struct packed {
     logic                  valid;
@@ -54,6 +63,9 @@ module itc_cir_chk
   logic                                   seq_seen;
   logic                                   seq_done_seen;
   logic    [CIR_BANKS-1:0][          3:0] users;
+  logic    [ACC_SYM_W-1:0]                tap_count             [CIR_TAPS];
+  logic                                   tap_short;
+  sym_t                                   final_lead;
 
   // words written since the pass began
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,6 +102,29 @@ module itc_cir_chk
     end else begin
       if (seq_enter) seq_seen <= 1'b1;
       if (cir_unit_status.sts_done) seq_done_seen <= 1'b1;
+    end
+  end
+
+  assign final_lead = cir_unit_status.final_sym - cir_unit_status.last_sym;
+
+  // bank-0 updates of every tap since the accumulation began, checked one cycle after acc_done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_short <= 1'b0;
+      for (int t = 0; t < CIR_TAPS; t++) tap_count[t] <= '0;
+    end else begin
+      tap_short <= 1'b0;
+      if (ctl_rx_cmd.start || acc_enter) begin
+        for (int t = 0; t < CIR_TAPS; t++) tap_count[t] <= '0;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (acc_update[l]) tap_count[lane_tap[l]] <= tap_count[lane_tap[l]] + 1'b1;
+      end
+      if (cir_unit_status.acc_done) begin
+        for (int t = 0; t < CIR_TAPS; t++) begin
+          if (t < int'(taps) && tap_count[t] != acc_target) tap_short <= 1'b1;
+        end
+      end
     end
   end
 
@@ -157,6 +192,20 @@ module itc_cir_chk
   assert property (cir_unit_status.acc_done |-> !done_seen && running);
   a_done_count :
   assert property (cir_unit_status.acc_done |-> cir_unit_status.acc_count == acc_target);
+  a_tap_count :
+  assert property (!tap_short);
+  a_done_owed :
+  assert property (cir_unit_status.acc_done |-> owed_count == '0);
+  a_final_sym :
+  assert property (cir_unit_status.acc_done |-> !final_lead[SYM_W-1]);
+  a_owe_entry :
+  assert property (acc_state == ACC_OWE |-> acc_count == acc_target && owed_count <= acc_count);
+  for (genvar l = 0; l < LANES; l++) begin : g_owed
+    a_owe_lanes :
+    assert property (acc_state == ACC_OWE && acc_lane[l]
+                     |-> lane_tap[l][TAP_W-1:SLOT_W] == owed_tap[TAP_W-1:SLOT_W]
+                     && (!acc_update[l] || lane_tap[l] == owed_tap));
+  end
   a_sts_done_once :
   assert property (cir_unit_status.sts_done |-> !seq_done_seen && seq_seen && running);
   a_lock_kept :
@@ -205,6 +254,14 @@ bind itc_cir itc_cir_chk u_cir_chk (
     .acc_enter           (acc_enter),
     .seq_enter           (seq_enter),
     .acc_target          (acc_target),
+    .acc_state           (acc_state),
+    .acc_count           (acc_count),
+    .owed_count          (owed_count),
+    .owed_tap            (owed_tap),
+    .taps                (taps),
+    .acc_lane            (acc_lane),
+    .acc_update          (acc_lane & update & ~{LANES{rx_abort}}),
+    .lane_tap            ({stream_s0.lane[2].tap, stream_s0.lane[1].tap, stream_s0.lane[0].tap}),
     .bank_en             (bank_en),
     .bank_we             (bank_we),
     .bank_addr           (bank_addr),

@@ -66,6 +66,8 @@ class Plan:
     y_scale: int = Y_MAX
     y_constant: bool = False
     channel: tuple = ()          # (tap, i, q) added to every framed lag of that tap
+    early: tuple = ()            # symbols without tap (p - 1) mod N, as the framing's early slip leaves them
+    late: tuple = ()             # symbols that repeat tap p, the first lane without use_lag
 
 
 @dataclass
@@ -104,6 +106,19 @@ def generate(rng, cfg: RxConfig, plan: Plan) -> Stream:
 
     # framed symbols, N - 1, N or N + 1 lags
     for symbol in range(plan.symbols):
+        if plan.early or plan.late:
+            owed = (cfg.peak_tap - 1) % n_taps
+            first = True
+            for tap in range(n_taps):
+                if symbol in plan.early and tap == owed:
+                    continue
+                if symbol in plan.late and tap == cfg.peak_tap:
+                    lanes.append([1, 0, 1, 0, 1 if first else 0, tap, symbol])
+                    first = False
+                lanes.append([1, 0, 1, 1, 1 if first else 0, tap, symbol])
+                first = False
+            tap = 0
+            continue
         slip = 0
         if plan.slip_rate and rng.random() < plan.slip_rate:
             slip = int(rng.choice([-1, 1]))
@@ -252,7 +267,7 @@ def read_record(path: str):
             elif parts[0] == "L":
                 lock = int(parts[1])
             elif parts[0] == "D":
-                done = (int(parts[1]), int(parts[2]), int(parts[3]))
+                done = tuple(int(value) for value in parts[1:5])
             elif parts[0] == "F":
                 first = [int(v) for v in parts[1:]]
             elif parts[0] == "C":
@@ -359,7 +374,7 @@ class Bench:
 
 
 def owned(dut) -> int:
-    return (int(dut.cir_unit_status.value) >> (16 + 11)) & 1
+    return (int(dut.cir_unit_status.value) >> (16 + 16 + 11)) & 1
 
 
 def unpack_word(value: int) -> list:
@@ -446,8 +461,9 @@ async def run_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, check_apb: b
     if accumulation.done_cycle is None:
         assert done is None, f"unexpected acc_done {done}"
     else:
-        want = (accumulation.done_cycle, accumulation.count_at(accumulation.done_cycle), accumulation.last_sym)
-        assert done == want, f"acc_done (cycle, count, last_sym) {done}, expected {want}"
+        want = (accumulation.done_cycle, accumulation.count_at(accumulation.done_cycle), accumulation.last_sym,
+                accumulation.final_sym)
+        assert done == want, f"acc_done (cycle, count, last_sym, final_sym) {done}, expected {want}"
 
     # first path on the accumulated bank
     fpd = expected.fpd
@@ -726,7 +742,7 @@ async def ownership_edges(dut):
     await bench.configure(cfg, stream, 0)
     await bench.play(stream, idle=True)
     status = int(dut.cir_unit_status.value)
-    assert status >> 27 == 0, f"acc_done, lock or owned in status {status:#x} after start with abort"
+    assert status >> 43 == 0, f"acc_done, lock or owned in status {status:#x} after start with abort"
     await bench.abort()
     tl, lock, done, first, counts = read_record("cir_out.txt")
     busy = [cycle for cycle, (_, _, lanes) in tl.items() if any(ef or ea for _, ef, ea in lanes)]
@@ -829,3 +845,112 @@ async def sequence_bank(dut):
         assert errors == 0, f"{errors} taps of bank 1 differ"
         dut._log.info("L=%d K=%d from tap %d: %d sequence lanes, sts_done at %d", length, blocks, switch_tap,
                       len(marked), done[0])
+
+
+def ideal_bank(cfg: RxConfig, stream: Stream) -> tuple[np.ndarray, np.ndarray, int]:
+    """Every tap as the sum of its first acc_symbols lanes with use_lag from the first framed, seeded symbol
+    start on, and the symbol of the last lane taken, from the generator's lane table alone."""
+    starts = stream.sym_start.astype(bool) & (stream.framed & stream.seeded & ~stream.hold)[:, None].astype(bool)
+    first = int(np.flatnonzero(starts.reshape(-1))[0])
+    later = np.zeros(stream.sym_start.shape, dtype=np.int64)
+    later[:, 1:] = np.cumsum(stream.sym_start[:, 1:], axis=1)
+    sym = ((stream.sym[:, None] + later) & SYM_MASK).reshape(-1)
+    taps = stream.tap.reshape(-1)
+    used = stream.use_lag.reshape(-1).astype(bool)
+    bank_i = np.zeros(cfg.period, dtype=np.int64)
+    bank_q = np.zeros(cfg.period, dtype=np.int64)
+    final = None
+    for tap in range(cfg.period):
+        lanes = np.flatnonzero(used & (taps == tap))
+        lanes = lanes[lanes >= first][:cfg.acc_symbols]
+        assert lanes.size == cfg.acc_symbols, f"tap {tap} has {lanes.size} lanes in the stream"
+        bank_i[tap] = stream.y_i.reshape(-1)[lanes].sum()
+        bank_q[tap] = stream.y_q.reshape(-1)[lanes].sum()
+        last = int(sym[lanes[-1]])
+        final = last if final is None or ((last - final) & SYM_MASK) < (1 << 15) else final
+    return bank_i, bank_q, final
+
+
+async def owed_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, owed: int) -> Expected:
+    stream = generate(rng, cfg, plan)
+    ideal_i, ideal_q, final = ideal_bank(cfg, stream)
+    expected = await run_receive(bench, rng, cfg, plan, stream=stream)
+    accumulation = expected.accumulation
+    assert accumulation.done_cycle is not None, "the accumulation did not complete"
+    assert accumulation.owed == owed, f"{accumulation.owed} owed symbols, the case is built for {owed}"
+    wrap = (1 << CIR_BITS) - 1
+    for tap in range(cfg.period):
+        want = ((int(ideal_i[tap]) & wrap), (int(ideal_q[tap]) & wrap))
+        assert tap_fields(expected, 0, tap) == want, f"tap {tap}: the model differs from the first lanes of the tap"
+    assert accumulation.final_sym == final, f"final_sym {accumulation.final_sym}, the last lane taken is in {final}"
+    bench.dut._log.info("p = %d: %d owed, final_sym %d after last_sym %d, acc_done at %d", cfg.peak_tap, owed,
+                        accumulation.final_sym, accumulation.last_sym, accumulation.done_cycle)
+    return expected
+
+
+# symbols 3 to 14 are accumulated: early slips in the first, the last, and one owed symbol, a late slip in
+# another owed symbol
+OWED_SLIPS = [
+    ((3,), (15,)),
+    ((3, 14), (15,)),
+    ((3, 8, 14), (15,)),
+    ((3, 6, 10, 14, 16), (15,)),
+    ((3, 5, 7, 9, 14, 16), (15, 18)),
+    ((4, 14, 16), (15,)),
+]
+
+
+async def owed_taps(dut, length: int) -> None:
+    rng = np.random.default_rng(seed() + 20 + length)
+    bench = await start_bench(dut)
+    n_taps = 8 * length
+    for peak_tap, (early, late) in zip((0, 1, 2, n_taps // 2, n_taps - 2, n_taps - 1), OWED_SLIPS):
+        cfg = config(length, acc_symbols=12, lock_symbols=12, rho_shift=2, peak_tap=peak_tap)
+        plan = Plan(tl_cycles=40, symbols=26, early=early, late=late)
+        owed = sum(1 for symbol in early if 3 <= symbol <= 14)
+        await owed_receive(bench, rng, cfg, plan, owed)
+
+
+@cocotb.test()
+async def owed_taps_l8(dut):
+    """N = 64: early slips at p = 0, 1, 2, N/2, N - 2 and N - 1 owe tap p - 1, which later symbols make up."""
+    await owed_taps(dut, 8)
+
+
+@cocotb.test()
+async def owed_taps_l16(dut):
+    """N = 128: the same slips with the owed tap in other words."""
+    await owed_taps(dut, 16)
+
+
+@cocotb.test()
+async def owed_single_symbol(dut):
+    """acc_symbols = 1 with an early slip in that symbol, at p = 1 and p = 0."""
+    rng = np.random.default_rng(seed() + 30)
+    bench = await start_bench(dut)
+    for peak_tap in (1, 0, 9):
+        cfg = config(8, acc_symbols=1, lock_symbols=1, rho_shift=2, peak_tap=peak_tap)
+        plan = Plan(tl_cycles=40, symbols=8, early=(3, 4), late=(6,))
+        await owed_receive(bench, rng, cfg, plan, 1)
+
+
+@cocotb.test()
+async def owed_restart(dut):
+    """A held cycle while tap p - 1 is owed restarts the accumulation, which then completes exactly."""
+    rng = np.random.default_rng(seed() + 31)
+    bench = await start_bench(dut)
+    cfg = config(8, acc_symbols=4, lock_symbols=2, rho_shift=2, peak_tap=40)
+    plan = Plan(tl_cycles=40, symbols=20, early=(3, 5, 8, 10, 11), late=())
+    stream = generate(rng, cfg, plan)
+    starts = np.flatnonzero(stream.sym_start.any(axis=1))
+    framed_starts = [c for c in starts if stream.framed[c]]
+    hold_at = int(framed_starts[8]) + 2
+    plan.holds = ((hold_at, 1),)
+    stream.hold[hold_at] = 1
+    acq = model_stream(stream, 0)
+    accumulation = ItcCir().accumulate(cfg, acq)
+    assert accumulation.restarts == [hold_at], f"restarts {accumulation.restarts}, the hold is at {hold_at}"
+    expected = await run_receive(bench, rng, cfg, plan, stream=stream)
+    assert expected.accumulation.done_cycle is not None, "the accumulation did not complete after the restart"
+    dut._log.info("restart at %d, owed %d, final_sym %d", hold_at, expected.accumulation.owed,
+                  expected.accumulation.final_sym)

@@ -194,8 +194,8 @@ module itc_cir_unit_tb
         $fwrite(out_file, "S %0d\n", cycle);
       end
       if (cir_unit_status.acc_done) begin
-        $fwrite(out_file, "D %0d %0d %0d\n", cycle, cir_unit_status.acc_count,
-                cir_unit_status.last_sym);
+        $fwrite(out_file, "D %0d %0d %0d %0d\n", cycle, cir_unit_status.acc_count,
+                cir_unit_status.last_sym, cir_unit_status.final_sym);
       end
     end
   end

@@ -13,6 +13,8 @@ module itc_sfd_unit_tb
 
     input logic [ CODE_LEN_W-1:0] code_len,
     input tap_t                   peak_tap,
+    input tap_t                   sb_window,
+    input sym_t                   final_ahead,
     input logic [  SFD_LEN_W-1:0] sfd_len,
     input logic [SFD_LEN_MAX-1:0] sfd_pos,
     input logic [SFD_LEN_MAX-1:0] sfd_neg,
@@ -90,6 +92,7 @@ module itc_sfd_unit_tb
     ctl_rx_cfg               = '0;
     ctl_rx_cfg.code.len      = code_len;
     ctl_rx_cfg.cir.peak_tap  = peak_tap;
+    ctl_rx_cfg.fpd.sb_window = sb_window;
     ctl_rx_cfg.sfd.len       = sfd_len;
     ctl_rx_cfg.sfd.pos       = sfd_pos;
     ctl_rx_cfg.sfd.neg       = sfd_neg;
@@ -172,6 +175,7 @@ module itc_sfd_unit_tb
     // the accumulation count and last symbol stay as they were after the last word
     cir_sfd_status.acc_count = live ? word.acc_count[ACC_SYM_W-1:0] : acc_count;
     cir_sfd_status.last_sym  = live ? word.last_sym : last_sym;
+    cir_sfd_status.final_sym = cir_sfd_status.last_sym + final_ahead;
   end
 
   // recorder

@@ -65,6 +65,7 @@ class Events:
     acc_first: int | None = None                   # first symbol of the final accumulation
     stale_first_path: dict = field(default_factory=dict)  # cycle -> (offset, frac) of further results
     stale_done: set = field(default_factory=set)        # cycles of further acc_done pulses
+    final_ahead: int = 0                           # final_sym - last_sym, the symbols that owed lanes add
 
 
 @dataclass
@@ -100,8 +101,9 @@ def seed() -> int:
     return int(os.environ.get("CIR_SEED", "1"))
 
 
-def config(length: int, peak_tap: int, pattern: tuple, match_min: int) -> RxConfig:
-    return RxConfig(code=(1,) * length, peak_tap=peak_tap, pattern=pattern, match_min=match_min)
+def config(length: int, peak_tap: int, pattern: tuple, match_min: int, sb_window: int = 0) -> RxConfig:
+    return RxConfig(code=(1,) * length, peak_tap=peak_tap, pattern=pattern, match_min=match_min,
+                    sb_window=sb_window)
 
 
 def symbol_values(cfg: RxConfig, frame: Frame) -> list[int]:
@@ -340,7 +342,8 @@ def model_inputs(events: Events):
         count = int(events.acc_count[done_cycle])
         assert (last_sym - events.acc_first + 1) & SYM_MASK == count, "acc_done before the last count step"
         accumulation = Accumulation(bank_i=None, bank_q=None, count=count, done_cycle=done_cycle,
-                                    lock_cycle=None, last_sym=last_sym, first_sym=events.acc_first)
+                                    lock_cycle=None, last_sym=last_sym, first_sym=events.acc_first,
+                                    final_sym=(last_sym + events.final_ahead) & SYM_MASK)
     return records, fpd, accumulation
 
 
@@ -463,6 +466,8 @@ class Bench:
         write_hex(stream, events, "sfd_in.hex")
         dut.code_len.value = cfg.code_len
         dut.peak_tap.value = cfg.peak_tap
+        dut.sb_window.value = cfg.sb_window
+        dut.final_ahead.value = events.final_ahead
         dut.sfd_len.value = cfg.sfd_len
         dut.sfd_pos.value = cfg.sfd_pos
         dut.sfd_neg.value = cfg.sfd_neg
@@ -613,6 +618,27 @@ async def short_receives(dut, records_tracked: bool) -> None:
     for last, short in ((20, 1), (19, 0), (None, 1)):
         frame = Frame(preamble=20, acc_last=last, record_shift=tracked(cfg) if records_tracked else 0)
         stream, events, starts = generate(rng, cfg, frame)
+        seen = await bench.receive(cfg, stream, events)
+        check(dut, cfg, stream, events, seen, starts, expect_short=short)
+
+
+@cocotb.test()
+async def cir_short_owed(dut):
+    """Owed lanes in the first pattern symbol are short, in the last preamble symbol not; with the taps read
+    below the peak wrapping through tap 0 (p = 0, and p < W + 4) the boundary is one symbol earlier."""
+    rng = np.random.default_rng(seed() + 14)
+    bench = await start_bench(dut)
+    # first pattern symbol is 20
+    cases = (
+        (10, 0, 17, 3, 1), (10, 0, 17, 2, 0),
+        (0, 0, 17, 2, 1), (0, 0, 17, 1, 0), (0, 0, 19, 0, 1), (0, 0, 18, 0, 0),
+        (10, 7, 17, 2, 1), (10, 7, 17, 1, 0), (10, 6, 19, 0, 0),
+    )
+    for peak_tap, window, last, ahead, short in cases:
+        cfg = config(8, peak_tap=peak_tap, pattern=(1, -1, -1, -1), match_min=4, sb_window=window)
+        frame = Frame(preamble=20, acc_last=last)
+        stream, events, starts = generate(rng, cfg, frame)
+        events.final_ahead = ahead
         seen = await bench.receive(cfg, stream, events)
         check(dut, cfg, stream, events, seen, starts, expect_short=short)
 
