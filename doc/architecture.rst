@@ -113,6 +113,6 @@ Budgets
    * - Listen decision
      - last DE bit to result within 64 cycles for N ≤ 64
    * - First path
-     - end of accumulation to result within 400 cycles
+     - acc_done (after the last owed tap of p − 1) to result within 400 cycles
    * - Timestamp
      - end of the start-of-frame pattern to the RX timestamp within 600 cycles

@@ -80,9 +80,9 @@ The engine takes the lanes of acq_cir_stream in stream order, lane 0 to lane 2 o
 
 A lane is engaged when it belongs to the current pass of the active operator (defined below) and its tap is below N. An engaged lane is updated when its cycle is valid, the lane has use_lag set and, for the Trigg-Leach operator, the cycle is not held. Every engaged lane occupies its tap in the word being visited. An engaged lane that is not updated leaves its tap unchanged (zero on a first visit).
 
-A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, lock).
+A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, D, lock), except that it ends OWE as described below.
 
-Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it), and only the lane with use_lag set updates the tap. A tap that the framing passed over with a skip lane has no lane in that symbol and keeps its value, so its sum holds one symbol fewer.
+Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it), and only the lane with use_lag set updates the tap. A tap that the framing passed over with a skip lane has no lane in that symbol and keeps its value in that visit.
 
 Trigg-Leach operator
 --------------------
@@ -119,7 +119,9 @@ Every cycle of acq_cir_stream appears on cir_acq_tl exactly 6 cycles later (inpu
 Accumulation operator
 ---------------------
 
-Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane in stream order by the states WAIT, RUN and DONE, with a count C of completed symbols. Lanes of cycles without valid are never engaged and change no state. A cycle holds at most one sym_start lane.
+Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane in stream order by the states WAIT, RUN, OWE and DONE, with a count C of completed symbols and a count D of owed symbols. Lanes of cycles without valid are never engaged and change no state. A cycle holds at most one sym_start lane.
+
+A symbol with an early slip has no lane for tap t_o = (p − 1) mod N, where p is cir.peak_tap (see Framing in the tracking specification). Every other tap has exactly one updated lane in every symbol, with or without a late slip. A lane *hits* when it has use_lag set and its tap is t_o. D counts the accumulated symbols without a hit, and OWE takes tap t_o from the symbols after the accumulation until D of them have been added. Every tap of bank 0 then holds exactly acc_symbols symbols, the first acc_symbols symbols from the first accumulated one that hold that tap. OWE engages every lane of word w_o = t_o >> 3, so each of its visits spans a whole word, and only the hit lanes update their tap.
 
 .. list-table::
    :header-rows: 1
@@ -136,15 +138,30 @@ Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane
      - Restart: the accumulation is discarded, C = 0, enter WAIT. The lane is not engaged
    * - RUN
      - sym_start
-     - The symbol ends: C ← C + 1 and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols, enter DONE and the lane is not engaged. Otherwise the lane is engaged with its own tap (0, or 1 after an early slip at p = 1) as the first lane of the next symbol
+     - The symbol ends: C ← C + 1, D ← D + 1 when no lane of the symbol hit, and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols with D = 0, enter DONE and the lane is not engaged. When C reaches acc_symbols with D > 0, enter OWE and handle this lane by the OWE rows. Otherwise the lane is engaged with its own tap (0, or 1 after an early slip at p = 1) as the first lane of the next symbol
    * - RUN
      - any other lane
      - Engaged (when its tap is below N)
+   * - OWE
+     - valid and held
+     - Restart as in RUN, and D = 0
+   * - OWE
+     - D > 0, tap in word w_o
+     - Engaged. When the lane hits, it is updated and D ← D − 1, and when D reaches 0 final_sym ← symbol number of the lane. Other lanes are not updated
+   * - OWE
+     - D = 0, tap in word w_o
+     - Engaged, not updated (the rest of the closing visit)
+   * - OWE
+     - D > 0, tap not in word w_o
+     - Not engaged
+   * - OWE
+     - D = 0, tap not in word w_o
+     - Enter DONE. The lane is not engaged
    * - DONE
      - any lane
      - Not engaged
 
-RUN also ends when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
+When RUN enters DONE directly, final_sym ← last_sym. A sequence cycle or a cycle without valid in OWE enters DONE without acc_done, and the frame is then short (see the CIR-short rule of the start-of-frame specification). RUN and OWE also end when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
 
 For an updated lane with correlator output y (14-bit signed I and Q) the tap becomes
 
@@ -154,14 +171,14 @@ For an updated lane with correlator output y (14-bit signed I and Q) the tap bec
    s     = max(0, ceil(log2(acc_symbols)) - 10)
    acc' = acc + v                    (24-bit two's complement, I and Q separately)
 
-where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it. Tap (p − 1) mod N has no lane in a symbol with an early slip, so it holds one symbol fewer than C for every early slip in the accumulation. The lags ahead of the slip point of a slip symbol also take their chips across the slip, as the tracking specification describes.
+where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it. Tap t_o holds the same count, taken from the C accumulated symbols and the D owed symbols after them. The lags ahead of the slip point of a slip symbol also take their chips across the slip, as the tracking specification describes.
 
 A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
 
 Lock
 ~~~~
 
-cir_rxin_lock rises when C reaches lock_symbols at a symbol end, at the WAIT to RUN transition when lock_symbols is 0, or when the accumulation enters DONE, whichever comes first. It stays high until the receive ends. It is registered with the engine state, so it rises 2 cycles after the acq_cir_stream cycle of the lane that caused it.
+cir_rxin_lock rises when C reaches lock_symbols at a symbol end, at the WAIT to RUN transition when lock_symbols is 0, or when C reaches acc_symbols, whichever comes first. Lock does not wait for OWE. It stays high until the receive ends. It is registered with the engine state, so it rises 2 cycles after the acq_cir_stream cycle of the lane that caused it.
 
 Status
 ~~~~~~
@@ -173,7 +190,7 @@ Status
    * - Field
      - Value
    * - acc_done
-     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen
+     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE from RUN or OWE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen. With D = 0 this is the lane that completed the count. With D > 0 it is the lane after the closing visit of word w_o in the symbol of the last owed lane, D symbols or more after the end of the last accumulated symbol
    * - sts_done
      - One-cycle pulse when the sequence pass in bank 1 is complete, see Sequence accumulation
    * - lock
@@ -184,6 +201,10 @@ Status
      - C, updated 2 cycles after the lane that changed it, zero from start and after a restart
    * - last_sym
      - Symbol number of the last completed accumulated symbol, updated with acc_count
+   * - final_sym
+     - Symbol number of the last symbol from which bank 0 took a lane: the symbol of the last owed lane, or last_sym when D = 0. Valid from acc_done
+
+The owed symbols follow the accumulation directly. An owed symbol with its own early slip has no hit and adds nothing. The tracking loop never slips early in two consecutive symbols, so OWE lasts at most 2D symbols, and at ±40 ppm D or D + 1. At +40 ppm and L = 127 an early slip comes once in 24.6 symbols, so 80 accumulated symbols owe 3 or 4.
 
 Sequence accumulation
 ---------------------
@@ -199,6 +220,8 @@ The pass starts at the first lane with sts set, which acquisition always marks a
 
 which gives s = 0 for every K from 1 to 64, and the sum of 64 blocks of magnitude up to 8,128 stays far below 2^23. Each tap of bank 1 at the end of the pass therefore holds the sum of y over the updated sts lanes that carried that tap, with zero for a tap that no sts lane updated.
 
+Bank 1 has no owed lanes. Every block has its own code, and the payload follows block K − 1, so no later block can supply the lag. A block with an early slip therefore leaves tap (p − 1) mod N of bank 1 one block short. At +40 ppm and L = 127 a block holds an early slip with a probability of 1/24.6 (4.1 %). With K = 1 that tap of the sequence CIR is then zero, and with K = 64 it holds 61 or 62 blocks. A missing lag at p − 1 can move the sequence first path by more than one tap in either direction, so the consistency check can fail on a frame whose two first paths agree (see the sequence check in the interface specification).
+
 The pass ends at the first lane without sts after an sts lane, in stream order and in a valid cycle. sts_done then pulses once, 10 cycles after the acq_cir_stream cycle of that lane, and the last word of bank 1 is written at most 9 cycles after it. A pass that is cut by abort or by a cycle without valid does not pulse sts_done. A second pass in the same receive is not started.
 
 Word schedule
@@ -209,6 +232,8 @@ Each visit makes at most one read and one write of its word. The engine register
 The write of a visit is issued from one of four word buffers when its last lane is in s7. When an engine read of the same bank or a moved write falls in that cycle, the write moves to the next cycle (s8), where it takes the port ahead of every other access. Only one engine write is issued per cycle, so a single write path serves both banks. The buffer is complete once the last lane has left s4 and is loaded again only by the fourth visit after, so it still holds the word in s8.
 
 A visit of a word spans 8 lanes, 9 or more when taps repeat and 7 when a slip skips a tap label. As long as every visit spans at least 6 lanes, no bank sees two engine accesses in one cycle, whatever the order and spacing of the slips. Two reads of a bank in adjacent cycles, a moved write that meets a read, or two writes in one cycle each need a visit of 5 lanes or fewer. A fixed distance between read and write fails for some patterns. At seven cycles, for example, two 9-lane visits in a row or three 7-lane visits in a row put a write and a read of one bank in the same cycle. With L ≥ 8 a word is visited again at the earliest 63 lanes later, long after its write.
+
+OWE visits are whole visits of word w_o, because OWE engages every lane of that word and not only the lane of tap t_o. A visit of the single owed lane could end in the same cycle as the last RUN visit at p = 1 and p = 2, and the engine takes one visit end per cycle. Every word of bank 0 was written by the first accumulated symbol, so every OWE visit reads its word.
 
 Read ports
 ----------
@@ -233,11 +258,11 @@ Bank 0 holds a valid preamble CIR after a receive whose timestamp group committe
 Start, abort and reset
 ----------------------
 
-start clears the mode, the accumulation state, the count, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start or abort, so no lane or visit of an earlier receive reaches a bank after a start, also when the start restarts a turnaround receive without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
+start clears the mode, the accumulation state, the counts C and D, final_sym, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start or abort, so no lane or visit of an earlier receive reaches a bank after a start, also when the start restarts a turnaround receive without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
 
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D = 0, that every tap below N has been updated exactly acc_symbols times in bank 0 when acc_done pulses (a_tap_count), that OWE holds a completed count and engages only lanes of word w_o and updates only tap t_o, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned.
 
 The same checker also holds the ownership properties that make formal proves with the RAMs cut: a window read reaches a bank only while no receive owns the banks and no start is pulsed, it reads the addressed word and shares its cycle with no other access to that bank, and a window request while the banks are owned is answered with err and zero data two cycles later. Under the stream rules listed in Formal properties of the test plan, make formal also proves by induction that no bank sees two accesses of the engine, first-path detection and the windows in one cycle.

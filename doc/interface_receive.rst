@@ -17,9 +17,9 @@ Steps
    * - Seed
      - The symbol framing starts so that the peak lag falls at tap p. Accumulation waits until the loops have taken their two seed symbols
    * - Accumulate
-     - Exactly RX_ACC[10:0] symbols are summed into the preamble CIR, starting at a symbol boundary. A gain step before lock discards the sum and restarts it at the first symbol boundary after the gain has settled. Lock is declared after RX_ACC[26:16] symbols without a gain step, and the gain and DC estimate are frozen from then on
+     - Exactly RX_ACC[10:0] symbols are summed into every tap of the preamble CIR, starting at a symbol boundary. A symbol shortened by an early slip of the symbol framing lacks one tap, which is then taken from a symbol after the accumulation. A gain step before lock discards the sum and restarts it at the first symbol boundary after the gain has settled. Lock is declared after RX_ACC[26:16] symbols without a gain step, and the gain and DC estimate are frozen from then on. A gain step that reaches accumulation while it takes owed taps after the last accumulated symbol also restarts it, so RX_ACC[26:16] should be at most RX_ACC[10:0] − 2
    * - First path
-     - The first path is searched in the accumulated CIR, as described below. Its result is ready within 400 cycles after the last symbol has been accumulated
+     - The first path is searched in the accumulated CIR, as described below. Its result is ready within 400 cycles after the end of accumulation, which is the last owed tap when the accumulated symbols owe taps, or the end of the last accumulated symbol otherwise
    * - Start of frame
      - Every symbol is decided as +1, 0 or −1 and the last M decisions are compared with the pattern. At least SFD_MATCH of them must agree. The timestamp is ready within 600 cycles after the end of the pattern
    * - Done
@@ -60,7 +60,7 @@ The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N
 CIR short
 ~~~~~~~~~
 
-The accumulated symbols must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last accumulated symbol is at or after the first pattern symbol (marker symbol − M). The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the two seed symbols and the accumulation.
+The accumulated symbols and the owed taps after them must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last symbol from which the CIR took a tap is at or after the first pattern symbol (marker symbol − M). When p < min(FPD searchback window, N − 1) + 4 the taps that first-path detection reads below the peak wrap through tap 0 and hold the symbol after the one they were accumulated in, so the last such symbol must then lie one symbol earlier. The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the two seed symbols and the accumulation. With a clock offset ε between transmitter and receiver, the accumulation and its owed taps take at most ⌈RX_ACC[10:0] / (1 − N·|ε|)⌉ symbols, one more for loop jitter, and one more again when the first-path taps wrap. At 40 ppm, L = 127 and 80 accumulated symbols that is 84 + 1 symbols, and at 1,024 symbols 1,068 + 1.
 
 CIR_SHORT is also raised when the negated start-of-frame pattern is found before the pattern itself. This happens when the loops are seeded on a −1 pattern symbol, which inverts the reference of the decisions. The negated pattern counts only over windows of M decisions made after the seed and after the last gain step, and its threshold is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern, so a clean frame never reaches it. When both patterns reach their thresholds on the same symbol the pattern wins. The exact rule and its limits are given in the start-of-frame section. A seed on pattern symbol 0 when it is −1 ends as CIR_SHORT, unless every pattern symbol is −1 or a window that straddles the seed matches the pattern first. With SFD_MATCH = M such a window needs the first pattern symbols, negated, to equal the last ones. A seed on a later pattern symbol can end by SFD_TIMEOUT instead, or by a match with a wrong marker, and a seed on a 0 pattern symbol leaves the outcome open. Firmware must therefore choose the preamble length, RX_ACC and the timeouts so that the seed and the accumulation end in the preamble.
 

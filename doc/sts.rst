@@ -118,7 +118,7 @@ fpd_unit_result.valid during a receive captures the preamble offset d0 = fpd_uni
    clear      = 256 · peak_mag > pn_floor · noise       exact, 41 bits
    consistent = seen0 and agree and clear
 
-where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor is an unsigned u8.8 value (256 is 1.0), peak_mag and noise are the fields of fpd_sts_result, and seen0 says that a preamble result has been captured since the receive start. The offsets are not reduced modulo N, because both are already taken relative to the same peak tap within ±N/2.
+where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor is an unsigned u8.8 value (256 is 1.0), peak_mag and noise are the fields of fpd_sts_result, and seen0 says that a preamble result has been captured since the receive start. The offsets are not reduced modulo N, because both are already taken relative to the same peak tap within ±N/2. Note that tap p − 1 of the sequence CIR holds one block fewer for every block with an early slip, while the preamble CIR holds its full count, so diff can reach ±2 or more on a channel whose first paths agree.
 
 sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
 

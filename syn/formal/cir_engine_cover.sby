@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 14
+depth 24
 
 [engines]
 smtbmc yices

@@ -225,10 +225,30 @@ module itc_cir_fv
     end
   end
 
+  // owed lanes: OWE holds a completed count, engages only the word of tap p - 1 and updates only
+  // that tap, and acc_done comes with nothing owed
+  if (STREAM_RULES) begin : g_owed
+    always_comb begin
+      if (rst_n && !init_q) begin
+        if (cir_unit_status.acc_done) assert (u_dut.owed_count == '0);
+        if (u_dut.acc_state == 2'd3) begin
+          assert (u_dut.acc_count == u_dut.acc_target);
+          for (int l = 0; l < LANES; l++) begin
+            if (u_dut.acc_lane[l]) begin
+              assert (u_dut.lane_owed_word[l]);
+              if (u_dut.update[l]) assert (u_dut.stream_s0.lane[l].tap == u_dut.owed_tap);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // the pipeline invariants that make the engine's ownership inductive
   always_comb begin
     if (rst_n && !init_q && !cir_unit_status.owned) begin
       assert (!u_dut.valid_s0 && !u_dut.read_valid_s1);
+      assert (u_dut.acc_state == 2'd0);
       for (int s = 2; s <= 8; s++) begin
         assert (!u_dut.write_pipe[s].valid);
       end
@@ -249,6 +269,7 @@ module itc_cir_fv
     always_comb begin
       if (rst_n && !init_q) begin
         cover (users[0][0] && acq_cir_stream.framed);
+        cover (u_dut.acc_state == 2'd3);
       end
     end
   end
