@@ -104,6 +104,7 @@ class AcqStream:
     sym_start: np.ndarray
     use_lag: np.ndarray
     skip: np.ndarray | None = None
+    sts: np.ndarray | None = None
 
     @property
     def cycles(self) -> int:

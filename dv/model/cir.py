@@ -254,6 +254,7 @@ class ItcCir:
 
         tap_flat = acq.tap.reshape(-1)
         use_flat = acq.use_lag.reshape(-1)
+        sequence = None if acq.sts is None else acq.sts.any(axis=1)
         before = owed_tap(cfg)
         word = before // TAPS_PER_WORD
         owed = 0
@@ -278,7 +279,7 @@ class ItcCir:
             total = tap_flat.size
             while lane < total:
                 row = lane // LANES
-                if not valid[row]:
+                if not valid[row] or (sequence is not None and sequence[row]):
                     return (None,)
                 if hold[row]:
                     return (WAIT, lane)

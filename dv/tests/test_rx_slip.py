@@ -69,8 +69,10 @@ RTL_POSITIONS = {
 }
 
 
-EARLY_SLIP_SHORTFALL = ("tap p - 1 holds one symbol fewer per early slip, which moves the first path late, and "
-                        "antenna 2 ends 3.89 units from the arrival in the model and the RTL alike")
+# p = 0 at +40 ppm with three owed symbols: the last owed lane, tap N - 1 of symbol 90, holds the first pattern
+# symbol at a delay of -1 when the pattern starts at 91, and a preamble symbol when it starts at 92
+WRAP_SHORT_PREAMBLE = 97
+WRAP_PATTERN = (-1, 1, -1, 1, 1, -1, 1, -1)
 
 
 def slip_config(length: int, ppm: float, **changes):
@@ -268,9 +270,7 @@ def test_offset_invariant_grid_model(ppm):
     report(failures)
 
 
-@pytest.mark.parametrize("name", [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=EARLY_SLIP_SHORTFALL))
-                                  if name == "invariant_plus_40_second" else name
-                                  for name in RTL_POSITIONS if name.startswith("invariant")])
+@pytest.mark.parametrize("name", [name for name in RTL_POSITIONS if name.startswith("invariant")])
 def test_offset_invariant_instances_model(name):
     """The four-instance stimuli of the simulator runs on the model alone, within 3 units."""
     ppm = OFFSET_PPM if "plus" in name else -OFFSET_PPM
@@ -287,6 +287,29 @@ def test_offset_invariant_instances_model(name):
         if abs(error) > INVARIANT_UNITS:
             failures.append(f"antenna {index} at {position_of(frame, index)}: {error:+.2f} units with {count} slips")
     report(failures)
+
+
+def wrap_frame(player_time: int, preamble: int):
+    cfg = slip_config(127, OFFSET_PPM, peak_tap=0, pattern=WRAP_PATTERN, match_min=len(WRAP_PATTERN))
+    link = position_link(cfg, [LABEL_POSITIONS[(OFFSET_PPM, 127)]] * 4, clock_offset_ppm=OFFSET_PPM)
+    return cfg, make_frame(cfg, link, player_time, preamble=preamble, lead_symbols=LEAD_SYMBOLS)
+
+
+@pytest.mark.parametrize("preamble,short", [(WRAP_SHORT_PREAMBLE, True), (WRAP_SHORT_PREAMBLE + 1, False)])
+def test_wrap_short_model(preamble, short):
+    """p = 0: the owed lane of tap N - 1 in the last preamble symbol holds the first pattern symbol, so the frame
+    is CIR short; one preamble symbol more commits."""
+    cfg, frame = wrap_frame(BOOT_TIME, preamble)
+    outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+    accumulation = outcome.units["accumulation"]
+    first_pattern = outcome.units["sfd"].marker_sym - len(cfg.pattern)
+    print(f"\npreamble {preamble}: last_sym {accumulation.last_sym}, final_sym {accumulation.final_sym}, "
+          f"{accumulation.owed} owed, first pattern symbol {first_pattern}")
+    assert accumulation.owed >= 1
+    assert accumulation.final_sym == first_pattern - (1 if short else 2), "the stimulus has moved"
+    assert accumulation.last_sym < first_pattern - 2, "last_sym alone would make the frame short"
+    assert outcome.units["sfd"].cir_short == short
+    assert outcome.committed != short, outcome.events
 
 
 # through itc_top
@@ -362,8 +385,21 @@ async def invariant_minus_40_second(dut):
     await slip_run(dut, "invariant_minus_40_second", 127, -OFFSET_PPM, read_cir_taps=False)
 
 
-SLIP_TESTS = list(RTL_POSITIONS)
-EXPECTED_FAILURES: dict[str, str] = {"invariant_plus_40_second": EARLY_SLIP_SHORTFALL}
+@cocotb.test()
+async def wrap_short_l127(dut):
+    """The p = 0 frame of test_wrap_short_model with its owed lane in the last preamble symbol ends as CIR short in
+    every instance, as in the model."""
+    tb = await boot(dut)
+    cfg, frame = wrap_frame(player_start(tb), WRAP_SHORT_PREAMBLE)
+    await each(tb.antennas, configure, cfg)
+    model_receive(frame)
+    require(frame, lambda outcome: outcome.units["sfd"].cir_short, "the model frame is not CIR short")
+    failures = await run_frame(tb, frame, read_cir_taps=False)
+    report(failures)
+
+
+SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127"]
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(

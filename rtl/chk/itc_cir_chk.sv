@@ -116,9 +116,13 @@ module itc_cir_chk
       tap_short <= 1'b0;
       if (ctl_rx_cmd.start || acc_enter) begin
         for (int t = 0; t < CIR_TAPS; t++) tap_count[t] <= '0;
-      end
-      for (int l = 0; l < LANES; l++) begin
-        if (acc_update[l]) tap_count[lane_tap[l]] <= tap_count[lane_tap[l]] + 1'b1;
+        for (int l = 0; l < LANES; l++) begin
+          if (acc_update[l]) tap_count[lane_tap[l]] <= ACC_SYM_W'(1);
+        end
+      end else begin
+        for (int l = 0; l < LANES; l++) begin
+          if (acc_update[l]) tap_count[lane_tap[l]] <= tap_count[lane_tap[l]] + 1'b1;
+        end
       end
       if (cir_unit_status.acc_done) begin
         for (int t = 0; t < CIR_TAPS; t++) begin

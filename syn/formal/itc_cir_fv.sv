@@ -231,6 +231,7 @@ module itc_cir_fv
     always_comb begin
       if (rst_n && !init_q) begin
         if (cir_unit_status.acc_done) assert (u_dut.owed_count == '0);
+        if (u_dut.acc_state == 2'd1) assert (u_dut.acc_count < u_dut.acc_target);
         if (u_dut.acc_state == 2'd3) begin
           assert (u_dut.acc_count == u_dut.acc_target);
           for (int l = 0; l < LANES; l++) begin

@@ -196,6 +196,7 @@ def model_stream(stream: Stream, tag_start: int) -> AcqStream:
         sym=(stream.sym[:, None] + later) & SYM_MASK,
         sym_start=starts,
         use_lag=stream.use_lag.astype(bool),
+        sts=None if stream.sts is None else stream.sts.astype(bool),
     )
 
 

@@ -624,14 +624,14 @@ async def short_receives(dut, records_tracked: bool) -> None:
 
 @cocotb.test()
 async def cir_short_owed(dut):
-    """Owed lanes in the first pattern symbol are short, in the last preamble symbol not; with the taps read
-    below the peak wrapping through tap 0 (p = 0, and p < W + 4) the boundary is one symbol earlier."""
+    """Owed lanes in the first pattern symbol are short, in the last preamble symbol not. With the taps read
+    below the peak wrapping through tap 0 (p < W + 4) the boundary is one symbol earlier."""
     rng = np.random.default_rng(seed() + 14)
     bench = await start_bench(dut)
     # first pattern symbol is 20
     cases = (
         (10, 0, 17, 3, 1), (10, 0, 17, 2, 0),
-        (0, 0, 17, 2, 1), (0, 0, 17, 1, 0), (0, 0, 19, 0, 1), (0, 0, 18, 0, 0),
+        (3, 0, 17, 2, 1), (3, 0, 17, 1, 0), (3, 0, 19, 0, 1), (3, 0, 18, 0, 0), (4, 0, 19, 0, 0),
         (10, 7, 17, 2, 1), (10, 7, 17, 1, 0), (10, 6, 19, 0, 0),
     )
     for peak_tap, window, last, ahead, short in cases:
