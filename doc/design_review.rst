@@ -481,7 +481,7 @@ Three changes went to a reader who had no part in them and was given only the re
      - An early slip samples no lag p − 1 in its symbol, so tap p − 1 holds one symbol fewer per early slip against an exact symbol count. With K = 1 and an early slip in the block, that tap of the sequence CIR is 0.
      - medium
      - None in this change. The specification states the shortfall and the straddle of the lags ahead of p. At +40 ppm and L = 127 the shortfall moves a noiseless timestamp to +3.89 units in one four-instance position, above the 3-unit invariant, and it is a listed known issue.
-     - test_rx_slip.py invariant_plus_40_second (xfail), test_offset_invariant_grid_model (make test)
+     - test_rx_slip.py invariant_plus_40_second, test_offset_invariant_grid_model (make test). The owed lanes of the review below remove the shortfall from the preamble CIR
    * - L4
      - With a zero in a pattern of −1 symbols, s = (−1 ×7, 0) and match_min = 6, T_neg is 8 and a seed on symbol 0 ends as CIR short, where the plan said SFD timeout. A seed on a 0 pattern symbol had no stated outcome.
      - low
@@ -503,6 +503,41 @@ Three changes went to a reader who had no part in them and was given only the re
      - A start without an abort is allowed. Every unit ignores all its receive-path inputs in the cycle of start or abort and clears every valid flag, and the checkers cover the whole flush window.
      - restart_mid_frame in dv/unit/cir/test_sfd.py, the restarts without abort in dv/unit/trk, test_rx_b2b.py (make test)
 
+Review of the owed symbols of tap p − 1
+---------------------------------------
+
+A symbol with an early slip has no lane for tap (p − 1) mod N, so that tap of the preamble CIR held one symbol fewer per early slip (L3). The change makes it up from the symbols after the accumulation: the CIR engine counts the accumulated symbols without that lane, and a new state OWE takes the tap from later symbols in whole visits of its word until every tap holds exactly the programmed count. acc_done follows the last owed lane, and the CIR-short rule tests the new status field final_sym. The changed plan went to a reader who had no part in it and was given only the requirements and the changed plan. The reader worked the engine rules at p = 0, 1, 2, N/2, N − 2 and N − 1 with early and late slips in the first, the last and an owed symbol, acc_symbols of 1 and 1,024, a restart, an abort and a gap in OWE, the bank schedule and the first-path hand-off, and found them sound. The faults found are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - p = 0, L = 127, +40 ppm, 80 accumulated symbols, s(0) = −1, with the last owed lane on tap N − 1 of the last preamble symbol. That lane correlates the samples of the next symbol at a delay of −1, so tap p − 1 takes pattern symbol 0 with its sign, while the plan committed the frame. The same holds for the taps that the searchback reads below tap 0 when its window wraps.
+     - medium
+     - The CIR-short rule tests final_sym against one symbol earlier when p < min(sb_window, N − 1) + 4, which covers p = 0, the searchback window and the four taps ahead of the searchback tap. The firmware room rule counts the extra symbol.
+     - test_rx_slip.py test_wrap_short_model (short with 97 preamble symbols, commits with 98) and wrap_short_l127 through itc_top, cir_short_owed in dv/unit/cir/test_sfd.py
+   * - T2
+     - K = 1, +40 ppm, L = 127, peak_frac 64. A block with an early slip leaves tap p − 1 of bank 1 at zero, and a path at p − 0.5 then gives d0 = 0 and d1 = −2, so the plan's statements that a missing block cannot create an earlier path and that a tolerance of 1 absorbs it were wrong. Over a grid of two-path channels the reader found |diff| of 2 or 3 in 367 of 2,208 cases.
+     - medium
+     - The statements are dropped. The specification states that bank 1 keeps the shortfall and that it can move the sequence first path by 2 taps or more, and it is a listed known issue. No change of the sequence framing was made.
+     - None yet. The model measurement of diff at K = 1 and 64 over a two-path channel has not been run (known issues)
+   * - T3
+     - The plan's room rule acc_symbols + ⌈acc_symbols·N·ε⌉ + 1 is one symbol short at 40 ppm, L = 127 and 1,024 symbols (1,068 needed), and 83 short at 244 ppm (1,362 needed).
+     - low
+     - The interface specification gives ⌈acc_symbols / (1 − N·|ε|)⌉ symbols, one more for loop jitter and one more when the first-path taps wrap (T1).
+     - Arithmetic in the interface specification, CIR short. The model runs at ±40 ppm in test_rx_slip.py fit the rule
+   * - T4
+     - The first-path budget of 400 cycles was stated from the end of the last accumulated symbol. With D owed symbols the result comes about D symbols later, 1,098 cycles after it in the plan's case of p = 40 and D = 3.
+     - low
+     - The interface and architecture specifications count the 400 cycles from acc_done, which follows the last owed lane.
+     - first-path latency from acc_done in every dv/unit/cir case, including owed_taps_l8 and owed_taps_l16
+
 Findings while building
 -----------------------
 
@@ -518,7 +553,7 @@ Findings while building
    * - B1
      - After an early slip, taps p to N − 2 of that one symbol are labelled one lag low, which biases the timestamp early at a positive clock offset (2.5 to 5.5 units at +200 ppm and L = 31).
      - high
-     - The early slip acts at the lead sample one sample ahead of tap p and marks it with a skip lane, the correlator advances the tap count by two there, and the symbol makes no DLL update because it has no early lag (reviewed as L3, L6 and L7). Every used lag now carries its own label. Tap p − 1 holds one symbol fewer per early slip, which is listed (L3).
+     - The early slip acts at the lead sample one sample ahead of tap p and marks it with a skip lane, the correlator advances the tap count by two there, and the symbol makes no DLL update because it has no early lag (reviewed as L3, L6 and L7). Every used lag now carries its own label. Tap p − 1 held one symbol fewer per early slip (L3) until the owed lanes (T rows).
      - test_rx_slip.py (model labels against the arrivals, itc_top at ±40 ppm and L = 31 and 127), skip_lane_taps in dv/unit/acq, frame_slips_l8 and frame_slips_l31 in dv/unit/trk (make test)
    * - B2
      - A carrier seed weighted by the pattern decisions aliases above 31 ppm.

@@ -36,9 +36,9 @@ SEED = 3
 
 # the later path is the stronger one, so acquisition places it at p and the first path lies almost a symbol ahead
 CASES = {
-    "latency_l8": dict(cfg=rx_config(code=CODE_8, peak_tap=2, preamble=25, pattern=(1, -1, 1, -1), match_min=4,
+    "latency_l8": dict(cfg=rx_config(code=CODE_8, peak_tap=2, preamble=26, pattern=(1, -1, 1, -1), match_min=4,
                                      sb_window=63, noise_log2=5, noise_mult=0x30, peak_frac=0xC0),
-                       later_ns=60.0, searchback_words=9, delays=(0.0, 23.0, 58.0, 83.0), last_gap=5),
+                       later_ns=60.0, searchback_words=9, delays=(0.0, 23.0, 58.0, 83.0), last_gap=6),
     # at other antenna delays acquisition takes the first path as the peak lag, which gives a short latency
     "latency_l127": dict(cfg=rx_config(code=CODE_127, peak_tap=1014, preamble=32, sb_window=1023, noise_log2=8,
                                        noise_mult=0x30, peak_frac=0xA0),
