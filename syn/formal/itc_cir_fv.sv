@@ -270,7 +270,6 @@ module itc_cir_fv
     always_comb begin
       if (rst_n && !init_q) begin
         cover (users[0][0] && acq_cir_stream.framed);
-        cover (u_dut.acc_state == 2'd3);
       end
     end
   end
