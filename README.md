@@ -116,7 +116,7 @@ Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UN
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
-1. After an early slip that a clock offset forces, the symbol has no lane for tap p − 1, so that tap of the CIR holds one symbol fewer than the others for every early slip in the accumulation, as the tracking specification gives it (Framing). The lag labels themselves are exact since the early slip acts at the lead sample (review B1). The shortfall moves the first path late. At +40 ppm and L = 127 with 80 accumulated symbols, instance 2 of test_rx_slip.py invariant_plus_40_second ends 3.89 units from the arrival after 4 early slips, in the model and the RTL alike, against the 3-unit invariant. That case and its model run test_offset_invariant_instances_model are marked xfail. The other three invariant runs through the RTL and the 192 positions of the model grid at each sign stay within 3 units. The shortfall also breaks the requirement that the CIR holds exactly the programmed number of symbols at that one tap. Scaling tap p − 1 by acc/(acc − slips) on the model brings the worst four-instance case to −1.16 to +1.84 units, so the shortfall is the cause. The fix considered next adds tap p − 1 from one further symbol per early slip, so that every tap holds exactly the programmed count. It changes the CIR engine's end of accumulation and the CIR-short rule and needs its own review first.
+1. A sequence block with an early slip of the framing has no lane for tap p − 1, so that tap of the sequence CIR in bank 1 holds one block fewer per such block (CIR specification, Sequence accumulation). The preamble CIR makes up the same shortfall from the symbols after the accumulation, but no block follows the last one. At +40 ppm and L = 127 a block holds an early slip with a probability of 4.1 %, so with K = 1 that tap is zero in 4.1 % of frames, and with K = 64 it holds 61 or 62 blocks. In the review of the owed symbols (design review, T2) a path at p − 0.5 with K = 1 and peak_frac 64 gave d0 = 0 and d1 = −2, and |diff| reached 2 or 3 in 367 of 2,208 two-path channels, so a tolerance of 1 does not absorb it and the sequence check can fail on a consistent frame. The model measurement of diff at K = 1 and 64 over a two-path channel, which would give the tolerance that firmware needs, has not been run.
 2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The CLOCK_OFFSET run at +40 ppm and L = 127 lost 10 of 200 packets before the fix, 9 of them in the same way, and now loses 1 of 200 (figures above). That packet has not been examined.
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. No top-level test runs that long, which takes about 700,000 cycles at L = 8.
