@@ -73,7 +73,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
 | Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 32.5 ps, mean +4.0 ps, worst +101.9 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.5 ps, mean +35.1 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
-| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 97.7 cycles at L = 8 with the last accumulated symbol just before the pattern, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
+| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 102.4 cycles at L = 8 with the last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits when the searchback runs through tap 0, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of the 1,000 packets give a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, the timestamp group bit-exact with the model on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past marker + 2^15 with 92 word changes before the marker, and on the model in the reviewed layout (no payload decision past the limit is other than 0 there) and in a layout with 156 decisions other than 0 past the limit | make test (dv/unit/trk, test_sequence_end.py) |
