@@ -441,8 +441,8 @@ module itc_cir
         prev_engaged[l] = engaged[l-1];
         prev_word[l]    = word[l-1];
       end
-      start[l]  = engaged[l] && (!prev_engaged[l] || prev_word[l] != word[l]);
-      first[l]  = start[l] && !visited_view[word[l]];
+      start[l] = engaged[l] && (!prev_engaged[l] || prev_word[l] != word[l]);
+      first[l] = start[l] && !visited_view[word[l]];
       update[l] = engaged[l] && stream_s0.lane[l].use_lag && !(trigg_lane[l] && stream_s0.hold)
           && !owed_quiet[l];
       if (start[l]) begin

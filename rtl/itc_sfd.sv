@@ -632,7 +632,7 @@ module itc_sfd
     end
   end
 
-  assign sfd_ctl_match  = match_pulse;
+  assign sfd_ctl_match = match_pulse;
 
   // cir short: last symbol of the accumulation at or after the first pattern symbol, or one
   // symbol earlier when the taps read below the peak wrap through tap 0, because those taps hold

@@ -63,7 +63,7 @@ module itc_cir_chk
   logic                                   seq_seen;
   logic                                   seq_done_seen;
   logic    [CIR_BANKS-1:0][          3:0] users;
-  logic    [ACC_SYM_W-1:0]                tap_count             [CIR_TAPS];
+  logic    [ACC_SYM_W-1:0]                tap_count     [CIR_TAPS];
   logic                                   tap_short;
   sym_t                                   final_lead;
 
