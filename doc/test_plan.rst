@@ -216,10 +216,10 @@ Formal properties
      - itc_cir_fv, itc_cir at full size with the bank RAMs cut to free outputs. Stream, configuration and commands are free. First-path reads come only while the banks are owned, which a_fpd_owned asserts in simulation
      - prove, k-induction depth 4, cover depth 14
      - Two accesses of the engine and first-path detection to one bank in one cycle, which the next row covers under the stream rules, and the read data
-   * - CIR engine accesses (checker itc_cir_chk, a_one_access). A bank never sees two of engine write in s7, moved engine write in s8, engine read, first-path read and window read in one cycle. After acc_done the accumulation stays done and no access to bank 0 is left in the engine pipeline
+   * - CIR engine accesses (checker itc_cir_chk, a_one_access). A bank never sees two of engine write in s7, moved engine write in s8, engine read, first-path read and window read in one cycle. After acc_done the accumulation stays done and no access to bank 0 is left in the engine pipeline. OWE holds a completed count, engages only lanes of the word of tap p − 1 and updates only that tap, and acc_done comes with nothing owed
      - itc_cir_fv with STREAM_RULES set and the bank RAMs cut to free outputs. Codes of 8 to 16 chips (N from 64 to 128). Each lane carries the tap after the previous lane's tap modulo N, the same tap after a lane without use_lag that is not itself a repeat, or the tap after next, and two skipped tap labels are at least four lanes apart. sym_start is set exactly where the tap wraps. framed and seeded never fall, configuration is held from the start, no start comes while owned, and there are no sequence lanes. First-path detection reads bank 0 only from the acc_done cycle on and never reads bank 1
      - prove, k-induction depth 12, cover depth 14
-     - The sequence pass and the first-path reads of bank 1 after it, a word that loses three or more tap labels in one visit, and the contents of the words. The induction starts from any state, so visits read their word whether or not they are first visits
+     - The sequence pass and the first-path reads of bank 1 after it, a word that loses three or more tap labels in one visit, and the contents of the words. The cover job does not reach OWE, which needs a whole symbol of at least 48 lanes (about 20 steps) and did not finish at depth 24, so OWE is reached only in simulation (dv/unit/cir owed cases). The induction starts from any state, so visits read their word whether or not they are first visits
    * - Payload bytes of the Viterbi decoder (checker itc_dem_vit_chk). The data and CRC bytes leave with indices from 0 to bytes + 3 in order, each once, and the last flag marks exactly the last CRC byte. A traceback request never finds the queue taken
      - itc_dem_vit_fv, itc_dem_vit alone with the survivor RAM cut to free outputs, so decisions and data are free. One soft pair per step at least 16 cycles apart, the step count of the layout from bytes (0 to 127) and a clear before each payload
      - prove, k-induction depth 4, cover depth 42 with one cycle per step
