@@ -128,7 +128,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
-12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
+12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
 14. The CI time on a dedicated machine is not known, and no run restricted to two cores has been made. The measured runs used 159 to 163 CPU-minutes, so two cores need at least 80 minutes even with perfect sharing, which is inside the two-hour limit of CI but not well inside it. The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
 15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
