@@ -69,8 +69,10 @@ RTL_POSITIONS = {
 }
 
 
-EARLY_SLIP_SHORTFALL = ("tap p - 1 holds one symbol fewer per early slip, which moves the first path late, and "
-                        "antenna 2 ends 3.89 units from the arrival in the model and the RTL alike")
+# p = 0 at +40 ppm with three owed symbols: the last owed lane, tap N - 1 of symbol 90, holds the first pattern
+# symbol at a delay of -1 when the pattern starts at 91, and a preamble symbol when it starts at 92
+WRAP_SHORT_PREAMBLE = 97
+WRAP_PATTERN = (-1, 1, -1, 1, 1, -1, 1, -1)
 
 
 def slip_config(length: int, ppm: float, **changes):
@@ -92,7 +94,14 @@ def slips_inside(outcome, kind: int) -> int:
     return sum(1 for sample, slip in outcome.units["framing"].slips if slip == kind and low <= sample < high)
 
 
-def transmitted_lags(frame, outcome, antenna: int = 0):
+def owed_end(outcome) -> int:
+    """Sample after the last lane that bank 0 took, the last owed lane of tap p - 1 when there is one."""
+    accumulation = outcome.units["accumulation"]
+    _, high = accumulated_span(outcome)
+    return max([high] + [lane + 1 for lane in accumulation.owed_lanes])
+
+
+def transmitted_lags(frame, outcome, antenna: int = 0, high: int | None = None):
     """Lag of the transmitted symbol that every lane of the accumulation holds, from the channel's arrivals.
 
     A lane correlates the samples from its own on, so it holds lag t of transmitter symbol j when its sampling
@@ -101,8 +110,8 @@ def transmitted_lags(frame, outcome, antenna: int = 0):
     """
     cfg = frame.cfg
     trk = outcome.units["trk"]
-    low, high = accumulated_span(outcome)
-    samples = np.arange(low, high)
+    low, span_high = accumulated_span(outcome)
+    samples = np.arange(low, span_high if high is None else high)
     rows, lanes = np.divmod(samples, LANES)
     tags = np.array([time_difference(int(tag), frame.player_time) for tag in trk.tag], dtype=np.int64)
     sampled = tags[rows] + 64 * lanes + 64 * trk.theta.reshape(-1)[samples] / 2.0 ** 32
@@ -118,11 +127,12 @@ def transmitted_lags(frame, outcome, antenna: int = 0):
 
 
 def label_failures(frame, outcome) -> list[str]:
-    """Labels of the accumulation against the arrivals, and CIR0 against the lanes grouped by those lags."""
+    """Labels against the arrivals, and CIR0 against an ideal accumulation that takes, for every lag, the first
+    acc_symbols lanes that hold it from the first accumulated symbol on."""
     cfg = frame.cfg
     acq = outcome.units["acq"]
     accumulation = outcome.units["accumulation"]
-    samples, lags, residual = transmitted_lags(frame, outcome)
+    samples, lags, residual = transmitted_lags(frame, outcome, high=owed_end(outcome))
     use = acq.use_lag.reshape(-1)[samples]
     skip = acq.skip.reshape(-1)[samples]
     taps = acq.tap.reshape(-1)[samples]
@@ -143,22 +153,26 @@ def label_failures(frame, outcome) -> list[str]:
     if np.any(lags[skip] != cfg.peak_tap):
         failures.append(f"a skip lane holds lag {lags[skip][:3]}, not p")
 
-    # every tap once per symbol, tap p - 1 once less per early slip
-    counts = np.bincount(lags[use], minlength=cfg.period)
-    expected = np.full(cfg.period, accumulation.count)
-    expected[before] -= slips_inside(outcome, 1)
-    if not np.array_equal(counts, expected):
-        tap = int(np.flatnonzero(counts != expected)[0])
-        failures.append(f"tap {tap} sums {counts[tap]} symbols, expected {expected[tap]}")
+    # the first acc_symbols lanes of every lag
+    chosen = np.zeros(samples.size, dtype=bool)
+    for lag in range(cfg.period):
+        lanes = np.flatnonzero(use & (lags == lag))[:cfg.acc_symbols]
+        chosen[lanes] = True
+    counts = np.bincount(lags[chosen], minlength=cfg.period)
+    if np.any(counts != cfg.acc_symbols):
+        tap = int(np.flatnonzero(counts != cfg.acc_symbols)[0])
+        failures.append(f"lag {tap} is held by {counts[tap]} lanes up to the last owed lane, expected "
+                        f"{cfg.acc_symbols}")
 
     shift = accumulation_shift(cfg.acc_symbols)
     for name, bank in (("y_i", accumulation.bank_i), ("y_q", accumulation.bank_q)):
         sums = np.zeros(cfg.period, dtype=np.int64)
-        np.add.at(sums, lags[use], getattr(acq, name).reshape(-1)[samples][use] >> shift)
+        np.add.at(sums, lags[chosen], getattr(acq, name).reshape(-1)[samples][chosen] >> shift)
         ideal = wrap24(sums)
         if not np.array_equal(ideal, bank):
             tap = int(np.flatnonzero(ideal != bank)[0])
-            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the lanes of lag {tap} sum to {int(ideal[tap])}")
+            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the first lanes of lag {tap} sum to "
+                            f"{int(ideal[tap])}")
     return failures
 
 
@@ -199,6 +213,7 @@ LABEL_CASES = [
     (40.0, 127, 0), (-40.0, 127, 0),
     (40.0, 127, 1), (-40.0, 127, 1),
     (40.0, 127, 1015), (-40.0, 127, 1015),
+    (40.0, 127, 2), (40.0, 127, 508), (40.0, 127, 1014), (40.0, 31, 124),
 ]
 
 
@@ -256,9 +271,7 @@ def test_offset_invariant_grid_model(ppm):
     report(failures)
 
 
-@pytest.mark.parametrize("name", [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=EARLY_SLIP_SHORTFALL))
-                                  if name == "invariant_plus_40_second" else name
-                                  for name in RTL_POSITIONS if name.startswith("invariant")])
+@pytest.mark.parametrize("name", [name for name in RTL_POSITIONS if name.startswith("invariant")])
 def test_offset_invariant_instances_model(name):
     """The four-instance stimuli of the simulator runs on the model alone, within 3 units."""
     ppm = OFFSET_PPM if "plus" in name else -OFFSET_PPM
@@ -275,6 +288,29 @@ def test_offset_invariant_instances_model(name):
         if abs(error) > INVARIANT_UNITS:
             failures.append(f"antenna {index} at {position_of(frame, index)}: {error:+.2f} units with {count} slips")
     report(failures)
+
+
+def wrap_frame(player_time: int, preamble: int):
+    cfg = slip_config(127, OFFSET_PPM, peak_tap=0, pattern=WRAP_PATTERN, match_min=len(WRAP_PATTERN))
+    link = position_link(cfg, [LABEL_POSITIONS[(OFFSET_PPM, 127)]] * 4, clock_offset_ppm=OFFSET_PPM)
+    return cfg, make_frame(cfg, link, player_time, preamble=preamble, lead_symbols=LEAD_SYMBOLS)
+
+
+@pytest.mark.parametrize("preamble,short", [(WRAP_SHORT_PREAMBLE, True), (WRAP_SHORT_PREAMBLE + 1, False)])
+def test_wrap_short_model(preamble, short):
+    """p = 0: the owed lane of tap N - 1 in the last preamble symbol holds the first pattern symbol, so the frame
+    is CIR short; one preamble symbol more commits."""
+    cfg, frame = wrap_frame(BOOT_TIME, preamble)
+    outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+    accumulation = outcome.units["accumulation"]
+    first_pattern = outcome.units["sfd"].marker_sym - len(cfg.pattern)
+    print(f"\npreamble {preamble}: last_sym {accumulation.last_sym}, final_sym {accumulation.final_sym}, "
+          f"{accumulation.owed} owed, first pattern symbol {first_pattern}")
+    assert accumulation.owed >= 1
+    assert accumulation.final_sym == first_pattern - (1 if short else 2), "the stimulus has moved"
+    assert accumulation.last_sym < first_pattern - 2, "last_sym alone would make the frame short"
+    assert outcome.units["sfd"].cir_short == short
+    assert outcome.committed != short, outcome.events
 
 
 # through itc_top
@@ -350,8 +386,21 @@ async def invariant_minus_40_second(dut):
     await slip_run(dut, "invariant_minus_40_second", 127, -OFFSET_PPM, read_cir_taps=False)
 
 
-SLIP_TESTS = list(RTL_POSITIONS)
-EXPECTED_FAILURES: dict[str, str] = {"invariant_plus_40_second": EARLY_SLIP_SHORTFALL}
+@cocotb.test()
+async def wrap_short_l127(dut):
+    """The p = 0 frame of test_wrap_short_model with its owed lane in the last preamble symbol ends as CIR short in
+    every instance, as in the model."""
+    tb = await boot(dut)
+    cfg, frame = wrap_frame(player_start(tb), WRAP_SHORT_PREAMBLE)
+    await each(tb.antennas, configure, cfg)
+    model_receive(frame)
+    require(frame, lambda outcome: outcome.units["sfd"].cir_short, "the model frame is not CIR short")
+    failures = await run_frame(tb, frame, read_cir_taps=False)
+    report(failures)
+
+
+SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127"]
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(

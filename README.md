@@ -72,9 +72,10 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, receiver opened exactly at the first preamble symbol | as above | 500 of 500 at L = 127 (at most 6 symbols), 16, 9 and 8 (at most 7 symbols) | make test (test_acq_opening.py, model) |
 | Noiseless L = 127 acquisition hand-off | the peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
+| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model: −0.11 to +1.89 units over 192 positions at +40 ppm and +0.06 to +1.06 units at −40 ppm, every tap equal to an ideal accumulation of the arrivals; RTL: 16 fractions of each sign over four instances and two runs, bit-exact with the model, −0.11 to +1.89 and +0.06 to +1.06 units | make test (test_rx_slip.py) |
 | Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 32.5 ps, mean +4.0 ps, worst +101.9 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.5 ps, mean +35.1 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
-| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 97.7 cycles at L = 8 with the last accumulated symbol just before the pattern, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
+| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 102.4 cycles at L = 8 with the last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits when the searchback runs through tap 0, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of the 1,000 packets give a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, the timestamp group bit-exact with the model on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past marker + 2^15 with 92 word changes before the marker, and on the model in the reviewed layout (no payload decision past the limit is other than 0 there) and in a layout with 156 decisions other than 0 past the limit | make test (dv/unit/trk, test_sequence_end.py) |
@@ -120,7 +121,7 @@ Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UN
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
-1. After an early slip that a clock offset forces, the symbol has no lane for tap p − 1, so that tap of the CIR holds one symbol fewer than the others for every early slip in the accumulation, as the tracking specification gives it (Framing). The lag labels themselves are exact since the early slip acts at the lead sample (review B1). The shortfall moves the first path late. At +40 ppm and L = 127 with 80 accumulated symbols, instance 2 of test_rx_slip.py invariant_plus_40_second ends 3.89 units from the arrival after 4 early slips, in the model and the RTL alike, against the 3-unit invariant. That case and its model run test_offset_invariant_instances_model are marked xfail. The other three invariant runs through the RTL and the 192 positions of the model grid at each sign stay within 3 units. The shortfall also breaks the requirement that the CIR holds exactly the programmed number of symbols at that one tap. Scaling tap p − 1 by acc/(acc − slips) on the model brings the worst four-instance case to −1.16 to +1.84 units, so the shortfall is the cause. The fix considered next adds tap p − 1 from one further symbol per early slip, so that every tap holds exactly the programmed count. It changes the CIR engine's end of accumulation and the CIR-short rule and needs its own review first.
+1. A sequence block with an early slip of the framing has no lane for tap p − 1, so that tap of the sequence CIR in bank 1 holds one block fewer per such block (CIR specification, Sequence accumulation). The preamble CIR makes up the same shortfall from the symbols after the accumulation, but no block follows the last one. At +40 ppm and L = 127 a block holds an early slip with a probability of 4.1 %, so with K = 1 that tap is zero in 4.1 % of frames, and with K = 64 it holds 61 or 62 blocks. In the review of the owed symbols (design review, T2) a path at p − 0.5 with K = 1 and peak_frac 64 gave d0 = 0 and d1 = −2, and |diff| reached 2 or 3 in 367 of 2,208 two-path channels, so a tolerance of 1 does not absorb it and the sequence check can fail on a consistent frame. The model measurement of diff at K = 1 and 64 over a two-path channel, which would give the tolerance that firmware needs, has not been run.
 2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The CLOCK_OFFSET run at +40 ppm and L = 127 lost 10 of 200 packets before the fix, 9 of them in the same way, and now loses 1 of 200 (figures above). That packet, number 170 of the run, is lost to noise as the start-of-frame specification allows. Its sixth pattern symbol (−1) is decided 0, so the 8-of-8 match is never reached and only a timeout ends the receive. Along the reference, in units of the mean prompt amplitude, that prompt lies at −0.497 against the decision threshold of ±0.5. Run through the same NCO words and delays, its noiseless part lies at −1.006 and its noise at +0.510. The noise along the reference has a standard deviation of 0.145 over the 42 preamble symbols before the pattern, and 0.126 follows from the 14.9 dB per prompt of the run, so the noise of that symbol is 3.5 to 4.0 times it. At that spread a pattern symbol is lost with a probability of 3.9e-5 to 2.7e-4. No slip falls in the pattern, and the other seven pattern symbols are decided as sent, at 0.92 to 1.19 on their side. The packet runs through the RTL with the start-of-frame timeout set and ends as in the model (test_offset_lost_packet.py).
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. make long-receive runs one receive through itc_top past the limit, with 27 decisions other than 0 there, and the loops hold (figures above). It stays out of make test because it takes about 6 CPU-minutes and its own testbench build, whose ADC player holds 2^20 cycles. In that run the NCO word could not show the fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart. The symbol records and CLOCK_OFFSET can, so the run sets the DLL rate shift to 24, at which the preamble leaves the rate within 0.1 ppm. The same receive on the model with the sequence end taken from the 16-bit distance alone makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 at the first. Only 27 of the 53 payload bursts past the limit are decided other than 0, because the NCO word that the loops reach at L = 8 (−4,544, with no carrier offset on the channel) turns the prompt by about 1.3 turns over the payload, and a burst whose phase lies too far from the reference is decided 0.
@@ -131,8 +132,8 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
 10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
-12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
-13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
+12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
+13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
 14. The CI time on a dedicated machine is not known, and no run restricted to two cores has been made. The measured runs used 159 to 163 CPU-minutes, so two cores need at least 80 minutes even with perfect sharing, which is inside the two-hour limit of CI but not well inside it. The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
 15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
