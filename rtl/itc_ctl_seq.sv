@@ -499,7 +499,8 @@ module itc_ctl_seq
   assign seq_res_sts_commit = sts_commit;
   assign seq_res_pay_commit = pay_commit;
   assign seq_buf_rx_write   = rx_run_q && need_pay && dem_ctl_byte_valid;
-  assign seq_buf_rx_clear   = ctl_rx_cmd.start && need_pay;
+  // an unfinished payload is cleared with the abort pulse, when no decoded byte can land any more
+  assign seq_buf_rx_clear   = need_pay && (ctl_rx_cmd.start || (ctl_rx_cmd.abort && !pay_done_q));
   assign seq_res_rx_frame   = rx_frame_q;
   assign seq_res_rx_invalid = rx_invalid_q || tb_sync;
   assign seq_res_tx_commit  = tx_marker;

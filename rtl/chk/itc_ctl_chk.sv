@@ -4,50 +4,51 @@ module itc_ctl_chk
 (
     // checks read single fields of the buses
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                          clk,
-    input logic                          rst_n,
-    input tb_t                           tb_time,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic         [APB_ADDR_W-1:0] paddr,
-    input logic         [APB_DATA_W-1:0] pwdata,
-    input logic         [APB_DATA_W-1:0] prdata,
-    input logic                          pready,
-    input logic                          pslverr,
-    input logic                          irq,
-    input logic                          rf_rx_on,
-    input tb_t                           ctl_unit_tb,
-    input rx_cfg_t                       ctl_rx_cfg,
-    input tx_cfg_t                       ctl_tx_cfg,
-    input led_cfg_t                      ctl_led_cfg,
-    input cmd_t                          ctl_rx_cmd,
-    input cmd_t                          ctl_tx_cmd,
-    input cmd_t                          ctl_led_cmd,
-    input cir_apb_req_t                  ctl_cir_rd,
-    input led_rd_req_t                   ctl_led_rd,
-    input sts_key_t                      ctl_sts_key,
-    input tx_buf_req_t                   tx_ctl_buf,
-    input tx_buf_rsp_t                   ctl_tx_buf,
-    input logic         [       AES_W:0] mark_q,
-    input logic                          key_clear,
-    input logic         [    WORD_W-1:0] status_q,
-    input logic         [    WORD_W-1:0] irq_en_q,
-    input logic                          rx_run_q,
-    input logic                          tx_run_q,
-    input logic                          led_run_q,
-    input logic                          pend_q,
-    input when_e                         pend_when_q,
-    input logic                          fire_rx,
-    input logic                          fire_tx,
-    input logic                          fire_led,
-    input logic                          seq_res_fpd_take,
-    input logic                          seq_res_rx_commit,
-    input logic                          seq_res_sts_commit,
-    input logic                          seq_res_pay_commit,
-    input logic                          seq_res_tx_commit,
-    input logic                          seq_res_led_commit,
-    input logic         [    WORD_W-1:0] seq_reg_status_set
+    input logic                               clk,
+    input logic                               rst_n,
+    input tb_t                                tb_time,
+    input logic                               psel,
+    input logic                               penable,
+    input logic                               pwrite,
+    input logic         [APB_ADDR_W-1:0]      paddr,
+    input logic         [APB_DATA_W-1:0]      pwdata,
+    input logic         [APB_DATA_W-1:0]      prdata,
+    input logic                               pready,
+    input logic                               pslverr,
+    input logic                               irq,
+    input logic                               rf_rx_on,
+    input tb_t                                ctl_unit_tb,
+    input rx_cfg_t                            ctl_rx_cfg,
+    input tx_cfg_t                            ctl_tx_cfg,
+    input led_cfg_t                           ctl_led_cfg,
+    input cmd_t                               ctl_rx_cmd,
+    input cmd_t                               ctl_tx_cmd,
+    input cmd_t                               ctl_led_cmd,
+    input cir_apb_req_t                       ctl_cir_rd,
+    input led_rd_req_t                        ctl_led_rd,
+    input sts_key_t                           ctl_sts_key,
+    input tx_buf_req_t                        tx_ctl_buf,
+    input tx_buf_rsp_t                        ctl_tx_buf,
+    input logic         [ BUF_BYTES-1:0][7:0] rx_bytes,
+    input logic         [       AES_W:0]      mark_q,
+    input logic                               key_clear,
+    input logic         [    WORD_W-1:0]      status_q,
+    input logic         [    WORD_W-1:0]      irq_en_q,
+    input logic                               rx_run_q,
+    input logic                               tx_run_q,
+    input logic                               led_run_q,
+    input logic                               pend_q,
+    input when_e                              pend_when_q,
+    input logic                               fire_rx,
+    input logic                               fire_tx,
+    input logic                               fire_led,
+    input logic                               seq_res_fpd_take,
+    input logic                               seq_res_rx_commit,
+    input logic                               seq_res_sts_commit,
+    input logic                               seq_res_pay_commit,
+    input logic                               seq_res_tx_commit,
+    input logic                               seq_res_led_commit,
+    input logic         [    WORD_W-1:0]      seq_reg_status_set
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -160,6 +161,26 @@ module itc_ctl_chk
   a_tx_buf_requested :
   assert property (seen_cycle_q && ctl_tx_buf.valid |-> $past(tx_ctl_buf.req));
 
+  // RX_BUF is empty after the start of a receive with a payload and after every end of one
+  // whose payload group did not commit
+  logic rx_payload_committed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_payload_committed_q <= 1'b0;
+    end else if (seq_res_pay_commit) begin
+      rx_payload_committed_q <= 1'b1;
+    end else if (ctl_rx_cmd.start) begin
+      rx_payload_committed_q <= 1'b0;
+    end
+  end
+
+  a_rx_buf_start_clear :
+  assert property (ctl_rx_cmd.start && ctl_rx_cfg.pay.sym_ns != '0 |=> rx_bytes == '0);
+  a_rx_buf_end_clear :
+  assert property (ctl_rx_cmd.abort && ctl_rx_cfg.pay.sym_ns != '0 && !rx_payload_committed_q
+                   |=> rx_bytes == '0);
+
   // receive enable follows start and end
   a_rx_on_start :
   assert property ($rose(rf_rx_on) |-> ctl_rx_cmd.start);
@@ -254,6 +275,7 @@ bind itc_ctl itc_ctl_chk u_ctl_chk (
     .ctl_sts_key       (ctl_sts_key),
     .tx_ctl_buf        (tx_ctl_buf),
     .ctl_tx_buf        (ctl_tx_buf),
+    .rx_bytes          (u_buf.rx_bytes_q),
     .mark_q            (u_key.mark_q),
     .key_clear         (u_key.key_clear),
     .status_q          (u_regs.status_q),
