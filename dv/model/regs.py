@@ -179,6 +179,7 @@ WINDOWS = [
 ]
 WINDOW_BY_NAME = {window.name: window for window in WINDOWS}
 STORED_WINDOWS = ("CODE", "KEY", "TX_BUF")
+BUF_BYTES = 128
 
 
 def locate(address: int) -> tuple[Register | Window | None, int]:
@@ -448,7 +449,8 @@ class RegisterFile:
     """Software view of one instance: staging and active copies, STATUS, IRQ_EN and the frame counter.
 
     The model does not run operations. The test tells it which STATUS bits the design set and
-    whether an operation runs or waits, and the model judges commands from that.
+    whether an operation runs or waits, and the model judges commands from that. For RX_BUF it is
+    told when a receive fires, which bytes the decoder wrote and whether the payload group committed.
     """
 
     def __init__(self):
@@ -462,6 +464,8 @@ class RegisterFile:
         self.frame = 0
         self.busy = False
         self.mark = 0
+        self.rx_bytes = bytearray(BUF_BYTES)
+        self.payload_open = False
 
     # access
 
@@ -479,7 +483,9 @@ class RegisterFile:
             return 0, True
         target, index = locate(address)
         if isinstance(target, Window):
-            if target.access == "WO" or target.name == "RX_BUF":
+            if target.name == "RX_BUF":
+                return int.from_bytes(self.rx_bytes[4 * index:4 * index + 4], "little"), False
+            if target.access == "WO":
                 return 0, False
             if target.hardware:
                 return None, False
@@ -554,7 +560,7 @@ class RegisterFile:
         if command.is_abort:
             if not self.busy:
                 return Outcome("none", command)
-            self.busy = False
+            self.end_operation()
             self.set_status(status("ABORTED", "OP_END"))
             return Outcome("aborted", command)
         if not command.is_start:
@@ -575,3 +581,30 @@ class RegisterFile:
         self.frame = (self.frame + 1) & FRAME_MASK
         self.busy = True
         return Outcome("accepted", command)
+
+    # receive payload and RX_BUF
+
+    def receive_fired(self) -> None:
+        """The accepted receive runs. With a payload configured, RX_BUF clears and takes the decoded bytes."""
+        self.payload_open = field(self.active or {}, "SYMBOL") != 0
+        if self.payload_open:
+            self.rx_bytes = bytearray(BUF_BYTES)
+
+    def payload_bytes(self, data: bytes, first: int = 0) -> None:
+        """Bytes that the decoder wrote while the receive runs."""
+        if self.payload_open:
+            self.rx_bytes[first:first + len(data)] = data
+
+    def commit_payload(self, crc_ok: bool, count: int) -> None:
+        """The payload group, numbered with the frame of the receive. RX_BUF keeps the bytes."""
+        if not self.payload_open:
+            return
+        self.values["PAY_INFO"] = (self.frame & FRAME_MASK) | 1 << 16 | int(crc_ok) << 17 | (count & 0x7F) << 24
+        self.payload_open = False
+
+    def end_operation(self) -> None:
+        """Any end of the operation. A receive whose payload group did not commit leaves RX_BUF zero."""
+        if self.payload_open:
+            self.rx_bytes = bytearray(BUF_BYTES)
+        self.payload_open = False
+        self.busy = False
