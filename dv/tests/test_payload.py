@@ -4,13 +4,14 @@ four instances against the model."""
 from __future__ import annotations
 
 import zlib
+from dataclasses import replace
 
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
 from itc_env import run, status_mask, time_difference
-from model import coding, dem, sts, tx
+from model import coding, dem, regs, sts, tx
 from model.timebase import TB_STEP, TIME_MASK
 from test_rx import each
 from test_sts import (
@@ -19,12 +20,14 @@ from test_sts import (
     CODE_16,
     CODE_31,
     KEY,
+    KEY_WINDOW,
     PATTERN,
     air_from_record,
     boot,
     check_all,
     configure,
     expect,
+    key_words,
     link_of,
     model_air,
     PLAYER_LEAD_CYCLES,
@@ -34,7 +37,9 @@ from test_sts import (
     run_receive,
     rx_config,
     transmit_from,
+    wait_for_cycle,
 )
+from test_regs import Instance
 
 STS_DEFAULT = dict(tolerance=2, pn_floor=0x0800)
 NO_SEQUENCE = sts.StsConfig(0)
@@ -307,6 +312,100 @@ async def short_half_symbol_refused(dut):
     report(failures)
 
 
+async def configure_tracked(instance, cfg, pay: tx.PayConfig) -> None:
+    """The receive configuration through the cycle-exact requester, so that its register model follows."""
+    for address, value in cfg.registers().items():
+        await instance.write(address, value)
+    await instance.write("STS_CFG", NO_SEQUENCE.register())
+    cfg0, cfg1 = pay.registers()
+    await instance.write("PAY_CFG0", cfg0)
+    await instance.write("PAY_CFG1", cfg1)
+    for index, word in enumerate(key_words(KEY, 0, 0)):
+        await instance.write(KEY_WINDOW + 4 * index, word)
+    await instance.clear_status()
+
+
+async def start_tracked(tb, instance, frame) -> None:
+    antenna = instance.antenna
+    antenna.arm_adc(frame.reception.i[antenna.index], frame.reception.q[antenna.index], frame.player_time,
+                    frame.reception.valid)
+    await instance.write_start_time(frame.start_time)
+    response = await instance.command(regs.OP_RECEIVE, regs.WHEN_TIME)
+    assert time_difference(frame.start_time, response.tb_time) > 0, "the receive start passed before the command"
+    outcome = instance.model.judge(regs.Command(regs.OP_RECEIVE, regs.WHEN_TIME, False))
+    assert outcome.kind == "accepted", outcome
+    instance.model.receive_fired()
+
+
+async def check_rx_buf(instance) -> None:
+    window = regs.WINDOW_BY_NAME["RX_BUF"]
+    for index in range(window.words):
+        await instance.check(window.first + 4 * index)
+
+
+@cocotb.test()
+async def abort_in_payload_clears_rx_buf(dut):
+    """An abort after part of the payload is decoded leaves RX_BUF zero and PAY_INFO as the receive before
+    committed it. A read in the cycle of the abort pulse still returns the decoded bytes."""
+    cfg = rx_config(code=CODE_31, peak_tap=20)
+    rng = np.random.default_rng(75)
+    symbol, gap = receive_layout(cfg, 2, margin_ns=6)
+    pays = [tx.PayConfig(sym_ns=symbol, burst=2, bytes=count, burst_code=0b01, gap_ns=gap) for count in (8, 48)]
+    datas = [payload_of(rng, pay.bytes) for pay in pays]
+    tb = await boot(dut)
+    instance = Instance(tb, tb[0])
+    model = instance.model
+    link = link_of(snr_db=20.0, seed=76)
+
+    # first receive commits its payload group
+    runs = []
+    for number, (pay, data) in enumerate(zip(pays, datas), start=1):
+        await configure_tracked(instance, cfg, pay)
+        config = tx.TxConfig(code=CODE_31, preamble_symbols=40, pattern=PATTERN, pay=pay, payload=data)
+        frame = receive_frame_of(cfg, model_air(config, 0), link, player_start(tb))
+        frame = replace(frame, ports=frame.ports[:1])
+        expected = expect(frame, [NO_SEQUENCE], [KEY], [0], [pay], frame_number=number)[0]
+        assert expected.payload.crc_ok and expected.payload.data == data, "the model does not decode the payload"
+        runs.append((frame, expected))
+        await start_tracked(tb, instance, frame)
+        if number == 1:
+            await wait_for_cycle(tb, frame, expected.end + 4)
+            model.payload_bytes(expected.payload.data)
+            model.commit_payload(expected.payload.crc_ok, expected.payload.byte_count)
+            model.end_operation()
+            model.set_status(expected.status)
+            await instance.check("STATUS")
+            await instance.check("PAY_INFO", expected.payload.group(number)[dem.PAY_INFO])
+            await check_rx_buf(instance)
+
+    # second receive is aborted three quarters into its halves, between two soft pairs: the first half of a symbol
+    # has just completed, so the pair of that symbol is about half a symbol away
+    frame, expected = runs[1]
+    halves = expected.payload.halves.complete
+    first_half = 3 * halves.size // 4 & ~1
+    abort_cycle = expected.payload.last_half_cycle - (int(halves[-1]) - int(halves[first_half])) // 3
+    await wait_for_cycle(tb, frame, abort_cycle)
+    written = tx.buffer_words(expected.payload.data)
+    first = (await instance.read(regs.WINDOW_BY_NAME["RX_BUF"].first)).data
+    last_word = (pays[1].bytes - 1) // 4
+    last = (await instance.read(regs.WINDOW_BY_NAME["RX_BUF"].first + 4 * last_word)).data
+    assert first == written[0] and first != 0, f"RX_BUF word 0 reads 0x{first:08x}, model 0x{written[0]:08x}"
+    assert last == 0, f"the payload is decoded up to word {last_word} before the abort, so the case tests nothing"
+    model.payload_bytes(expected.payload.data[:4])
+
+    # the receive ends in a + 1 and RX_BUF clears at the end of a + 2, the cycle of the abort pulse
+    abort = await instance.abort()
+    pulse_read = await instance.read(regs.WINDOW_BY_NAME["RX_BUF"].first)
+    assert pulse_read.cycle == abort.cycle + 2, f"read in cycle {pulse_read.cycle}, planned {abort.cycle + 2}"
+    assert pulse_read.data == written[0], (
+        f"RX_BUF word 0 reads 0x{pulse_read.data:08x} in the cycle of the abort pulse, model 0x{written[0]:08x}")
+    model.set_status(status_mask(*(name for name in expected.outcome.events if name != "OP_END")))
+    model.judge(regs.Command(regs.OP_ABORT, regs.WHEN_NOW, False))
+    await instance.check("STATUS")
+    await instance.check("PAY_INFO")
+    await check_rx_buf(instance)
+
+
 def run_case(name):
     run("test_payload", testcase=name)
 
@@ -337,3 +436,7 @@ def test_sequence_and_payload_across_wrap():
 
 def test_short_half_symbol_refused():
     run_case("short_half_symbol_refused")
+
+
+def test_abort_in_payload_clears_rx_buf():
+    run_case("abort_in_payload_clears_rx_buf")
