@@ -8,6 +8,7 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import ClockCycles
 
 from itc_env import run, status_mask, time_difference
@@ -343,10 +344,7 @@ async def check_rx_buf(instance) -> None:
         await instance.check(window.first + 4 * index)
 
 
-@cocotb.test()
-async def abort_in_payload_clears_rx_buf(dut):
-    """An abort after part of the payload is decoded leaves RX_BUF zero and PAY_INFO as the receive before
-    committed it. A read in the cycle of the abort pulse still returns the decoded bytes."""
+async def abort_in_payload(dut, on_pair: bool):
     cfg = rx_config(code=CODE_31, peak_tap=20)
     rng = np.random.default_rng(75)
     symbol, gap = receive_layout(cfg, 2, margin_ns=6)
@@ -357,7 +355,7 @@ async def abort_in_payload_clears_rx_buf(dut):
     model = instance.model
     link = link_of(snr_db=20.0, seed=76)
 
-    # first receive commits its payload group
+    # two receives, the first one to its payload group
     runs = []
     for number, (pay, data) in enumerate(zip(pays, datas), start=1):
         await configure_tracked(instance, cfg, pay)
@@ -378,12 +376,12 @@ async def abort_in_payload_clears_rx_buf(dut):
             await instance.check("PAY_INFO", expected.payload.group(number)[dem.PAY_INFO])
             await check_rx_buf(instance)
 
-    # second receive is aborted three quarters into its halves, between two soft pairs: the first half of a symbol
-    # has just completed, so the pair of that symbol is about half a symbol away
+    # abort three quarters into the halves. Just after the second half of a symbol, the abort pulse meets the soft
+    # pair of that symbol, and just after the first half it lies about half a symbol from any pair
     frame, expected = runs[1]
     halves = expected.payload.halves.complete
-    first_half = 3 * halves.size // 4 & ~1
-    abort_cycle = expected.payload.last_half_cycle - (int(halves[-1]) - int(halves[first_half])) // 3
+    last_half = (3 * halves.size // 4 & ~1) + int(on_pair)
+    abort_cycle = expected.payload.last_half_cycle - (int(halves[-1]) - int(halves[last_half])) // 3
     await wait_for_cycle(tb, frame, abort_cycle)
     written = tx.buffer_words(expected.payload.data)
     first = (await instance.read(regs.WINDOW_BY_NAME["RX_BUF"].first)).data
@@ -405,6 +403,18 @@ async def abort_in_payload_clears_rx_buf(dut):
     await instance.check("PAY_INFO")
     await check_rx_buf(instance)
 
+
+@cocotb.test()
+async def abort_in_payload_clears_rx_buf(dut):
+    """An abort after part of the payload is decoded leaves RX_BUF zero and PAY_INFO as the receive before
+    committed it. A read in the cycle of the abort pulse still returns the decoded bytes."""
+    await abort_in_payload(dut, on_pair=False)
+
+
+@cocotb.test()
+async def abort_on_soft_pair_clears_rx_buf(dut):
+    """The same abort in the cycle in which the combiner hands a soft pair to the decoder."""
+    await abort_in_payload(dut, on_pair=True)
 
 def run_case(name):
     run("test_payload", testcase=name)
@@ -440,3 +450,9 @@ def test_short_half_symbol_refused():
 
 def test_abort_in_payload_clears_rx_buf():
     run_case("abort_in_payload_clears_rx_buf")
+
+
+@pytest.mark.xfail(strict=False, reason="itc_dem_chk a_soft_follows_pair expects the soft values of a pair that "
+                   "arrives in the cycle of the abort pulse, which clears the soft stage")
+def test_abort_on_soft_pair_clears_rx_buf():
+    run_case("abort_on_soft_pair_clears_rx_buf")
