@@ -128,7 +128,7 @@ The three groups of a receive commit on these inputs while the receive runs. Eac
 
 The receive ends normally in the cycle in which every expected group is done, counting a group that commits in that cycle. A valid pulse of a group that is not expected is ignored. Only the first acq_ctl_detect and the first sfd_ctl_result.valid of a receive count. The phase shown in STATE is derived from acq_ctl_detect, cir_ctl_status.acc_count, cir_ctl_status.acc_done, fpd_ctl_result.valid, the timestamp commit and the normal end, each held from its first pulse until the end of the receive.
 
-dem_ctl_byte.valid writes data to RX_BUF byte index while the receive runs with a payload expected. The write happens at the end of the cycle of the pulse, and there is no other writer. The start of a receive with a payload expected clears all 128 bytes at the end of the cycle of its start pulse.
+dem_ctl_byte.valid writes data to RX_BUF byte index while the receive runs with a payload expected. The write happens at the end of the cycle of the pulse, and there is no other writer. The start of a receive with a payload expected clears all 128 bytes at the end of the cycle of its start pulse. Its abort pulse clears them again at the end of the cycle of the pulse when pay_done_q is low, that is when the payload group did not commit. No byte can be written in that cycle, because the write needs the run flag, which fell at the end of the cycle before.
 
 rf_rx_on is the registered run flag of the receive, so it is high from cycle s to the cycle of the end and low from the cycle of the abort pulse.
 
@@ -286,7 +286,7 @@ The sequencer takes a unit's report only while the operation of that unit runs, 
      - Held until the next commit of the same group, with the frame number that identifies the operation. An abort commits nothing
    * - RX_BUF
      - Decoded bytes
-     - Cleared at the start of a receive with a payload. A receive that ends before its payload group commits leaves the bytes it wrote, as the interface specification states
+     - Cleared at the start of a receive with a payload and by its abort pulse when its payload group did not commit, so an ended receive leaves either its committed bytes or zero
    * - STATUS, irq
      - Events since the last W1C clear
      - Sticky by design. An abort sets ABORTED and OP_END only, and after the end of an operation no group, completion bit or interrupt of it can follow
@@ -300,6 +300,6 @@ The sequencer takes a unit's report only while the operation of that unit runs, 
 Assertions
 ----------
 
-itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, and a high-water mark that only grows between clears. It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, a high-water mark that only grows between clears, and an empty RX_BUF after the start of a receive with a payload and after the abort pulse of one whose payload group did not commit (a_rx_buf_start_clear, a_rx_buf_end_clear). It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
 
 itc_ctl_apb_chk is bound to itc_ctl_apb and itc_ctl_key_chk to itc_ctl_key. They carry the properties that make formal proves on the same modules: PREADY within 65 cycles and never in reset, one window request per window read, a failed window read completing with PSLVERR and zero data, and for the key window that the counter checks follow the table of doc/interface.rst and that no counter value is used twice between key writes.

@@ -213,7 +213,7 @@ A result group commits in one clock edge and then stays unchanged until the next
 
 STS_INFO and PAY_INFO carry the frame number of the receive, as RX_INFO does. PAY_INFO[30:24] is the number of payload bytes that the decoder wrote to RX_BUF.
 
-RX_BUF is written byte by byte while the payload is decoded, before its group commits, so it is the one result that does not change in a single edge. Every byte of RX_BUF is cleared when a receive with a payload starts (the cycle of the start pulse), and byte n of the payload is written when it is decoded, during the receive only. From the commit of a payload group until the next receive with a payload starts, RX_BUF holds the bytes of that group and zero at and above the PAY_INFO byte count. A receive that ends before its payload group commits leaves the bytes it has written.
+RX_BUF is written byte by byte while the payload is decoded, before its group commits, so it is the one result that does not change in a single edge. Every byte of RX_BUF is cleared when a receive with a payload starts (the cycle of the start pulse), and byte n of the payload is written when it is decoded, during the receive only. From the commit of a payload group until the next receive with a payload starts, RX_BUF holds the bytes of that group and zero at and above the PAY_INFO byte count. A receive that ends before its payload group commits leaves RX_BUF zero, in the cycles given in the payload section.
 
 TX_BUF is not shadowed. The transmitter reads byte n when it encodes that byte, through a read port that answers one cycle after each request with the value at the end of the request cycle. Firmware therefore writes TX_BUF before the transmit start and leaves it alone until TX_DONE. A write during a transmit changes the frame if it lands before the transmitter reads the byte, and a write in the cycle of the read is not seen by that read.
 

@@ -50,3 +50,7 @@ Results
      - The CRC-32 of the decoded bytes did not match the received one
 
 The payload group commits when the last CRC byte has been decoded, after the timestamp group and, where the frame has one, the sequence group. A CRC failure sets CRC_FAIL together with RX_PAYLOAD and does not end the frame early, and the earlier groups of the frame stay as committed.
+
+A receive with a payload that ends before its payload group commits leaves RX_BUF all zero, as it was when that receive started. This holds for every end, whether an abort, an error, a timeout or a timebase jump. Let e be the cycle in which the receive ends, which is the last cycle with rf_rx_on high and, for an abort command, the cycle after its CMD access. Every byte of RX_BUF is cleared at the end of cycle e + 1. A read of RX_BUF with PREADY high in cycle e or e + 1 returns the bytes written before that cycle, and a read from cycle e + 2 on returns zero. The decoder writes no byte after cycle e, so no byte write meets the clear. STATUS shows the end from cycle e + 1. Because a transfer takes at least two cycles, a read of RX_BUF that follows a read of STATUS showing OP_END returns zero.
+
+A payload group that commits in cycle e, together with the abort or error, counts as committed, and RX_BUF keeps its bytes. PAY_INFO is not changed by a receive that ends without its payload group, so it still holds the group of the last receive whose payload committed. A receive that ends before it runs, for example one aborted while it waits for its start time, leaves RX_BUF unchanged.
