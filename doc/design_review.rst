@@ -557,6 +557,11 @@ The RTL was read unit by unit for state of one operation that reaches the next: 
      - none
      - None needed. The checker carries the operation through the capture stages.
      - strobes_current, de_current and result_current in itc_led_chk, on test_listen.py
+   * - X25
+     - A receive with a payload that ended before its payload group committed, by an abort, an error, a timeout or a timebase jump, left the bytes it had decoded in RX_BUF until the next receive with a payload started. The specification allowed this, but it left a result of the ended operation readable.
+     - low
+     - The abort pulse of such a receive clears RX_BUF at the end of its cycle, one cycle after the end, when no decoded byte can be written any more. The payload section gives the cycle and what a read around it returns.
+     - test_payload.py abort_in_payload_clears_rx_buf (fails without the fix), a_rx_buf_start_clear and a_rx_buf_end_clear in itc_ctl_chk (make test)
 
 Findings while building
 -----------------------
