@@ -137,3 +137,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
+20. An abort whose pulse reaches the payload decoder in the cycle in which the combiner hands over a soft pair stops the simulation at itc_dem_chk a_soft_follows_pair. The pulse clears the soft stage, so that pair of the aborted receive is dropped, but the property still expects its soft values 10 cycles later because it does not exclude a clear in the cycle of the pair. test_payload.py abort_on_soft_pair_clears_rx_buf aborts at that cycle and is marked xfail. The same abort half a symbol later (abort_in_payload_clears_rx_buf) passes.
