@@ -305,7 +305,7 @@ Search, peak scan and dwell
 
 The Trigg-Leach test is scale-free, so a sidelobe lag whose ε stays positive passes it as readily as the peak. In a clean or strong signal the first lag to pass is often a sidelobe that comes before the peak in stream order. The detector therefore looks at the whole next symbol after the first hit and verifies the lag with the largest e_f. When that lag lies on the tap of the largest lag of the last complete block of N lanes before the first hit, or on a tap next to it, the scanned symbol already counts as the first dwell symbol, which saves one symbol whenever the detector was armed over the signal.
 
-The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Its lanes are taken in order. Returned lanes are counted in stream order over the returned cycles with valid, from 0 at the first returned lane of the operation.
+The detector searches from start. A returned cycle is evaluated in the cycle after it arrives on cir_acq_tl, against the arm state of that cycle. Returned cycles are taken only after the first valid cycle of the operation has left on acq_unit_stream, because after a start without an abort the CIR engine can still return lags of the earlier operation. Its lanes are taken in order. Returned lanes are counted in stream order over the returned cycles with valid, from 0 at the first returned lane of the operation.
 
 Block maxima. Returned lane n belongs to block ⌊n/N⌋. In every state the detector keeps, for the block in progress, the lane with the largest e_f among the block's lanes that are inside the window, a tie going to the earliest lane. When a block is complete its maximum becomes the look-back lag. A block without a lane inside the window gives no look-back lag. The look-back lag of a returned cycle is the one of the last block completed before that cycle.
 
@@ -487,12 +487,73 @@ Start, abort and reset
 
 The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters, the detector and the sequence state (match, block count, block maxima). abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort.
 
-A start can follow the abort of the earlier operation in the next cycle, or come without an abort to restart a turnaround receive. In both cases lags, Trigg-Leach returns and matches of the earlier operation are still in flight. The unit therefore takes none of trk_acq_stream, cir_acq_tl and sfd_acq_match in the cycle of start or abort, and start clears every output stage and every valid flag of the correlator pipeline as abort does. The first valid output of an operation is then a lag whose samples all belong to it, and its tap and symbol numbers count from its own first valid lane. The derived values are loaded in the start cycle as well as while idle, so a start without an abort also takes the configuration of the new operation. sts_acq_code is read only at a take, which comes at the earliest a symbol after the start. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
+A start can follow the abort of the earlier operation in the next cycle, or come without an abort to restart a turnaround receive. In both cases lags, Trigg-Leach returns and matches of the earlier operation are still in flight. The unit therefore takes none of trk_acq_stream, cir_acq_tl and sfd_acq_match in the cycle of start or abort, and start clears every output stage and every valid flag of the correlator pipeline as abort does. The first valid output of an operation is then a lag whose samples all belong to it, and its tap and symbol numbers count from its own first valid lane. Returns on cir_acq_tl are taken only from the cycle after that first valid output, which drops the returns of the earlier operation that the CIR engine still delivers after a start without an abort. The derived values are loaded in the start cycle as well as while idle, so a start without an abort also takes the configuration of the new operation. sts_acq_code is read only at a take, which comes at the earliest a symbol after the start. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
+
+State across operations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists every register that carries a flag, a count, an accumulation, a detector state or a result from one operation into the next, and what removes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Register or group
+     - Carries
+     - Start, abort, or why no clear is needed
+   * - active
+     - Operation window
+     - Set by start, cleared by abort
+   * - Coefficients, n_minus and the values derived from the configuration
+     - Code and lengths
+     - Loaded while idle and in the start cycle
+   * - prev_smp
+     - Last input word, for the alignment delay
+     - Its flags are taken as 0 in the start cycle, and the input is not taken in the start or abort cycle
+   * - valid_run, hold_gap, framed_run, seeded_run and their s0 flags
+     - Span runs
+     - Restarted from an empty span in the start cycle
+   * - Delay line, adder trees, early flags and the data of s1 to s7
+     - Samples and lags in flight
+     - None. A lag is valid only when its whole span was taken after the start cycle, and the data follow the valid flags
+   * - valid_s1 to valid_s3 of the correlator, valid_s4 to valid_s7
+     - Output flags
+     - Cleared by start and abort
+   * - tap_started, sym_seen, tap_next, sym_last
+     - Tap and symbol numbers
+     - Cleared by start and abort
+   * - mean_q, fill_count, warm_count, measured_s6, arm_valid, eps_s7
+     - Running mean, fill, warm-up and statistic
+     - Cleared by start and abort. arm_time is data of arm_valid, and the energy and product registers are data
+   * - State, match, block count, lane tap and flags of the sequence select, acq_sts_take
+     - Sequence blocks
+     - Cleared by start and abort. The staged and active block codes are data, loaded at a take
+   * - lag_sent
+     - A lag of this operation has left
+     - Cleared by start and abort. No return is taken before it is set
+   * - valid_s1 of the detector
+     - Returned cycle
+     - Cleared by start and abort, and loaded only with lag_sent set
+   * - State of the detector, scan, candidate and dwell registers
+     - Search, scan and dwell
+     - SEARCH at start, IDLE at abort. The scan and dwell registers are loaded by the first hit that leaves SEARCH
+   * - block_left, block_valid, look_valid
+     - Block maxima
+     - Restarted by start and abort. block_ef and block_tap are data of block_valid
+   * - have_last, phase_busy, phase_ready
+     - Running listen phase
+     - Cleared by start and abort, so the phase is derived again from the first return. next_tag and the division registers are data of them
+   * - phase_valid, phase_time, period
+     - Found listen phase
+     - Follow led_acq_phase while idle
+   * - acq_trk_detect
+     - Detection pulse
+     - Held for one cycle only, and no detection is made in the start or abort cycle
 
 Assertions
 ----------
 
-rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, or tap 1 when it has skip, that a skip lane has use_lag set and comes only after the first sym_start lane, that a cycle holds at most one skip lane, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle or in the cycle after start or abort, that no detection pulses in that cycle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that the look-back tap of a scan is below N and its two registered neighbours are b − 1 and b + 1 modulo N (with cover points for a confirmation across the wrap in both directions), that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes.
+rtl/chk/itc_acq_chk.sv is bound to itc_acq. It checks that every tap of a valid cycle is below N, that a sym_start lane has tap 0, or tap 1 when it has skip, that a skip lane has use_lag set and comes only after the first sym_start lane, that a cycle holds at most one skip lane, that use_lag and sym_start are only set in valid cycles, that ε is 0 unless the cycle is valid, not held and not framed, that nothing of the output is valid while the unit is idle or in the cycle after start or abort, that no detection pulses in that cycle, that no coefficient slot is both +1 and −1 and none at or above L is set, that the detection pulses at most once per operation, only while running and only when the detector was armed, that the detector is armed only after the fill, that a scan has between 1 and N lanes left, that the look-back tap of a scan is below N and its two registered neighbours are b − 1 and b + 1 modulo N (with cover points for a confirmation across the wrap in both directions), that a dwell always has a candidate, that the running listen phase stays below the period, that ε of a measured lag fits TL_W bits without saturation, that acq_sts_take pulses only with a valid code of the expected block that has been presented for at least two cycles, and that the sts flags are set only in valid cycles and never on more than K·(N + 1) lanes. Two checks keep the operations apart. A valid output cycle comes at least D + 9 cycles after the last start or abort, so the first sample of its span was taken after it, and a returned cycle is taken only after a valid lag of the operation has left.
 
 Unit testbench
 --------------
@@ -511,6 +572,8 @@ dv/unit/acq/ drives itc_acq alone from a stream player and records every valid o
      - Abort in mid-stream, then a new operation with another L
    * - reset_mid_stream
      - Reset in mid-stream, then a start in the first cycle after reset ends
+   * - restart_without_abort
+     - A start while an operation runs, with returns of its lags still in the Trigg-Leach stand-in, then a preamble that must be acquired as by a fresh operation
    * - acquisition
      - L = 31 preamble in noise, the detection must lie within one lag of the true peak
    * - listen_window

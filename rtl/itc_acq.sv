@@ -104,6 +104,7 @@ module itc_acq
   logic signed [       LANES-1:0][      TL_W-1:0] eps_s7;
   logic                                           arm_valid;
   tb_t                                            arm_time;
+  logic                                           lag_sent;
 
   tap_t                                           switch_tap_next;
 
@@ -421,6 +422,18 @@ module itc_acq
     end
   end
 
+  // the cir engine can still return lags of the earlier operation after a start without an
+  // abort, so returns are taken only once a lag of this operation has left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_sent <= 1'b0;
+    end else if (flush) begin
+      lag_sent <= 1'b0;
+    end else if (valid_s7) begin
+      lag_sent <= 1'b1;
+    end
+  end
+
   // decision
   itc_acq_tl #(
       .SYM_UNITS_W(SYM_UNITS_W)
@@ -434,6 +447,7 @@ module itc_acq
       .sym_taps      (sym_taps),
       .arm_valid     (arm_valid),
       .arm_time      (arm_time),
+      .lag_sent      (lag_sent),
       .cir_acq_tl    (cir_acq_tl),
       .led_acq_phase (led_acq_phase),
       .acq_trk_detect(acq_trk_detect)

@@ -16,6 +16,7 @@ module itc_acq_tl
     input  tap_t                             sym_taps,
     input  logic                             arm_valid,
     input  tb_t                              arm_time,
+    input  logic                             lag_sent,
     input  led_phase_t                       led_acq_phase,
     output acq_detect_t                      acq_trk_detect
 );
@@ -162,7 +163,7 @@ module itc_acq_tl
     end else if (flush) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= cir_acq_tl.valid && state != ST_IDLE;
+      valid_s1 <= cir_acq_tl.valid && state != ST_IDLE && lag_sent;
     end
   end
 

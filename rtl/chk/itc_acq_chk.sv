@@ -16,6 +16,8 @@ module itc_acq_chk
     input logic                                 active,
     input tap_t                                 sym_taps,
     input logic        [  CODE_LEN_W-1:0]       flag_slot,
+    input tap_t                                 span_len,
+    input logic        [             1:0]       align,
     input logic        [CODE_LEN_MAX-1:0]       coef_plus,
     input logic        [CODE_LEN_MAX-1:0]       coef_minus,
     input logic                                 arm_valid,
@@ -49,6 +51,8 @@ module itc_acq_chk
   localparam int unsigned EPS_SHIFT = 11;
   localparam int unsigned DIFF_W = 41;
   localparam int unsigned COUNT_W = 18;
+  localparam int unsigned AGE_W = 11;
+  localparam int unsigned OUTPUT_STAGES = 8;
 
   logic               detected;
   logic [COUNT_W-1:0] sts_lanes;
@@ -56,6 +60,8 @@ module itc_acq_chk
   logic [  LANES-1:0] eps_fits;
   logic               scan_confirm;
   logic [  LANES-1:0] lane_seen;
+  logic [  AGE_W-1:0] operation_age;
+  logic               lag_sent;
 
   function automatic tap_t tap_step(input tap_t tap, input logic [1:0] advance, input tap_t taps);
     logic [TAP_W:0] sum;
@@ -105,6 +111,24 @@ module itc_acq_chk
     end
   end
 
+  // cycles since the last start or abort, and whether a lag of this operation has left since
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation_age <= '0;
+      lag_sent      <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      operation_age <= AGE_W'(1);
+      lag_sent      <= 1'b0;
+    end else begin
+      if (operation_age != '1) begin
+        operation_age <= operation_age + 1'b1;
+      end
+      if (acq_unit_stream.valid) begin
+        lag_sent <= 1'b1;
+      end
+    end
+  end
+
   // detections since start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +144,16 @@ module itc_acq_chk
   endclocking
 
   default disable iff (!rst_n);
+
+  // nothing of an earlier operation: a valid lag of input cycle c leaves in cycle c + D + 8,
+  // with D = (span_len - 3 + align) / 3, and its first sample came after the start cycle
+  a_no_earlier_lag :
+  assert property (acq_unit_stream.valid |-> 3 * (AGE_W + 2)'(operation_age) >= (AGE_W + 2)'(
+      span_len
+  ) + (AGE_W + 2)'(align) + (AGE_W + 2)'(3 * (OUTPUT_STAGES + 1) - 3));
+
+  a_no_earlier_return :
+  assert property (returned |-> lag_sent);
 
   // output stream
   for (genvar k = 0; k < LANES; k++) begin : g_lane
@@ -231,6 +265,8 @@ bind itc_acq itc_acq_chk u_acq_chk (
     .sym_seen       (sym_seen),
     .sym_taps       (sym_taps),
     .flag_slot      (flag_slot),
+    .span_len       (span_len),
+    .align          (align),
     .coef_plus      (coef_plus),
     .coef_minus     (coef_minus),
     .arm_valid      (arm_valid),

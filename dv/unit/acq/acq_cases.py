@@ -532,6 +532,47 @@ async def reset_mid_stream(dut):
 
 
 @cocotb.test()
+async def restart_without_abort(dut):
+    """A start while an operation runs, with lags of that operation still in the Trigg-Leach stand-in. Their
+    returns arrive after the start and must not be taken, so the second operation equals a fresh one."""
+    await start_clock(dut)
+    rng = np.random.default_rng(seed_of("restart"))
+    pos, neg = random_code(rng, 9, zero_fraction=0.0)
+    cfg = Config(length=9, pos=pos & 0x1FF, neg=neg & 0x1FF, kappa=0x80, rho_shift=2,
+                 lam=0x0C, warmup=2, dwell=2, tag_start=321 << 8)
+    cycles = 800
+    stream = preamble_stream(rng, cfg, cycles, 30, 8.0, 6.0)
+    words = to_words(stream)
+    Path("acq_in.hex").write_text("".join(f"{word:014x}\n" for word in words))
+    codes = list(cfg.codes) + [0] * (64 - len(cfg.codes))
+    Path("acq_codes.hex").write_text("".join(f"{code:032x}\n" for code in codes))
+    apply_config(dut, cfg)
+    dut.length.value = len(words)
+    dut.load_request.value = 1 - int(dut.load_request.value)
+    await ClockCycles(dut.clk, 2)
+    dut.go_request.value = 1 - int(dut.go_request.value)
+    await RisingEdge(dut.clk)
+    cut = 150
+    await ClockCycles(dut.clk, cut)
+    dut.go_request.value = 1 - int(dut.go_request.value)
+    await RisingEdge(dut.clk)
+    slots = cycles + latency(9) + 4
+    await ClockCycles(dut.clk, slots + 1)
+    dut.dump_request.value = 1 - int(dut.dump_request.value)
+    await ClockCycles(dut.clk, 2)
+    runs = read_record(split=True)
+    assert len(runs) == 2, "the second operation must start without an abort"
+    first = model_expected(cfg, stream, slots)
+    assert any(cut - 4 <= slot < cut for slot in first.lanes), "the first operation must have lags in flight"
+    # the lag of the first operation in the start cycle is stamped 0 by the player
+    lanes, detections = runs[1]
+    lanes = {slot: record for slot, record in lanes.items() if slot > 0}
+    second = model_expected(cfg, stream, slots)
+    compare(dut, second, lanes, detections, slots)
+    assert len(second.detections) == 1
+
+
+@cocotb.test()
 async def acquisition(dut):
     """Preamble in noise: the verified peak matches the reference and the true peak."""
     await start_clock(dut)
