@@ -39,6 +39,7 @@ module itc_trk_chk
 );
 
   localparam int unsigned POSITION_W = 32;
+  localparam int unsigned EPOCH_W = 8;
   localparam int unsigned ALIGN_LEAD = 42;
   localparam int unsigned DELTA_RANGE = 2 ** 16 - ALIGN_LEAD;
   localparam mu_t MU_ONE = mu_t'(1) <<< MU_FRAC_W;
@@ -72,8 +73,8 @@ module itc_trk_chk
   logic        [POSITION_W-1:0] drop_position;
   logic        [           1:0] early_valid;
   logic        [           1:0] drop_valid;
-  logic        [POSITION_W-1:0] early_at            [2];
-  logic        [POSITION_W-1:0] drop_at             [2];
+  logic        [POSITION_W-1:0] early_at            [             2];
+  logic        [POSITION_W-1:0] drop_at             [             2];
   logic        [           1:0] early_in_symbol;
   logic        [           1:0] dropped_in_symbol;
   logic        [POSITION_W-1:0] last_lead;
@@ -81,6 +82,8 @@ module itc_trk_chk
   logic signed [           1:0] last_slip;
   mu_t                          lead_mu;
   logic                         decision_seen;
+  logic        [   EPOCH_W-1:0] epoch;
+  logic        [   EPOCH_W-1:0] epoch_pipe          [STREAM_LATENCY];
 
   assign symbol_len = tap_t'(ctl_rx_cfg.code.len) << $clog2(CHIP_NS);
 
@@ -201,6 +204,29 @@ module itc_trk_chk
       check_enable <= 1'b0;
     end else if (!check_enable) begin
       check_enable <= 1'b1;
+    end
+  end
+
+  // operation epoch: every start or abort opens a new one, and the input of a start cycle
+  // still comes from the front end's earlier operation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (rx_clear) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < STREAM_LATENCY; k++) begin
+        epoch_pipe[k] <= '0;
+      end
+    end else begin
+      epoch_pipe[0] <= epoch;
+      for (int k = 1; k < STREAM_LATENCY; k++) begin
+        epoch_pipe[k] <= epoch_pipe[k-1];
+      end
     end
   end
 
@@ -329,6 +355,9 @@ module itc_trk_chk
   assert property ($past(
       rx_clear
   ) |-> !trk_acq_stream.valid && !trk_acq_stream.framed && !trk_sfd_sym.valid);
+
+  a_no_earlier_operation :
+  assert property (trk_acq_stream.valid || trk_sfd_sym.valid |-> epoch_pipe[STREAM_LATENCY-1] == epoch);
 
   a_load_after_decision :
   assert property (loop_load |-> decision_seen);

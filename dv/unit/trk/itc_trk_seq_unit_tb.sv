@@ -13,6 +13,7 @@ module itc_trk_seq_unit_tb
     input logic rst_n,
 
     input logic        run,
+    input logic        restart,
     input logic [15:0] marker_sym,
     input logic [15:0] stop_sym,
     input logic [ 4:0] carrier_shift,
@@ -25,7 +26,8 @@ module itc_trk_seq_unit_tb
     output logic [31:0] decisions_past_limit,
     output logic [15:0] last_record_sym,
     output logic [31:0] freq_at_marker,
-    output logic [31:0] offset_at_marker
+    output logic [31:0] offset_at_marker,
+    output logic        stream_valid
 );
 
   localparam int PERIOD = 8 * CODE_LEN;
@@ -89,7 +91,7 @@ module itc_trk_seq_unit_tb
 
   always_comb begin
     rx_cmd            = '0;
-    rx_cmd.start      = run && !running;
+    rx_cmd.start      = run && !running || restart;
     rxin_stream       = '0;
     rxin_stream.valid = running;
     rxin_stream.tag   = tag;
@@ -224,6 +226,8 @@ module itc_trk_seq_unit_tb
     decision.decision = TERN_PLUS;
     match             = decision.valid && decision.sym == marker_sym - 1;
   end
+
+  assign stream_valid = trk_stream.valid;
 
   // monitors
   logic        matched;

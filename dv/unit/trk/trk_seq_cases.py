@@ -14,6 +14,8 @@ TURN_STEP = 256
 CARRIER_SHIFT = 4
 SYMBOL_CYCLES = 64 / 3
 POLL_CYCLES = 50_000
+STREAM_LATENCY = 8
+RESTART_AFTER = 60
 
 
 async def reset(dut):
@@ -22,6 +24,7 @@ async def reset(dut):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
     dut.run.value = 0
+    dut.restart.value = 0
     dut.marker_sym.value = MARKER_SYM
     dut.stop_sym.value = MARKER_SYM + SEQUENCE_LIMIT + PAST_LIMIT
     dut.carrier_shift.value = CARRIER_SHIFT
@@ -61,3 +64,25 @@ async def sequence_end_holds_past_the_limit(dut):
     assert past >= PAST_LIMIT, f"only {past} decisions past marker + 2^15"
     assert after == 0 and offset_after == 0, \
         f"the loops moved after the sequence end: word {after} times, CLOCK_OFFSET {offset_after} times"
+
+
+@cocotb.test()
+async def restart_without_abort(dut):
+    """A start while a receive runs, with the stream from the front end valid in the start cycle. Those samples
+    belong to the earlier receive, so trk_acq_stream must stay invalid for exactly STREAM_LATENCY cycles after
+    the start, and the bound checker must find no output of the earlier receive."""
+    await reset(dut)
+    dut.run.value = 1
+    await ClockCycles(dut.clk, RESTART_AFTER)
+    await RisingEdge(dut.clk)
+    dut.restart.value = 1
+    await RisingEdge(dut.clk)
+    dut.restart.value = 0
+    seen = []
+    for _ in range(2 * STREAM_LATENCY):
+        await RisingEdge(dut.clk)
+        seen.append(int(dut.stream_valid.value))
+    first_zero = seen.index(0)
+    back = seen.index(1, first_zero)
+    assert back - first_zero == STREAM_LATENCY, \
+        f"trk_acq_stream is invalid for {back - first_zero} cycles after the start, not {STREAM_LATENCY}: {seen}"
