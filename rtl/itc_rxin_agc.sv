@@ -31,6 +31,8 @@ module itc_rxin_agc
   localparam int unsigned POWER_SUM_W = ENERGY_W + WINDOW_LOG2_MAX;
   localparam int unsigned DECIDE_CYCLES = 3;
   localparam int unsigned DECIDE_W = $clog2(DECIDE_CYCLES);
+  localparam int unsigned SETTLE_BLIND = 3;
+  localparam int unsigned SETTLE_AGE_W = $clog2(SETTLE_BLIND + 1);
   localparam logic [GAIN_W-1:0] GAIN_MAX = '1;
 
   typedef enum logic [2:0] {
@@ -46,6 +48,8 @@ module itc_rxin_agc
   agc_state_e                                         state_next;
 
   logic                                               settled_sync;
+  logic        [ SETTLE_AGE_W-1:0]                    settle_age;
+  logic                                               settle_seen;
 
   logic        [     WINDOW_W-1:0]                    window_count;
   logic        [     WINDOW_W-1:0]                    window_mask;
@@ -94,7 +98,7 @@ module itc_rxin_agc
     state_next = state;
     unique case (state)
       AGC_SETTLE_LOW: begin
-        if (!settled_sync) begin
+        if (settle_seen && !settled_sync) begin
           state_next = AGC_SETTLE_HIGH;
         end
       end
@@ -139,6 +143,20 @@ module itc_rxin_agc
       state <= state_next;
     end
   end
+
+  // the front end answers a pulse in the next cycle and the synchronizer shows it two cycles
+  // later, so a low seen before then can be left from an earlier pulse and is not taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_age <= '0;
+    end else if (start || step) begin
+      settle_age <= '0;
+    end else if (state == AGC_SETTLE_LOW && !settle_seen) begin
+      settle_age <= settle_age + 1'b1;
+    end
+  end
+
+  assign settle_seen = settle_age == SETTLE_AGE_W'(SETTLE_BLIND);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,19 +20,26 @@ module itc_rxin_chk
     input logic         rxin_ctl_gap,
 
     input logic                     running,
+    input logic                     hold_s0,
     input logic signed [ADC_W+15:0] dc_i,
     input logic signed [ADC_W+15:0] dc_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned OUTPUT_LATENCY = 6;
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned SETTLE_HELD = 5;
   localparam int unsigned DC_W = ADC_W + 16;
   localparam logic signed [DC_W-1:0] DC_LOW = $signed({1'b1, (DC_W - 1)'(0)});
   localparam logic signed [DC_W-1:0] DC_HIGH = $signed(DC_W'((2 ** (ADC_W - 1) - 1) << 16));
 
-  logic       gap_count;
-  logic       check_enable;
-  logic [3:0] reset_age;
+  logic               gap_count;
+  logic               check_enable;
+  logic [        3:0] reset_age;
+
+  logic               boundary;
+  logic [EPOCH_W-1:0] epoch;
+  logic [EPOCH_W-1:0] epoch_pipe   [OUTPUT_LATENCY];
 
   // assertions start once the history of $past is defined
   always_ff @(posedge clk or negedge rst_n) begin
@@ -50,6 +57,31 @@ module itc_rxin_chk
       gap_count <= 1'b0;
     end else if (ctl_rx_cmd.start || rxin_ctl_gap) begin
       gap_count <= rxin_ctl_gap;
+    end
+  end
+
+  // operation epoch: every start or abort opens a new one, and the samples ingested in a start
+  // cycle already belong to it
+  assign boundary = ctl_rx_cmd.start || ctl_rx_cmd.abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (boundary) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < OUTPUT_LATENCY; k++) begin
+        epoch_pipe[k] <= '0;
+      end
+    end else begin
+      epoch_pipe[0] <= epoch + EPOCH_W'(boundary);
+      for (int k = 1; k < OUTPUT_LATENCY; k++) begin
+        epoch_pipe[k] <= epoch_pipe[k-1];
+      end
     end
   end
 
@@ -91,6 +123,10 @@ module itc_rxin_chk
   a_idle_update :
   assert property (agc_gain_update |-> $past(running || ctl_rx_cmd.start));
 
+  // the settle level seen up to the third cycle after a pulse still shows the port before it
+  a_settle_held :
+  assert property (agc_gain_update |-> (hold_s0 || !running) [* SETTLE_HELD]);
+
   // adc gap
   a_gap_pulse :
   assert property (rxin_ctl_gap |=> !rxin_ctl_gap);
@@ -104,6 +140,9 @@ module itc_rxin_chk
   // stream
   a_idle_stream :
   assert property (rxin_trk_stream.valid |-> $past(ctl_rx_cmd.start || running, OUTPUT_LATENCY));
+
+  a_no_earlier_operation :
+  assert property (rxin_trk_stream.valid |-> epoch_pipe[OUTPUT_LATENCY-1] == epoch);
 
   a_phase_step :
   assert property (rxin_trk_stream.valid && $past(
