@@ -560,3 +560,33 @@ Findings while building
      - high
      - The reference restarts at the first prompt taken after the loops are seeded (reviewed as H1 to H4).
      - test_ranging_target.py (model), test_rx_track.py clock_offset_plus_40_slips_at_prompt and clock_offset_minus_40_wrap_in_accumulation, seeded_restart in dv/unit/cir/test_sfd.py (make test)
+
+Code review of state across operations
+--------------------------------------
+
+The RTL of each unit was read for registers that carry a valid flag, a count, an accumulation, a loop state or a result from one operation into the next, with an operation started in the cycle after an abort, without an abort, and while a handshake of the earlier one is still open. Each unit's specification lists those registers and what clears them. The findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - itc_rxin. A receive aborted while the settle level of its gain update is still low, and the next receive started just as that level rises (in its start cycle or the one after), took the old low as the answer to its own update pulse. Its gain loop left SETTLE_LOW at once, the hold ended after three or four cycles in place of S + 4, and the samples were passed unheld, and measured when the gain loop runs, while the new code still settled.
+     - high
+     - SETTLE_LOW ignores the settle level in the pulse cycle and the two after it, which still show the port before the pulse. Normal operation keeps its timing, and the model is unchanged. The bound checker asserts that an update pulse holds its own cycle and the four after it.
+     - test_rx_restart_settle.py abort_in_start_settle (make test), which failed before the fix on the two instances whose earlier settle level rose in the start cycle and in the cycle after it, and passed on the two others
+   * - X2
+     - itc_trk. On a start without an abort the stream of itc_rxin in the start cycle still belongs to the earlier receive, and itc_trk passed it on as valid eight cycles later. Control aborts every receive at least two cycles ahead of a start, so itc_top never shows it, and the sample cannot complete a valid correlator span.
+     - low
+     - The input of the start cycle is taken as invalid. The bound checker counts operations along the eight stream cycles and asserts that no valid cycle or record leaves with the count of an earlier one.
+     - restart_without_abort in dv/unit/trk (make test), which failed before the fix on that assertion
+   * - X3
+     - itc_acq. After a start without an abort the CIR engine still returns Trigg-Leach lanes of the earlier operation for a few cycles, and the detector took them, which moved the block count of its look-back lag. itc_top never shows it, because control aborts first and the CIR engine flushes its return pipeline at abort.
+     - low
+     - Returns are taken only after the first valid lag of the operation has left. The bound checker asserts this and that a valid lag leaves no earlier than D + 9 cycles after the last start or abort.
+     - restart_without_abort in dv/unit/acq (make test), which failed before the fix on that assertion

@@ -41,7 +41,7 @@ Tests in place
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
      - dv/tests/test_listen_stats.py
    * - Correlator
-     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
+     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, a start without an abort with returns still in flight, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
      - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match
@@ -70,6 +70,9 @@ Tests in place
    * - Back-to-back receives
      - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
      - dv/tests/test_rx_b2b.py
+   * - Restart in the gain settle
+     - a receive aborted while the settle level of its start is low, and the next receive started with that level rising in its start cycle, one cycle after it, two cycles before it and after its own update pulse, the stream flags, gain pulses, group and CIR of the second receive against a fresh receive of the model
+     - dv/tests/test_rx_restart_settle.py
    * - Sequence end
      - the loops held past marker + 2^15 on the model with L = 8 and K = 0, in the reviewed layout (127 bytes at 1,000 ns per symbol after a gap of 1,048,575 ns) and in a layout whose payload bursts fall on the prompt lag
      - dv/tests/test_sequence_end.py
@@ -86,7 +89,7 @@ Tests in place
      - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
      - dv/tests/test_agreement.py
    * - Tracking arithmetic
-     - Farrow filter and CORDIC against the model, delay ramp, and itc_trk with a stand-in correlator and start-of-frame unit run 2^15 symbols past the marker with the NCO word and CLOCK_OFFSET held, and the pending step saturated at both signs
+     - Farrow filter and CORDIC against the model, delay ramp, and itc_trk with a stand-in correlator and start-of-frame unit run 2^15 symbols past the marker with the NCO word and CLOCK_OFFSET held, a start without an abort, and the pending step saturated at both signs
      - dv/unit/trk
    * - Tracking limits
      - the rate held at +2^20 and −2^20 by a carrier rate beyond the limit (±400 ppm with the NCO preset), and the DLL integrator saturated on its first update (−300 ppm), with the symbol records and results against the model
