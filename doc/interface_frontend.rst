@@ -24,7 +24,7 @@ The ADC delivers three complex samples per cycle on adc_i and adc_q with adc_val
      - One-cycle pulse with every new code, at the start of every receive and with every step of the gain loop.
    * - agc_gain_settled
      - in
-     - Asynchronous level. After every update pulse the front end must pull it low, keep it low for at least two clock cycles and raise it once the new gain has settled.
+     - Asynchronous level. After every update pulse the front end must pull it low from the next cycle on, keep it low for at least two clock cycles and raise it once the new gain has settled. A pulse that comes while the level is still low from an earlier one restarts that wait. The block acts only on the level from the cycle after the pulse on, so a low that ends by the pulse cycle is not taken as the answer to a new pulse.
 
 ADC gap
 ~~~~~~~
