@@ -517,47 +517,62 @@ The RTL was read unit by unit for state of one operation that reaches the next: 
      - Severity
      - Fix
      - Covered by
-   * - X11
+   * - X1
+     - itc_rxin. A receive aborted while the settle level of its gain update is still low, and the next receive started just as that level rises (in its start cycle or the one after), took the old low as the answer to its own update pulse. Its gain loop left SETTLE_LOW at once, the hold ended after three or four cycles in place of S + 4, and the samples were passed unheld, and measured when the gain loop runs, while the new code still settled.
+     - high
+     - SETTLE_LOW ignores the settle level in the pulse cycle and the two after it, which still show the port before the pulse. Normal operation keeps its timing, and the model is unchanged. The bound checker asserts that an update pulse holds its own cycle and the four after it.
+     - test_rx_restart_settle.py abort_in_start_settle (make test), which failed before the fix on the two instances whose earlier settle level rose in the start cycle and in the cycle after it, and passed on the two others
+   * - X2
+     - itc_trk. On a start without an abort the stream of itc_rxin in the start cycle still belongs to the earlier receive, and itc_trk passed it on as valid eight cycles later. Control aborts every receive at least two cycles ahead of a start, so itc_top never shows it, and the sample cannot complete a valid correlator span.
+     - low
+     - The input of the start cycle is taken as invalid. The bound checker counts operations along the eight stream cycles and asserts that no valid cycle or record leaves with the count of an earlier one.
+     - restart_without_abort in dv/unit/trk (make test), which failed before the fix on that assertion
+   * - X3
+     - itc_acq. After a start without an abort the CIR engine still returns Trigg-Leach lanes of the earlier operation for a few cycles, and the detector took them, which moved the block count of its look-back lag. itc_top never shows it, because control aborts first and the CIR engine flushes its return pipeline at abort.
+     - low
+     - Returns are taken only after the first valid lag of the operation has left. The bound checker asserts this and that a valid lag leaves no earlier than D + 9 cycles after the last start or abort.
+     - restart_without_abort in dv/unit/acq (make test), which failed before the fix on that assertion
+   * - X4
      - A start without an abort in itc_fpd left the pass reads in flight, the word reductions and the interpolation running, because only abort flushed them. With acc_done of the new receive soon after, the interpolation still busy with the old job ignored the new one, and the new result took a wrong first path (fp_tap 28 for 30 at L = 8). Not reachable at itc_top, where an abort always comes first.
      - low
      - Start drops the reads in flight and flushes the word reductions and the interpolation like abort.
      - start_while_running and abort_every_phase in dv/unit/fpd, a_read_current and a_interp_idle in itc_fpd_chk (make test)
-   * - X12
+   * - X5
      - A receive start without an abort in the three cycles of the sequence check of itc_sts let the old result out in the new receive. Not reachable at itc_top. The code channels, the core and its owner were read as well and are clean, since a stop of either direction cancels the job of that channel and no job starts in a command cycle.
      - low
      - A receive start cancels the check like an abort.
      - check_start_cancels in dv/unit/sts, a_result_current in itc_sts_chk (make test)
-   * - X13
+   * - X6
      - itc_sfd, itc_sfd_avg and itc_sfd_div were read in full: the prompt and decision pipeline, the reference and its shared multiplier, the history and the negated threshold, the record store, the phase unwrapping, the sums, the dividers and the result pipeline. Every input is ignored in the cycle of start or abort, and every flag, count and sum is cleared by them or loaded before it is read. No fault.
      - none
      - None needed.
      - The tag assertions of itc_sfd_chk on dv/unit/cir/test_sfd.py and the top-level tests (make test)
-   * - X14
+   * - X7
      - itc_dem, itc_dem_comb, itc_dem_soft and itc_dem_vit were read in full: arming, positions, half sums, amplitude and phase loop, metrics, traceback queue, survivor reads, bytes and CRC. Every control flag is cleared by start and abort. Window products taken in the cycle of a clear still reach the half sum in the five cycles after it, which the arming clears again before any half opens. No fault.
      - none
      - None needed.
      - restart_in_payload in dv/unit/dem, and the tag assertions of itc_dem_chk, a_half_current among them, on dv/unit/dem and the top-level tests (make test)
-   * - X21
+   * - X8
      - A start without an abort while itc_cir still runs a receive, which the flush rule of L7 allows, cancelled only the stream input. Stages s1 to s9 kept the earlier receive, so five Trigg-Leach returns with its tags reached acquisition after the start, and a bank write, acc_done or sts_done of the earlier receive could follow it. Through itc_top the control unit always aborts first and starts at least two cycles later, so the pipeline is empty there.
      - medium
      - A start cancels every stage, the write schedule and the done pulses in the same way as an abort.
      - start_without_abort in dv/unit/cir (restarts in the Trigg-Leach pass and just before acc_done), a_tl_current, a_write_current, a_late_write_current and a_done_current in itc_cir_chk
-   * - X22
+   * - X9
      - After a payload frame the transmit encoder stayed running at its last bit, and after a late payload frame it kept the symbol it had made ahead. A following frame without payload does not restart it, so with 40 bytes left in PAY_CFG0 it held or produced a symbol of the earlier frame. No section consumed it and the next payload start reset the encoder, and the control unit aborts every late transmit, so nothing reached the ports.
      - low
      - The encoder stops after the last tail bit and is cleared by the late decision as by an abort.
      - payload_then_plain_frame in dv/unit/sts (a_encoder_current fails without the fix), a_pulses_current and a_status_current in itc_tx_chk
-   * - X23
+   * - X10
      - itc_ctl was read for its pending start, turnaround, run flags, frame numbers, progress flags and timeout counters, the held first-path figures, the result groups, RX_BUF, STATUS and irq, and the unit commands after an abort or an error. No missing clear was found. fpd_pending_q and sfd_count_q have no clear and need none, and a transmit with TURN cancelled while it waits for tb_sync leaves turn_q set, which is never read before the next accepted start rewrites it.
      - none
      - None needed. The checker now tags the held first-path figures with their receive and requires every group commit, completion bit and unit start to belong to a running or fired operation.
      - a_first_path_current, a_rx_groups_in_run, a_completion_in_run and the start checks in itc_ctl_chk, on test_smoke.py, test_rx_b2b.py, test_control.py and test_listen.py
-   * - X24
+   * - X11
      - itc_led was read for its start decision stages, pair generator, strobes, DE capture stages, the ADE read-modify-write, maximum and searchback stages, the result and the hand-off. No missing clear was found. An aborted sweep leaves no strobe, DE write, result or hand-off, and a sweep aborted before its fire keeps the counts of the last complete sweep readable, as specified.
      - none
      - None needed. The checker carries the operation through the capture stages.
      - strobes_current, de_current and result_current in itc_led_chk, on test_listen.py
-   * - X25
+   * - X12
      - A receive with a payload that ended before its payload group committed, by an abort, an error, a timeout or a timebase jump, left the bytes it had decoded in RX_BUF until the next receive with a payload started. The specification allowed this, but it left a result of the ended operation readable.
      - low
      - The abort pulse of such a receive clears RX_BUF at the end of its cycle, one cycle after the end, when no decoded byte can be written any more. The payload section gives the cycle and what a read around it returns.

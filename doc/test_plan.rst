@@ -41,7 +41,7 @@ Tests in place
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
      - dv/tests/test_listen_stats.py
    * - Correlator
-     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
+     - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, a start without an abort with returns still in flight, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
      - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap
@@ -76,6 +76,9 @@ Tests in place
    * - Abort and restart
      - sequences drawn from a seed, one on each instance: receive after receive, receive then transmit then its turnaround receive, listen with hand-off then receive, and transmit then receive. The first operation is aborted in a cycle drawn from one phase (gain settle, acquisition, accumulation, first-path search, start-of-frame wait, sequence pass, payload, transmit chips, listen sweep), and the next start comes 0 to 64 cycles after the earliest access that the APB allows. Every receive is compared with a fresh receive of the model in STATUS, every result group, CIR0, CIR1 and RX_BUF, the gain pulses and the rf_rx_on edges, and every transmit pulse, strobe and rf_tx_on and rf_listen_on edge with the model. make test runs four cases of four sequences, and make abort-soak runs random sequences until ABORT_OPERATIONS operations have run
      - dv/tests/test_abort_restart.py
+   * - Restart in the gain settle
+     - a receive aborted while the settle level of its start is low, and the next receive started with that level rising in its start cycle, one cycle after it, two cycles before it and after its own update pulse, the stream flags, gain pulses, group and CIR of the second receive against a fresh receive of the model
+     - dv/tests/test_rx_restart_settle.py
    * - Sequence end
      - the loops held past marker + 2^15 on the model with L = 8 and K = 0, in the reviewed layout (127 bytes at 1,000 ns per symbol after a gap of 1,048,575 ns) and in a layout whose payload bursts fall on the prompt lag
      - dv/tests/test_sequence_end.py
@@ -95,7 +98,7 @@ Tests in place
      - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
      - dv/tests/test_agreement.py
    * - Tracking arithmetic
-     - Farrow filter and CORDIC against the model, delay ramp, and itc_trk with a stand-in correlator and start-of-frame unit run 2^15 symbols past the marker with the NCO word and CLOCK_OFFSET held, and the pending step saturated at both signs
+     - Farrow filter and CORDIC against the model, delay ramp, and itc_trk with a stand-in correlator and start-of-frame unit run 2^15 symbols past the marker with the NCO word and CLOCK_OFFSET held, a start without an abort, and the pending step saturated at both signs
      - dv/unit/trk
    * - Tracking limits
      - the rate held at +2^20 and −2^20 by a carrier rate beyond the limit (±400 ppm with the NCO preset), and the DLL integrator saturated on its first update (−300 ppm), with the symbol records and results against the model
