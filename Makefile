@@ -168,4 +168,4 @@ ABORT_SEED ?= 1700
 
 abort-soak:
 	ITC_ABORT_OPERATIONS=$(ABORT_OPERATIONS) ITC_ABORT_SEED=$(ABORT_SEED) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} \
-	  $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/test_abort_restart.py::test_abort_soak
+	  $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/abort_soak.py

@@ -894,9 +894,3 @@ EXPECTED_FAILURES: dict[str, str] = {
 )
 def test_abort_restart(case):
     run("test_abort_restart", testcase=case)
-
-
-@pytest.mark.skipif(SOAK_VARIABLE not in os.environ, reason="the long run is make abort-soak, outside make test")
-def test_abort_soak():
-    run("test_abort_restart", testcase="soak", extra_env={
-        SOAK_VARIABLE: os.environ[SOAK_VARIABLE], "ITC_ABORT_SEED": os.environ.get("ITC_ABORT_SEED", "1700")})
