@@ -9,7 +9,6 @@ import subprocess
 import sys
 from pathlib import Path
 
-import cocotb_tools.runner as cocotb_runner
 import pytest
 
 REPO = Path(__file__).resolve().parents[2]
@@ -43,19 +42,25 @@ VERILATOR_ARGS = [
 ]
 
 
-class _Verilator(cocotb_runner.Verilator):
-    """The stock runner makes every signal public, which stops Verilator from optimizing the design.
+def _verilator():
+    """The runner class, imported on first use because the simulator also imports this module and never builds."""
+    import cocotb_tools.runner as cocotb_runner
 
-    Only the testbench modules are public (dv/tb/itc_tb.vlt), and the model is compiled with -O2.
-    """
+    class _Verilator(cocotb_runner.Verilator):
+        """The stock runner makes every signal public, which stops Verilator from optimizing the design.
 
-    def _build_command(self):
-        commands = super()._build_command()
-        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
-        if not coverage_enabled():
-            commands[0] = [relative_source(argument, self.build_dir) for argument in commands[0]]
-        commands[1] = [*commands[1], "OPT_FAST=-O2", f"OPT_SLOW={'-O0' if coverage_enabled() else '-O1'}"]
-        return commands
+        Only the testbench modules are public (dv/tb/itc_tb.vlt), and the model is compiled with -O2.
+        """
+
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+            if not coverage_enabled():
+                commands[0] = [relative_source(argument, self.build_dir) for argument in commands[0]]
+            commands[1] = [*commands[1], "OPT_FAST=-O2", f"OPT_SLOW={'-O0' if coverage_enabled() else '-O1'}"]
+            return commands
+
+    return cocotb_runner, _Verilator
 
 
 def relative_source(argument: str, build_dir: Path) -> str:
@@ -128,6 +133,7 @@ def _resolve(list_path: Path, item: str) -> Path:
 def build(name: str = "tb", parameters: dict | None = None, top_list: str = "itc_top.f",
           extra_sources: list[Path] | None = None):
     """Verilate itc_tb, with the bound checkers of rtl/itc_chk.f, into build/<name>/ and return the runner."""
+    cocotb_runner, runner_class = _verilator()
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     list_path = rtl_dir() / top_list
     if not list_path.exists():
@@ -145,7 +151,7 @@ def build(name: str = "tb", parameters: dict | None = None, top_list: str = "itc
     sources += [TB_DIR / source for source in TB_SOURCES]
     sources.insert(0, cocotb_runner.VerilatorControlFile(TB_DIR / "itc_tb.vlt"))
 
-    runner = _Verilator()
+    runner = runner_class()
     build_dir = BUILD_ROOT / name
     build_dir.mkdir(parents=True, exist_ok=True)
     # runs that share a build folder wait for each other's build instead of writing it together

@@ -1,23 +1,29 @@
 """Bit-exact transaction model of Itchen-UWB and its stimulus generators."""
 
-from .itc_model import ItcCtl, ItcLed, ItcTop, ItcTx, status_bits, status_names
-from .listen import LedConfig
-from .timebase import TB_STEP, TIME_MASK, UNITS_PER_NS, signed_time, time_add, time_difference
-from .tx import TxConfig
+import importlib
 
-__all__ = [
-    "ItcCtl",
-    "ItcLed",
-    "ItcTop",
-    "ItcTx",
-    "LedConfig",
-    "TB_STEP",
-    "TIME_MASK",
-    "TxConfig",
-    "UNITS_PER_NS",
-    "signed_time",
-    "status_bits",
-    "status_names",
-    "time_add",
-    "time_difference",
-]
+# names load their module on first use, so that a test importing one submodule does not import the whole model
+_SOURCES = {
+    "ItcCtl": "itc_model",
+    "ItcLed": "itc_model",
+    "ItcTop": "itc_model",
+    "ItcTx": "itc_model",
+    "status_bits": "itc_model",
+    "status_names": "itc_model",
+    "LedConfig": "listen",
+    "TB_STEP": "timebase",
+    "TIME_MASK": "timebase",
+    "UNITS_PER_NS": "timebase",
+    "signed_time": "timebase",
+    "time_add": "timebase",
+    "time_difference": "timebase",
+    "TxConfig": "tx",
+}
+
+__all__ = sorted(_SOURCES)
+
+
+def __getattr__(name):
+    if name not in _SOURCES:
+        raise AttributeError(f"module {__name__!r} has no attribute {name!r}")
+    return getattr(importlib.import_module(f".{_SOURCES[name]}", __name__), name)
