@@ -17,6 +17,8 @@ TEST_JOBS ?= $(shell nproc)
 
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 export PYTHONDONTWRITEBYTECODE := 1
+# one BLAS thread per process, because the cases already fill the cores and each idle pool costs CPU at every numpy import
+export OPENBLAS_NUM_THREADS := 1
 # Verilator's makefiles compile through ccache when it is there, which spares the mutant copies most of a build
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 
