@@ -11,7 +11,9 @@ WAIVERS := $(wildcard dv/lint/waivers.vlt)
 FLATTEN := $(PYTHON) dv/itc_env/build.py flatten
 MODEL_TESTS := $(wildcard dv/tests/test_*_stats.py)
 TEST_FILES := $(wildcard dv/tests/test_*.py) $(wildcard dv/unit/*/test_*.py)
-SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_ranging_target.py test_rx.py test_payload.py test_rx_track.py test_sts.py)
+# the long files run each case in a process of its own, the others in groups
+SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_ranging_target.py test_rx.py test_payload.py test_rx_track.py test_sts.py \
+  test_clock_offset.py test_acq_opening.py test_listen_stats.py)
 TEST_ORDER := $(filter $(SLOW_TESTS),$(TEST_FILES)) $(filter-out $(SLOW_TESTS),$(TEST_FILES))
 TEST_JOBS ?= $(shell nproc)
 
@@ -69,12 +71,12 @@ elab:
 	@yosys -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys || { grep -i -e warning -e error $(BUILD)/elab/yosys.log; exit 1; }
 	@echo "elab: itc_top has no latch, loop, undriven or multiply driven net"
 
-# every case runs in a pytest of its own, as many at once as the machine has cores, the longest files first
+# as many pytest processes at once as the machine has cores, the longest files first
 test:
 	@rm -rf $(BUILD)/test
 	@mkdir -p $(BUILD)/test
 	@if [ "$(COVERAGE)" = 1 ]; then rm -rf $(COVERAGE_DIR)/data; mkdir -p $(COVERAGE_DIR)/data; touch $(COVERAGE_DIR)/data/started; fi
-	@$(PYTHON) dv/itc_env/cases.py $(TEST_JOBS) $(BUILD)/test $(TEST_ORDER) -- $(COVERAGE_PLUGIN)
+	@$(PYTHON) dv/itc_env/cases.py $(TEST_JOBS) $(BUILD)/test $(TEST_ORDER) --apart $(SLOW_TESTS) -- $(COVERAGE_PLUGIN)
 
 model:
 	@test -n "$(MODEL_TESTS)" || { echo "model: no dv/tests/test_*_stats.py"; exit 1; }

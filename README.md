@@ -40,7 +40,7 @@ The register map and the port behaviour are in doc/interface.rst, and the units 
 
 The test command is `make lint`, `make test COVERAGE=1`, `make elab`, `make coverage`, `make formal` and `make mutants`, which `.ci/run` runs in that order after installing ccache from apt and the Python packages from pip. Verilator, slang, Yosys, SymbiYosys with Yices and Bitwuzla, and the OpenROAD flow are expected on the machine.
 
-Every test case runs in a pytest process of its own, as many at once as the machine has cores, and the cases of the long top-level files are started first. Each Verilator model is built once per run with every core, and the cases that use it wait for that build. Verilator's makefiles compile through ccache when it is installed, and the models name their sources relative to the build folder, so a mutant copy recompiles only the files that its row changes. A test file that collects no case fails like a failing case.
+make test runs as many pytest processes at once as the machine has cores. Every case of the long top-level files (SLOW_TESTS in the Makefile) runs in a process of its own and is started first, and the cases of the other files run in groups of up to six per process. A case missing from the results of its group is run again on its own, so a failure is always reported against its case. Each Verilator model is built once per run with every core, and the cases that use it wait for that build. Verilator's makefiles compile through ccache when it is installed, and the models name their sources relative to the build folder, so a mutant copy recompiles only the files that its row changes. A test file that collects no case fails like a failing case.
 
 | Target | What it runs |
 |---|---|
