@@ -18,7 +18,9 @@ TEST_ORDER := $(filter $(SLOW_TESTS),$(TEST_FILES)) $(filter-out $(SLOW_TESTS),$
 TEST_JOBS ?= $(shell nproc)
 
 export PYTHONPATH := $(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
-export PYTHONDONTWRITEBYTECODE := 1
+# compiled Python goes to the build folder, not next to the sources, and is reused by every later process
+unexport PYTHONDONTWRITEBYTECODE
+export PYTHONPYCACHEPREFIX := $(abspath $(BUILD))/pycache
 # one BLAS thread per process, because the cases already fill the cores and each idle pool costs CPU at every numpy import
 export OPENBLAS_NUM_THREADS := 1
 # Verilator's makefiles compile through ccache when it is there, which spares the mutant copies most of a build
