@@ -880,11 +880,7 @@ async def soak(dut):
 SOAK_VARIABLE = "ITC_ABORT_OPERATIONS"
 ABORT_TESTS = list(PHASE_TABLES)
 # cases that the RTL fails, each with its reason
-EXPECTED_FAILURES: dict[str, str] = {
-    "gain_settle_restart": "a receive started while agc_gain_settled is still low from the gain update of an aborted "
-                           "receive passes its settle handshake at once, so its samples are held for too short a time "
-                           "and it differs from a fresh receive",
-}
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(
