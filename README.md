@@ -73,8 +73,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Noiseless L = 127 acquisition hand-off | the peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model: −2.00 to +2.00 units over 192 positions; RTL: the positions spread over four instances and three runs bit-exact with the model and within 3 units | make test (test_rx_track.py) |
 | 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model: −0.11 to +1.89 units over 192 positions at +40 ppm and +0.06 to +1.06 units at −40 ppm, every tap equal to an ideal accumulation of the arrivals; RTL: 16 fractions of each sign over four instances and two runs, bit-exact with the model, −0.11 to +1.89 and +0.06 to +1.06 units | make test (test_rx_slip.py) |
-| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 32.5 ps, mean +4.0 ps, worst +101.9 ps | make test (test_ranging_target.py, model) |
-| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.5 ps, mean +35.1 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
+| Ranging, 1,000 model packets at 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 packets give a timestamp. RMS 31.2 ps, mean +2.0 ps, worst +89.4 ps | make test (test_ranging_target.py, model) |
+| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), every one with a timestamp. RMS 183.2 ps, mean +34.9 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 102.4 cycles at L = 8 with the last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits when the searchback runs through tap 0, 368.5 cycles at L = 127 with the first path almost a symbol ahead of the peak, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET at 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst error 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of the 1,000 packets give a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, with ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, the timestamp group bit-exact with the model on all eight | make test (test_clock_offset.py) |
@@ -91,11 +91,11 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led and itc_rxin met. The other units have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,372 of 1,387), 98.5% of branches (1,488 of 1,510), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
-| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 7.2 minutes, of which the Viterbi cover job, which reaches its covers at step 154, takes 7.0 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
+| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour | The run of the final RTL passed in 53 minutes on the eight-core development machine while a layout and another run shared it, using 159 CPU-minutes: lint 11 s, the instrumented test run of 347 cases 31.2 minutes, elab 8 s, coverage 6 s, formal 8.9 minutes and the 30 mutant rows 12.5 minutes. An earlier run of the same tests under less load took 50 minutes and 163 CPU-minutes. Neither a run on a dedicated machine nor a run restricted to two cores has been made | .ci/run |
 
-Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout):
+Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout). These figures and the whole-block figure above were measured before the fixes of the state review (design review, X1 to X12) and the owed lanes of tap p − 1, which add a few registers and gates to most units, and have not been measured again:
 
 | Unit | Cells | Worst slack |
 |---|---|---|
@@ -140,4 +140,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
 19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
-20. A receive started while agc_gain_settled is still low from the gain update of a receive that an abort ended in its gain settle passes its own settle handshake at once, because the settle state takes the low level of the earlier update for its own. Its samples are held for too short a time, and the receive differs from a fresh receive of the model (accumulation two symbols early in the failing case). test_abort_restart.py gain_settle_restart, which starts the next receive in the first cycle the APB allows after such an abort, is marked xfail. A receive started after the settle level has returned high is exact.
+20. The control unit pulses a receive abort at every end and starts the next receive at least two cycles later, so the faults of a start without an abort found in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) cannot be reached through itc_top and are tested on the unit testbenches only. That spacing is not yet stated as a rule of the control specification or checked by itc_ctl_chk.
+21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
+22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
+23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols, and make synth UNIT=itc_cir has not been run since the owed lanes were added.
