@@ -92,7 +92,7 @@ Tests in place
      - loop-back with K = 1, 4 and 64, wrong key and counter, counter refusals, early ghost through tap 0, ghost in the start word, genuine path through tap 0, K = 0, commit order, switch on time with a late peak, short code refused
      - dv/tests/test_sts.py
    * - Payload
-     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm
+     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
      - dv/tests/test_payload.py
    * - Model agreement
      - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
