@@ -84,8 +84,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
-| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. No draw restarted a receive inside the settle of an aborted one. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, 294 of 300 operations were bit-exact, and the two failing sequences (six operations) each restart a receive inside the settle of an aborted one (known issue 20) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
-| The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact. The four gain-settle sequences are a case of their own, and one of them fails (known issue 20) | make test (test_abort_restart.py) |
+| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
+| The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_led routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus | make gate-reset UNIT=itc_led |
 | itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
@@ -95,7 +95,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour | The run of the final RTL passed in 53 minutes on the eight-core development machine while a layout and another run shared it, using 159 CPU-minutes: lint 11 s, the instrumented test run of 347 cases 31.2 minutes, elab 8 s, coverage 6 s, formal 8.9 minutes and the 30 mutant rows 12.5 minutes. An earlier run of the same tests under less load took 50 minutes and 163 CPU-minutes. Neither a run on a dedicated machine nor a run restricted to two cores has been made | .ci/run |
 
-Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout). These figures and the whole-block figure above were measured before the fixes of the state review (design review, X1 to X12) and the owed lanes of tap p − 1, which add a few registers and gates to most units, and have not been measured again:
+Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout). Apart from itc_cir, these figures and the whole-block figure above were measured before the fixes of the state review (design review, X1 to X12), which add a few registers and gates to most units, and have not been measured again:
 
 | Unit | Cells | Worst slack |
 |---|---|---|
@@ -104,7 +104,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_fpd | 49,081 (64,206 before the shared upsampling and threshold multipliers) | +455 ps |
 | itc_dem | 49,841 (54,418 before the add-compare-select was shared over four cycles) | +976 ps |
 | itc_sfd | 42,280 (56,570 before its multipliers were shared and its dividers trimmed) | +565 ps |
-| itc_cir | 39,694 | +1,002 ps |
+| itc_cir | 41,087 with the owed lanes of tap p − 1 and the start flush (39,694 before) | +653 ps (+1,002 ps before) |
 | itc_ctl | 38,313 | +729 ps |
 | itc_sts | 19,508 | worst path 2.01 ns |
 | itc_led | 8,611 | +1,084 ps |
@@ -143,4 +143,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 20. The control unit pulses a receive abort at every end and starts the next receive at least two cycles later, so the faults of a start without an abort found in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) cannot be reached through itc_top and are tested on the unit testbenches only. That spacing is not yet stated as a rule of the control specification or checked by itc_ctl_chk.
 21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
-23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols, and make synth UNIT=itc_cir has not been run since the owed lanes were added.
+23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
