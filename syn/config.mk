@@ -4,10 +4,14 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 # the whole block from its file list, or one unit with the package and the wrappers
+# a sub-module (itc_acq_corr) reads the file set of its unit (itc_acq), and slang keeps the
+# modules below the top that DESIGN_NAME names
+export UNIT_NAME := $(word 1,$(subst _, ,$(DESIGN_NAME)))_$(word 2,$(subst _, ,$(DESIGN_NAME)))
 UNIT_FILES = $(RTL_DIR)/itc_pkg.sv $(RTL_DIR)/itc_rxin_sin_pkg.sv $(RTL_DIR)/itc_sincos_pkg.sv \
-  $(filter-out %/itc_rxin_sin_pkg.sv,$(wildcard $(RTL_DIR)/$(DESIGN_NAME)_pkg.sv $(RTL_DIR)/$(DESIGN_NAME)_*_pkg.sv)) \
+  $(filter-out %/itc_rxin_sin_pkg.sv,$(wildcard $(RTL_DIR)/$(UNIT_NAME)_pkg.sv $(RTL_DIR)/$(UNIT_NAME)_*_pkg.sv)) \
   $(RTL_DIR)/itc_sync.sv $(RTL_DIR)/itc_clk_gate.sv $(RTL_DIR)/itc_ram_sp.sv $(RTL_DIR)/itc_ram_1r1w.sv \
-  $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/$(DESIGN_NAME)_*.sv)) $(RTL_DIR)/$(DESIGN_NAME).sv
+  $(filter-out %_pkg.sv,$(wildcard $(RTL_DIR)/$(UNIT_NAME)_*.sv)) $(RTL_DIR)/$(UNIT_NAME).sv \
+  $(wildcard $(SYN_DIR)$(DESIGN_NAME).sv)
 ifeq ($(DESIGN_NAME),itc_top)
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/itc_top.f))
 else

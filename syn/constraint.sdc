@@ -1,17 +1,210 @@
 set clk_period 3000
-create_clock -name clk -period $clk_period [get_ports clk]
-# hold compares launch and capture on the same edge, so jitter leaves only skew in its margin
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set design $::env(DESIGN_NAME)
 
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $data_inputs
-set_input_delay -min [expr {$clk_period * 0.2}] -clock clk $data_inputs
-set_output_delay -max [expr {$clk_period * 0.3}] -clock clk [all_outputs]
-set_output_delay -min 0 -clock clk [all_outputs]
+# the adder tree of the correlator has only the gated clock
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] == 0} {
+  set clock_port [get_ports gclk]
+}
+create_clock -name clk -period $clk_period $clock_port
+
+# sub-modules with the gated clock as a port of their own
+set gated_port [get_ports -quiet gclk]
+if {[llength $gated_port] > 0 && [get_name $clock_port] eq "clk"} {
+  create_clock -name gclk -period $clk_period $gated_port
+}
+
+# hold compares launch and capture on the same edge, so jitter leaves only skew in its margin
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
+
+# unit ports
+set unit_in_max [expr {$clk_period * 0.3}]
+set unit_in_min [expr {$clk_period * 0.2}]
+set unit_out_max [expr {$clk_period * 0.3}]
+set unit_out_min 0
 
 # these inputs are asynchronous and enter through two-flop synchronizers
 set async_inputs [get_ports -quiet {led_de agc_gain_settled}]
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
+}
+
+# sub-module ports
+#
+# Each port of a sub-module gets the arrival time at the boundary of its unit, in ps after the
+# clock edge. An input gets it as its input delay and an output gets the rest of the period as
+# its output delay, so both sides of a net split one period. A side whose flop sits at the
+# port takes 250 ps (clock-to-q or setup at the slow corner, about 90 ps, and the wire across
+# the unit). Where both sides have logic, the period is split in proportion to the logic depth
+# of each side in the elaborated RTL, and the whole-block synthesis times the full path. A unit
+# port that reaches a sub-module through glue logic keeps the unit budget plus 100 ps a level.
+#
+# The neighbours' flops hang on the same clock tree, so the sub-module ports are timed against
+# a virtual clock whose source latency spans the insertion delay of that tree, about 100 ps at
+# the fast corner and 200 ps at the slow corner in the unit layouts.
+set registered 250
+set to_flop [expr {$clk_period - $registered}]
+set near_min 20
+set insertion_min 80
+set insertion_max 200
+
+set port_arrival [dict create]
+set unit_ports [dict create]
+
+proc arrival {designs ports value} {
+  global port_arrival
+  foreach design $designs {
+    foreach port $ports {
+      dict set port_arrival $design $port $value
+    }
+  }
+}
+
+proc unit_port {designs ports} {
+  global unit_ports
+  foreach design $designs {
+    foreach port $ports {
+      dict set unit_ports $design $port 1
+    }
+  }
+}
+
+# itc_acq_corr
+unit_port itc_acq_corr {trk_acq_stream start rst_n}
+# take is active and neither start nor abort, pipe_en start or active, flush start or abort
+arrival itc_acq_corr {take pipe_en flush} 1100
+# the coefficient select of itc_acq picks the preamble, the active or the staged block per lag
+arrival {itc_acq_corr itc_acq_tree} {coef_plus coef_minus} 1000
+arrival {itc_acq_corr itc_acq_tree} {n_minus} $to_flop
+# configuration registers of itc_acq and flops of itc_acq_seq
+arrival itc_acq_corr {align span_len flag_slot tag_offset sts_e0 sts_first_e0} $registered
+arrival itc_acq_corr {use_lag_e1 sym_start_e1 skip_s3} $registered
+# the lane flags leave through one AND with valid
+arrival itc_acq_corr {corr_s3} 350
+
+# itc_acq_tree
+# the taps are the delay line flops of itc_acq_corr
+arrival itc_acq_tree {tap_smp} $registered
+arrival itc_acq_tree {y_s3} $registered
+
+# itc_acq_seq
+unit_port itc_acq_seq {sfd_acq_match sts_acq_code acq_sts_take rst_n}
+arrival itc_acq_seq {pipe_en flush} 1000
+arrival itc_acq_seq {code_len sym_taps seq_enable blocks switch_tap late_start peak_tap} $registered
+arrival itc_acq_seq {use_lag_e1 sym_start_e1} $registered
+# the block codes reach the coefficient select, and so the trees, from flops
+arrival itc_acq_seq {sts_e0 sts_first_e0 staged_e0 cur_plus cur_minus cur_n_minus} $registered
+arrival itc_acq_seq {staged_plus staged_minus staged_n_minus} $registered
+
+# itc_acq_stat and the layout harness with the clock gate
+set stat {itc_acq_stat itc_acq_stat_gated}
+unit_port $stat {acq_cfg eps_s7 rst_n}
+arrival $stat {pipe_en flush} 1000
+arrival $stat {warm_lags eps_scale stream_s5 arm_valid arm_time} $registered
+arrival $stat {corr_s3} 350
+
+# itc_acq_tl
+unit_port itc_acq_tl {cir_acq_tl led_acq_phase acq_trk_detect start abort acq_cfg rst_n}
+arrival itc_acq_tl {sym_taps sym_units arm_valid arm_time} $registered
+
+# itc_trk_farrow, one per lane
+# the window is read out of the sample history by the lane's integer delay
+arrival itc_trk_farrow {window} 1500
+arrival itc_trk_farrow {frac} $registered
+# the enable is the unit's input ready through three levels
+arrival itc_trk_farrow {pipe_en} 1200
+unit_port itc_trk_farrow {smp_s6 rst_n}
+
+# itc_trk_frame and itc_trk_delay
+unit_port itc_trk_frame {acq_trk_detect acq_trk_stream abort code_len peak_tap tag_in rst_n}
+arrival itc_trk_frame {start} 1100
+# the lead of a frame is formed in four levels from the stream and gates the rate step
+arrival {itc_trk_frame itc_trk_delay} {frame_lead} 1500
+# the early slip has long logic on both sides, split at the middle
+arrival {itc_trk_frame itc_trk_delay} {lead_slip} 1500
+arrival {itc_trk_frame itc_trk_delay} {frame_lead_lane} $registered
+arrival itc_trk_frame {frame_prompts_ready} $registered
+# the framing flags are formed from the stream in 6 to 19 levels and registered after a few more
+arrival itc_trk_frame {frame_start frame_update_new frame_update_sym} $to_flop
+arrival itc_trk_frame {frame_lane frame_framed} 2500
+arrival itc_trk_frame {frame_drop frame_skip} 2300
+arrival itc_trk_frame {frame_drop_lane} 2100
+arrival itc_trk_frame {frame_update} 2000
+unit_port itc_trk_delay {rst_n}
+arrival itc_trk_delay {loop_load loop_load_seed loop_rate loop_step} $registered
+arrival itc_trk_delay {restart} 1100
+arrival itc_trk_delay {clear peak_zero} 1000
+arrival itc_trk_delay {advance} 1200
+arrival itc_trk_delay {lane_mu record_mu} $to_flop
+arrival itc_trk_delay {delay_rate seed_taken} 1500
+
+# itc_trk_loops and its lag, DLL, carrier and CORDIC stages
+set loops {itc_trk_loops itc_trk_lags}
+unit_port $loops {ctl_rx_cfg sfd_trk_decision acq_trk_stream peak_tap symbol_len sts_blocks rst_n}
+arrival $loops {sfd_trk_match} 1200
+arrival $loops {clear carrier_on} 1000
+arrival $loops {dll_on} 1100
+unit_port itc_trk_loops {trk_rxin_nco trk_ctl_result}
+arrival itc_trk_loops {loop_load loop_load_seed loop_rate loop_step} $registered
+arrival itc_trk_lags {lags_event_s1 carrier_seeded} $registered
+unit_port itc_trk_dll {prop_shift rate_shift rst_n}
+arrival itc_trk_dll {clear} 1000
+# the event valid is the registered event and the loop enable
+arrival {itc_trk_dll itc_trk_carrier} {event_valid} 600
+arrival itc_trk_dll {event_early event_prompt event_late} $registered
+arrival itc_trk_dll {dll_valid_s7 dll_step_s7 dll_rate} $registered
+unit_port itc_trk_carrier {code_len nco_freq gain_shift rate_ratio rst_n}
+arrival {itc_trk_carrier itc_trk_cordic} {clear} 1000
+arrival itc_trk_carrier {event_prompt event_negate event_previous} $registered
+arrival itc_trk_carrier {carrier_seeded carrier_freq carrier_valid_s16 carrier_seed_s16} $registered
+arrival itc_trk_carrier {carrier_rate} $registered
+unit_port itc_trk_cordic {rst_n}
+# the vector is the prompt product shifted right by the gain, three levels on each side
+arrival itc_trk_cordic {vector_x vector_y} 1500
+arrival itc_trk_cordic {vector_valid angle_valid angle} $registered
+
+if {[dict exists $port_arrival $design] || [dict exists $unit_ports $design]} {
+  create_clock -name clk_unit -period $clk_period
+  set_clock_latency -source -min $insertion_min [get_clocks clk_unit]
+  set_clock_latency -source -max $insertion_max [get_clocks clk_unit]
+  set_clock_uncertainty -setup 50 [get_clocks clk_unit]
+  set_clock_uncertainty -hold 20 [get_clocks clk_unit]
+  set unknown {}
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set name [regsub {\[[0-9]+\]$} [get_name $port] {}]
+    if {$name in {clk gclk}} {
+      continue
+    }
+    set direction [get_property $port direction]
+    if {[dict exists $unit_ports $design $name]} {
+      if {$direction eq "input"} {
+        set_input_delay -max $unit_in_max -clock clk_unit $port
+        set_input_delay -min $unit_in_min -clock clk_unit $port
+      } else {
+        set_output_delay -max $unit_out_max -clock clk_unit $port
+        set_output_delay -min $unit_out_min -clock clk_unit $port
+      }
+    } elseif {[dict exists $port_arrival $design $name]} {
+      set value [dict get $port_arrival $design $name]
+      if {$direction eq "input"} {
+        set_input_delay -max $value -clock clk_unit $port
+        set_input_delay -min $near_min -clock clk_unit $port
+      } else {
+        set_output_delay -max [expr {$clk_period - $value}] -clock clk_unit $port
+        set_output_delay -min 0 -clock clk_unit $port
+      }
+    } else {
+      lappend unknown $name
+    }
+  }
+  if {[llength $unknown] > 0} {
+    error "constraint.sdc: no budget for [lsort -unique $unknown] of $design"
+  }
+} else {
+  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set_input_delay -max $unit_in_max -clock clk $data_inputs
+  set_input_delay -min $unit_in_min -clock clk $data_inputs
+  set_output_delay -max $unit_out_max -clock clk [all_outputs]
+  set_output_delay -min $unit_out_min -clock clk [all_outputs]
 }
