@@ -39,11 +39,15 @@ if {[llength $async_inputs] > 0} {
 # the unit). Where both sides have logic, the period is split in proportion to the logic depth
 # of each side in the elaborated RTL, and the whole-block synthesis times the full path. A unit
 # port that reaches a sub-module through glue logic keeps the unit budget plus 100 ps a level.
+# Start and abort come from flops of itc_ctl, so they and the enables formed from them arrive
+# earlier than the unit budget.
 #
 # The neighbours' flops hang on the same clock tree, so the sub-module ports are timed against
 # a virtual clock whose source latency spans the insertion delay of that tree, about 100 ps at
 # the fast corner and 200 ps at the slow corner in the unit layouts.
 set registered 250
+# start and abort leave itc_ctl from flops and cross the block
+set command 400
 set to_flop [expr {$clk_period - $registered}]
 set near_min 20
 set insertion_min 80
@@ -71,9 +75,11 @@ proc unit_port {designs ports} {
 }
 
 # itc_acq_corr
-unit_port itc_acq_corr {trk_acq_stream start rst_n}
+unit_port itc_acq_corr {trk_acq_stream rst_n}
+arrival itc_acq_corr {start} $command
 # take is active and neither start nor abort, pipe_en start or active, flush start or abort
-arrival itc_acq_corr {take pipe_en flush} 1100
+arrival itc_acq_corr {pipe_en flush} [expr {$command + 100}]
+arrival itc_acq_corr {take} [expr {$command + 300}]
 # the coefficient select of itc_acq picks the preamble, the active or the staged block per lag
 arrival {itc_acq_corr itc_acq_tree} {coef_plus coef_minus} 1000
 arrival {itc_acq_corr itc_acq_tree} {n_minus} $to_flop
@@ -90,7 +96,7 @@ arrival itc_acq_tree {y_s3} $registered
 
 # itc_acq_seq
 unit_port itc_acq_seq {sfd_acq_match sts_acq_code acq_sts_take rst_n}
-arrival itc_acq_seq {pipe_en flush} 1000
+arrival itc_acq_seq {pipe_en flush} [expr {$command + 100}]
 arrival itc_acq_seq {code_len sym_taps seq_enable blocks switch_tap late_start peak_tap} $registered
 arrival itc_acq_seq {use_lag_e1 sym_start_e1} $registered
 # the block codes reach the coefficient select, and so the trees, from flops
@@ -100,62 +106,70 @@ arrival itc_acq_seq {staged_plus staged_minus staged_n_minus} $registered
 # itc_acq_stat and the layout harness with the clock gate
 set stat {itc_acq_stat itc_acq_stat_gated}
 unit_port $stat {acq_cfg eps_s7 rst_n}
-arrival $stat {pipe_en flush} 1000
+arrival $stat {pipe_en flush} [expr {$command + 100}]
 arrival $stat {warm_lags eps_scale stream_s5 arm_valid arm_time} $registered
 arrival $stat {corr_s3} 350
 
 # itc_acq_tl
-unit_port itc_acq_tl {cir_acq_tl led_acq_phase acq_trk_detect start abort acq_cfg rst_n}
+unit_port itc_acq_tl {cir_acq_tl led_acq_phase acq_trk_detect acq_cfg rst_n}
+arrival itc_acq_tl {start abort} $command
 arrival itc_acq_tl {sym_taps sym_units arm_valid arm_time} $registered
 
 # itc_trk_farrow, one per lane
 # the window is read out of the sample history by the lane's integer delay
 arrival itc_trk_farrow {window} 1500
 arrival itc_trk_farrow {frac} $registered
-# the enable is the unit's input ready through three levels
-arrival itc_trk_farrow {pipe_en} 1200
+# the enable is the framing run, start or running and no abort
+arrival itc_trk_farrow {pipe_en} [expr {$command + 300}]
 unit_port itc_trk_farrow {smp_s6 rst_n}
 
 # itc_trk_frame and itc_trk_delay
-unit_port itc_trk_frame {acq_trk_detect acq_trk_stream abort code_len peak_tap tag_in rst_n}
-arrival itc_trk_frame {start} 1100
-# the lead of a frame is formed in four levels from the stream and gates the rate step
-arrival {itc_trk_frame itc_trk_delay} {frame_lead} 1500
-# the early slip has long logic on both sides, split at the middle
-arrival {itc_trk_frame itc_trk_delay} {lead_slip} 1500
+unit_port itc_trk_frame {acq_trk_detect acq_trk_stream code_len peak_tap tag_in rst_n}
+arrival itc_trk_frame {abort} $command
+arrival itc_trk_frame {start} [expr {$command + 200}]
+# The lead of a frame is formed in four levels from the stream, decides the early slip in
+# itc_trk_delay, and the framing acts on the slip in the same cycle. Both crossings carry the
+# margin of the virtual clock, so the split is tight on both sides before placement.
+arrival {itc_trk_frame itc_trk_delay} {frame_lead} 1200
+arrival {itc_trk_frame itc_trk_delay} {lead_slip} 1750
 arrival {itc_trk_frame itc_trk_delay} {frame_lead_lane} $registered
 arrival itc_trk_frame {frame_prompts_ready} $registered
 # the framing flags are formed from the stream in 6 to 19 levels and registered after a few more
 arrival itc_trk_frame {frame_start frame_update_new frame_update_sym} $to_flop
 arrival itc_trk_frame {frame_lane frame_framed} 2500
 arrival itc_trk_frame {frame_drop frame_skip} 2300
-arrival itc_trk_frame {frame_drop_lane} 2100
+arrival itc_trk_frame {frame_drop_lane} 2350
 arrival itc_trk_frame {frame_update} 2000
 unit_port itc_trk_delay {rst_n}
 arrival itc_trk_delay {loop_load loop_load_seed loop_rate loop_step} $registered
-arrival itc_trk_delay {restart} 1100
-arrival itc_trk_delay {clear peak_zero} 1000
-arrival itc_trk_delay {advance} 1200
+arrival itc_trk_delay {restart} [expr {$command + 200}]
+arrival itc_trk_delay {clear} [expr {$command + 100}]
+arrival itc_trk_delay {advance} [expr {$command + 300}]
+# a compare of the programmed peak tap with zero
+arrival itc_trk_delay {peak_zero} 1000
 arrival itc_trk_delay {lane_mu record_mu} $to_flop
-arrival itc_trk_delay {delay_rate seed_taken} 1500
+arrival itc_trk_delay {delay_rate} 1700
+# the seed flag follows the lead of a frame and is registered in itc_trk after two levels
+arrival itc_trk_delay {seed_taken} 2550
 
 # itc_trk_loops and its lag, DLL, carrier and CORDIC stages
 set loops {itc_trk_loops itc_trk_lags}
 unit_port $loops {ctl_rx_cfg sfd_trk_decision acq_trk_stream peak_tap symbol_len sts_blocks rst_n}
 arrival $loops {sfd_trk_match} 1200
-arrival $loops {clear carrier_on} 1000
+arrival $loops {clear} [expr {$command + 100}]
+arrival $loops {carrier_on} 1000
 arrival $loops {dll_on} 1100
 unit_port itc_trk_loops {trk_rxin_nco trk_ctl_result}
 arrival itc_trk_loops {loop_load loop_load_seed loop_rate loop_step} $registered
 arrival itc_trk_lags {lags_event_s1 carrier_seeded} $registered
 unit_port itc_trk_dll {prop_shift rate_shift rst_n}
-arrival itc_trk_dll {clear} 1000
+arrival itc_trk_dll {clear} [expr {$command + 100}]
 # the event valid is the registered event and the loop enable
 arrival {itc_trk_dll itc_trk_carrier} {event_valid} 600
 arrival itc_trk_dll {event_early event_prompt event_late} $registered
 arrival itc_trk_dll {dll_valid_s7 dll_step_s7 dll_rate} $registered
 unit_port itc_trk_carrier {code_len nco_freq gain_shift rate_ratio rst_n}
-arrival {itc_trk_carrier itc_trk_cordic} {clear} 1000
+arrival {itc_trk_carrier itc_trk_cordic} {clear} [expr {$command + 100}]
 arrival itc_trk_carrier {event_prompt event_negate event_previous} $registered
 arrival itc_trk_carrier {carrier_seeded carrier_freq carrier_valid_s16 carrier_seed_s16} $registered
 arrival itc_trk_carrier {carrier_rate} $registered
