@@ -81,8 +81,7 @@ arrival itc_acq_corr {start} $command
 arrival itc_acq_corr {pipe_en flush} [expr {$command + 100}]
 arrival itc_acq_corr {take} [expr {$command + 300}]
 # the coefficient select of itc_acq picks the preamble, the active or the staged block per lag
-arrival {itc_acq_corr itc_acq_tree} {coef_plus coef_minus} 1000
-arrival {itc_acq_corr itc_acq_tree} {n_minus} $to_flop
+arrival {itc_acq_corr itc_acq_tree} {coef_plus coef_minus n_minus} 1000
 # configuration registers of itc_acq and flops of itc_acq_seq
 arrival itc_acq_corr {align span_len flag_slot tag_offset sts_e0 sts_first_e0} $registered
 arrival itc_acq_corr {use_lag_e1 sym_start_e1 skip_s3} $registered
