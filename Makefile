@@ -120,7 +120,7 @@ clean:
 PNR_UNITS ?= $(UNIT)
 GATE_NETLIST ?= $(BUILD)/pnr/itc_tx/results/asap7/itc_tx/base/6_final.v
 
-.PHONY: pnr-report gate gate-reset gate-top
+.PHONY: pnr-report pnr-clock-gate gate gate-reset gate-top
 
 pnr-report:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr-report: FLOW_HOME is not set"; exit 1; }
@@ -132,6 +132,16 @@ pnr-report:
 	    || { echo "pnr-report: $$unit: see logs/asap7/$$unit/base/6_corners.log"; exit 1; }; \
 	done
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+
+# the gated clock of a layout with one clock gate after clock-tree synthesis, at both corners
+pnr-clock-gate:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr-clock-gate: FLOW_HOME is not set"; exit 1; }
+	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.odb || { echo "pnr-clock-gate: $(UNIT) has no layout"; exit 1; }
+	$(MAKE) -s -C $(BUILD)/pnr/$(UNIT) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/pnr_clock_gate.tcl \
+	  RUN_LOG_NAME_STEM=6_clock_gate run >/dev/null \
+	  || { echo "pnr-clock-gate: $(UNIT): see logs/asap7/$(UNIT)/base/6_clock_gate.log"; exit 1; }
+	@cat $(BUILD)/pnr/$(UNIT)/reports/asap7/$(UNIT)/base/6_clock_gate.rpt
 
 gate:
 	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make pnr UNIT=itc_tx first"; exit 1; }

@@ -24,7 +24,8 @@ proc clock_sinks {net} {
         }
       }
     } else {
-      lappend sinks "[$inst getName]/[[$iterm getMTerm] getName]"
+      # the database escapes the brackets that the timer prints bare
+      lappend sinks [string map {\\ ""} "[$inst getName]/[[$iterm getMTerm] getName]"]
     }
   }
   return $sinks
@@ -71,18 +72,20 @@ proc insertion {pins scene} {
   set span {}
   foreach delay {max min} {
     set value {}
+    set where {}
     foreach path_end [find_timing_paths -path_delay $delay -scenes $scene -to $pins \
                         -endpoint_path_count 1 -group_path_count 1000000] {
       set latency [$path_end target_clk_delay]
       if {$value eq "" || ($delay eq "max" && $latency < $value)
           || ($delay eq "min" && $latency > $value)} {
         set value $latency
+        set where [get_full_name [[$path_end vertex] pin]]
       }
     }
     if {$value eq ""} {
       error "pnr_clock_gate: no timed register in $scene"
     }
-    lappend span [sta::format_time $value 1]
+    lappend span [sta::format_time $value 1] $where
   }
   return $span
 }
