@@ -136,7 +136,7 @@ pnr-report:
 # the gated clock of a layout with one clock gate after clock-tree synthesis, at both corners
 pnr-clock-gate:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr-clock-gate: FLOW_HOME is not set"; exit 1; }
-	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.odb || { echo "pnr-clock-gate: $(UNIT) has no layout"; exit 1; }
+	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/$(or $(GATE_STAGE),6_final).odb || { echo "pnr-clock-gate: $(UNIT) has no $(or $(GATE_STAGE),6_final) stage"; exit 1; }
 	$(MAKE) -s -C $(BUILD)/pnr/$(UNIT) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(UNIT) WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) RUN_SCRIPT=$(CURDIR)/syn/pnr_clock_gate.tcl \
 	  RUN_LOG_NAME_STEM=6_clock_gate run >/dev/null \

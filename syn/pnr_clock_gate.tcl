@@ -1,6 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+# an earlier stage, such as 4_cts, is timed with parasitics estimated from the placement
 if {[info exists ::env(GATE_STAGE)]} {
   load_design $::env(GATE_STAGE).odb $::env(GATE_STAGE).sdc
+  estimate_parasitics -placement
 } else {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
