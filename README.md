@@ -51,9 +51,10 @@ Every test case runs in a pytest process of its own, as many at once as the mach
 | make formal | the SymbiYosys jobs of syn/formal/ side by side, failing on a failed or undecided proof |
 | make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching case, which must have passed in the junit results of the last `make test` with the same BUILD (a case that failed or did not run there makes the row invalid) |
 | make model | the model-only statistical tests |
-| make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit |
-| make pnr UNIT=itc_tx | one unit through the OpenROAD flow to a routed layout; without UNIT the whole block |
+| make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit, UNIT=itc_acq_tree and so on for one sub-module |
+| make pnr UNIT=itc_tx | one unit or sub-module through the OpenROAD flow to a routed layout; without UNIT the whole block |
 | make pnr-report PNR_UNITS="itc_led itc_tx" | worst setup and hold slack of each laid-out unit at both corners from the extracted parasitics, its routed nets, then one results row per unit; fails on a missing report, an unparsed figure or a missed target |
+| make pnr-clock-gate UNIT=itc_acq_stat_gated | the clock of a layout with one clock gate: insertion delay of the gated and the ungated registers, worst setup and hold of the gated registers and of the gate's enable, at both corners; with GATE_STAGE=4_cts in the environment it reads the clock-tree stage with parasitics estimated from the placement |
 | make gate | the itc_tx netlist (GATE_NETLIST, by default the routed one) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator |
 | make gate-reset UNIT=itc_led | the routed netlist of one unit from an unknown state through reset in Icarus, failing on an unknown control output |
 | make gate-top UNIT=itc_led | one top-level test (GATE_TEST, GATE_CASE, by default test_listen.py target_one_decision_time) with the unit replaced by its routed netlist in every instance |
@@ -84,7 +85,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
 | itc_led routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus | make gate-reset UNIT=itc_led |
 | itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led and itc_rxin met. The other units have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led and itc_rxin met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
+| Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | not measured, the layout of itc_acq_stat_gated has not finished (known issue 10) | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,372 of 1,387), 98.5% of branches (1,488 of 1,510), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 7.2 minutes, of which the Viterbi cover job, which reaches its covers at step 154, takes 7.0 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -105,12 +107,41 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_led | 8,611 | +1,084 ps |
 | itc_tx | 6,838 | +656 ps (after layout) |
 
-Each laid-out unit, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group, reset recovery and removal included, with the parasitics extracted from the routed layout and the clock propagated. The input delays are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. Cells count every standard cell in the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros.
+The sub-modules of itc_acq and itc_trk, each from `make synth UNIT=<sub-module>` with its own port budget (below the layout table). A sub-module takes the file set of its unit, and every parameter keeps the value of its instance:
+
+| Sub-module | Cells | Worst slack |
+|---|---|---|
+| itc_acq_corr | 67,556 (three itc_acq_tree and the delay line) | +181 ps |
+| itc_acq_tree | 15,165 (one of three) | +182 ps |
+| itc_acq_stat | 15,535 (15,826 with the clock gate as itc_acq_stat_gated) | +176 ps (+165 ps) |
+| itc_acq_tl | 11,331 | +304 ps |
+| itc_acq_seq | 5,150 | +176 ps |
+| itc_trk_loops | 24,293 (with itc_trk_lags, itc_trk_dll and itc_trk_carrier) | +65 ps |
+| itc_trk_carrier | 17,167 (with itc_trk_cordic) | +18 ps |
+| itc_trk_farrow | 14,125 (one of three) | +293 ps |
+| itc_trk_delay | 4,367 | +7 ps |
+| itc_trk_dll | 3,893 | +123 ps |
+| itc_trk_lags | 2,378 | +147 ps |
+| itc_trk_cordic | 2,326 | +173 ps |
+| itc_trk_frame | 1,785 | +106 ps |
+
+Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group, reset recovery and removal included, with the parasitics extracted from the routed layout and the clock propagated. The input delays of a unit are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. The port budgets of a sub-module are given below the table. Cells count every standard cell in the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros.
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
 | itc_led | 8,931 of 8,931 | 0 | +1,175 ps | +47 ps | +1,666 ps | +4 ps | 9,382 | 1,628 µm² | make pnr UNIT=itc_led |
 | itc_rxin | 20,325 of 20,325 | 0 | +559 ps | +43 ps | +1,373 ps | +8 ps | 21,200 | 2,648 µm² | make pnr UNIT=itc_rxin |
+
+The layouts of each unit in this state of the design:
+
+- itc_acq (98,962 cells) is laid out by its sub-modules. itc_acq_stat is laid out with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. It, itc_acq_tree, itc_acq_tl and itc_acq_seq fit the machine, and none of them has been laid out yet. itc_acq_corr is over the limit at 67,556 cells. Outside its three trees it holds the delay line and the span flags, about 22,000 cells that are not a module of their own, so that part has no layout.
+- itc_trk (73,394 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. Each of them fits the machine, and none has been laid out.
+- itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl, itc_sts and itc_tx fit the machine whole and have no layout figures in this state of the design.
+
+A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Its ports are timed against a virtual clock whose source latency spans 80 to 200 ps, the insertion delay of a unit's clock tree, so a neighbour's flop launches and captures about as late as the sub-module's own. Each port carries the time at which its signal crosses the boundary, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
+
+- itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, and start and abort through the operation state into the enables of itc_acq_corr, itc_acq_seq and itc_acq_stat.
+- itc_trk: the sample window into the first stage of each itc_trk_farrow, the lead of a frame from itc_trk_frame through the early-slip decision of itc_trk_delay and back into the framing, the framing flags into itc_trk_delay and the stream registers of itc_trk, the rate, seed flag and lane phases of itc_trk_delay into the registers of itc_trk, the event valid into itc_trk_dll and itc_trk_carrier, the prompt product into itc_trk_cordic, and start and abort through the framing run into every sub-module.
 
 ## Known issues
 
@@ -125,7 +156,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_sts, itc_tx, itc_ctl and itc_cir fit the machine but have no layout figures yet. itc_acq, itc_trk and itc_fpd are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and itc_dem and itc_sfd are close to it, so none of these five has been laid out. No parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. For the same reason the timing of the gated correlator clock after clock-tree synthesis (review G2) has not been run. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has finished yet, because a single layout of the 19,508-cell itc_sts took over two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl, itc_sts and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
