@@ -32,23 +32,22 @@ if {[llength $async_inputs] > 0} {
 
 # sub-module ports
 #
-# Each port of a sub-module gets the arrival time at the boundary of its unit, in ps after the
-# clock edge. An input gets it as its input delay and an output gets the rest of the period as
-# its output delay, so both sides of a net split one period. A side whose flop sits at the
-# port takes 250 ps (clock-to-q or setup at the slow corner, about 90 ps, and the wire across
-# the unit). Where both sides have logic, the period is split in proportion to the logic depth
-# of each side in the elaborated RTL, and the whole-block synthesis times the full path. A unit
-# port that reaches a sub-module through glue logic keeps the unit budget plus 100 ps a level.
-# Start and abort come from flops of itc_ctl, so they and the enables formed from them arrive
-# earlier than the unit budget.
+# Each port of a sub-module gets the time, after the clock edge, at which its signal crosses
+# the sub-module boundary. An input takes it as its input delay and an output the rest of the
+# period as its output delay, so the two sides of a net share one period. A side with a flop
+# at the port takes 250 ps (clock-to-q or setup at the slow corner, about 90 ps, and the wire).
+# Where both sides have logic, the period is split in proportion to the logic depth of each
+# side in the elaborated RTL, and only the unit and whole-block synthesis time the full path.
+# A unit port keeps the unit budget, plus 100 ps for every level of glue before the sub-module.
 #
-# The neighbours' flops hang on the same clock tree, so the sub-module ports are timed against
-# a virtual clock whose source latency spans the insertion delay of that tree, about 100 ps at
-# the fast corner and 200 ps at the slow corner in the unit layouts.
+# The neighbours' flops hang on the same clock tree, so the ports are timed against a virtual
+# clock whose source latency spans the insertion delay of a unit's tree, about 100 ps at the
+# fast corner and 200 ps at the slow corner.
 set registered 250
+set to_flop [expr {$clk_period - $registered}]
 # start and abort leave itc_ctl from flops and cross the block
 set command 400
-set to_flop [expr {$clk_period - $registered}]
+# clock-to-q at the fast corner with no wire, for hold
 set near_min 20
 set insertion_min 80
 set insertion_max 200
