@@ -107,7 +107,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_led | 8,611 | +1,084 ps |
 | itc_tx | 6,838 | +656 ps (after layout) |
 
-The sub-modules of itc_acq and itc_trk, each from `make synth UNIT=<sub-module>` with its own port budget (below the layout table). A sub-module takes the file set of its unit, and every parameter keeps the value of its instance:
+Cells and worst setup slack of the sub-modules of itc_acq and itc_trk at the slow corner, before placement, each from `make synth UNIT=<sub-module>` with its own port budget (below the layout table). A sub-module takes the file set of its unit, and every parameter keeps the value of its instance. Before placement the clock of a sub-module is ideal while the virtual clock of its ports already has its full latency, so a path from an input port is pessimistic there by up to 200 ps:
 
 | Sub-module | Cells | Worst slack |
 |---|---|---|
@@ -134,7 +134,7 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 
 The layouts of each unit in this state of the design:
 
-- itc_acq (98,962 cells) is laid out by its sub-modules. itc_acq_stat is laid out with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. It, itc_acq_tree, itc_acq_tl and itc_acq_seq fit the machine, and none of them has been laid out yet. itc_acq_corr is over the limit at 67,556 cells. Outside its three trees it holds the delay line and the span flags, about 22,000 cells that are not a module of their own, so that part has no layout.
+- itc_acq (98,962 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. That harness, itc_acq_tree, itc_acq_tl and itc_acq_seq fit the machine, and none of them has been laid out yet. itc_acq_corr is over the limit at 67,556 cells. Outside its three trees it holds the delay line and the span flags, about 22,000 cells that are not a module of their own, so that part has no layout.
 - itc_trk (73,394 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. Each of them fits the machine, and none has been laid out.
 - itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl, itc_sts and itc_tx fit the machine whole and have no layout figures in this state of the design.
 
