@@ -52,6 +52,7 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make mutants | every row of dv/mutants/mutants.tsv on a copy of rtl/ against its catching case, which must have passed in the junit results of the last `make test` with the same BUILD (a case that failed or did not run there makes the row invalid) |
 | make model | the model-only statistical tests |
 | make long-receive | one receive through itc_top past marker + 2^15 symbols at L = 8, outside make test because of its length, in its own testbench build with an ADC player of 2^20 cycles |
+| make abort-soak | the abort-and-restart sequences of test_abort_restart.py for ABORT_OPERATIONS operations (default 200) from ABORT_SEED (default 1700), outside make test because of its length |
 | make synth | the whole block through the OpenROAD flow's synthesis and floorplan; UNIT=itc_acq and so on for one unit, UNIT=itc_acq_tree and so on for one sub-module |
 | make pnr UNIT=itc_tx | one unit or sub-module through the OpenROAD flow to a routed layout; without UNIT the whole block |
 | make pnr-report PNR_UNITS="itc_led itc_tx" | worst setup and hold slack of each laid-out unit at both corners from the extracted parasitics, its routed nets, then one results row per unit; fails on a missing report, an unparsed figure or a missed target |
