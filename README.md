@@ -45,7 +45,7 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | Target | What it runs |
 |---|---|
 | make lint | Verilator -Wall and slang on every build list, waivers in dv/lint/waivers.vlt |
-| make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per case: unit testbenches, top-level tests, model-only target tests |
+| make test | pytest over cocotb 2.1 on Verilator with assertions on, one process per case of the long files and per group of up to six cases of the others: unit testbenches, top-level tests, model-only target tests |
 | make elab | Yosys with read_slang, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | make coverage | line and branch coverage of the RTL and the planned cover points from the data of the last `make test COVERAGE=1`, failing below 90%, on a missed cover point or on missing data; exclusions with their reasons in dv/coverage/exclusions.tsv |
 | make formal | the SymbiYosys jobs of syn/formal/ side by side, failing on a failed or undecided proof |
