@@ -6,6 +6,8 @@ from .harness import (
     Antenna,
     Testbench,
     Timebase,
+    drive_write_setup,
+    release_write,
     time_add,
     time_difference,
 )
@@ -24,7 +26,9 @@ __all__ = [
     "Timebase",
     "build",
     "decode",
+    "drive_write_setup",
     "field_value",
+    "release_write",
     "run",
     "status_mask",
     "time_add",

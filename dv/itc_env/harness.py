@@ -32,6 +32,23 @@ def time_difference(later: int, earlier: int) -> int:
     return delta - (1 << TIME_BITS) if delta >> (TIME_BITS - 1) else delta
 
 
+def drive_write_setup(handle, address: int, value: int) -> None:
+    """The setup phase of an APB write driven on the pins of one instance, for cycle-exact accesses."""
+    handle.apb_psel.value = 1
+    handle.apb_penable.value = 0
+    handle.apb_pwrite.value = 1
+    handle.apb_paddr.value = address
+    handle.apb_pwdata.value = value
+    handle.apb_pstrb.value = 0xF
+    handle.apb_pprot.value = 0
+
+
+def release_write(handle) -> None:
+    handle.apb_psel.value = 0
+    handle.apb_penable.value = 0
+    handle.apb_pwrite.value = 0
+
+
 class Timebase:
     def __init__(self, tb, handle):
         self.tb = tb

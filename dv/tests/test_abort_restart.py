@@ -13,7 +13,8 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb.constants import ApbProt
 
-from itc_env import REGISTERS, STATUS_BITS, Testbench, run, status_mask, time_add, time_difference
+from itc_env import (REGISTERS, STATUS_BITS, Testbench, drive_write_setup, release_write, run, status_mask, time_add,
+                     time_difference)
 from itc_env.harness import CLOCK_PERIOD_PS
 from model import channel, de_gen, dem, listen, sts, tx
 from model.receive import ListenPhase, ReceiveChain, RxConfig, port_stream_from_reception
@@ -576,21 +577,13 @@ async def write_in_row(tb, plan: Plan, antenna, address: int, value: int, row: i
     if not back_to_back:
         await middle_of(tb, time_add(access_time, -2 * TB_STEP), f"antenna {antenna.index} access in row {row}")
         await RisingEdge(tb.clk)
-    handle.apb_psel.value = 1
-    handle.apb_penable.value = 0
-    handle.apb_pwrite.value = 1
-    handle.apb_paddr.value = address
-    handle.apb_pwdata.value = value
-    handle.apb_pstrb.value = 0xF
-    handle.apb_pprot.value = 0
+    drive_write_setup(handle, address, value)
     await RisingEdge(tb.clk)
     handle.apb_penable.value = 1
     await RisingEdge(tb.clk)
     ready = int(handle.apb_pready.value)
     seen = int(tb.dut.tb_time.value)
-    handle.apb_psel.value = 0
-    handle.apb_penable.value = 0
-    handle.apb_pwrite.value = 0
+    release_write(handle)
     antenna.pin_write_end = (get_sim_time(), seen)
     assert ready and seen == access_time, f"antenna {antenna.index}: write not completed in row {row}"
 

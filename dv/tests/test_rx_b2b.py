@@ -11,7 +11,7 @@ import numpy as np
 import pytest
 from cocotb.triggers import RisingEdge
 
-from itc_env import REGISTERS, run, status_mask, time_add, time_difference
+from itc_env import REGISTERS, drive_write_setup, release_write, run, status_mask, time_add, time_difference
 from model import channel
 from model.receive import ReceiveChain, port_stream_from_reception
 from model.timebase import LANES, TB_STEP, TIME_MASK
@@ -98,21 +98,13 @@ async def write_in_cycle(tb, antenna, address: int, value: int, access_time: int
     handle = antenna.handle
     assert antenna.apb.idle, f"antenna {antenna.index}: the APB master is busy"
     await tb.timebase.wait_until(time_add(access_time, -TB_STEP))
-    handle.apb_psel.value = 1
-    handle.apb_penable.value = 0
-    handle.apb_pwrite.value = 1
-    handle.apb_paddr.value = address
-    handle.apb_pwdata.value = value
-    handle.apb_pstrb.value = 0xF
-    handle.apb_pprot.value = 0
+    drive_write_setup(handle, address, value)
     await RisingEdge(tb.clk)
     handle.apb_penable.value = 1
     await RisingEdge(tb.clk)
     ready = int(handle.apb_pready.value)
     seen = int(tb.dut.tb_time.value)
-    handle.apb_psel.value = 0
-    handle.apb_penable.value = 0
-    handle.apb_pwrite.value = 0
+    release_write(handle)
     assert ready and seen == access_time, f"antenna {antenna.index}: CMD access not completed at 0x{access_time:010x}"
 
 

@@ -7,7 +7,7 @@ import cocotb
 import pytest
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from itc_env import REGISTERS, run, status_mask
+from itc_env import REGISTERS, drive_write_setup, release_write, run, status_mask, time_add
 from model.receive import ReceiveChain
 from test_rx import (
     ANTENNAS,
@@ -25,7 +25,6 @@ from test_rx import (
     wait_for_cycle,
 )
 from model.timebase import TB_STEP
-from itc_env import time_add
 from test_rx_b2b import command_word, compare_cir, compare_group
 
 OP_RECEIVE = 1
@@ -52,19 +51,11 @@ async def write_in_cycle(tb, antenna, address: int, value: int, access_time: int
     await FallingEdge(tb.clk)
     while int(tb.dut.tb_time.value) != setup_time:
         await FallingEdge(tb.clk)
-    handle.apb_psel.value = 1
-    handle.apb_penable.value = 0
-    handle.apb_pwrite.value = 1
-    handle.apb_paddr.value = address
-    handle.apb_pwdata.value = value
-    handle.apb_pstrb.value = 0xF
-    handle.apb_pprot.value = 0
+    drive_write_setup(handle, address, value)
     await FallingEdge(tb.clk)
     handle.apb_penable.value = 1
     await FallingEdge(tb.clk)
-    handle.apb_psel.value = 0
-    handle.apb_penable.value = 0
-    handle.apb_pwrite.value = 0
+    release_write(handle)
 
 
 class StreamWatch:
