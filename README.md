@@ -96,7 +96,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour | The run of the final RTL passed in 53 minutes on the eight-core development machine while a layout and another run shared it, using 159 CPU-minutes: lint 11 s, the instrumented test run of 347 cases 31.2 minutes, elab 8 s, coverage 6 s, formal 8.9 minutes and the 30 mutant rows 12.5 minutes. An earlier run of the same tests under less load took 50 minutes and 163 CPU-minutes. Neither a run on a dedicated machine nor a run restricted to two cores has been made | .ci/run |
+| CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout). Apart from itc_cir, these figures and the whole-block figure above were measured before the fixes of the state review (design review, X1 to X12), which add a few registers and gates to most units, and have not been measured again:
 
@@ -168,7 +168,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
-14. The CI time on a dedicated machine is not known, and no run restricted to two cores has been made. The measured runs used 159 to 163 CPU-minutes, so two cores need at least 80 minutes even with perfect sharing, which is inside the two-hour limit of CI but not well inside it. The instrumented itc_tb build is the longest step that cannot be split, and every top-level case waits for it.
+14. .ci/run needs about 150 CPU-minutes, so on two cores it takes 79 minutes, 41 minutes inside CI's two-hour limit, and only the eight-core run meets the half-hour aim of the requirements. Lint, test and elab take 15.5 minutes on eight cores against the ten-minute aim. The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split, the two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it was left out.
 15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
