@@ -20,23 +20,32 @@ Tests in place
      - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, timeouts, frame numbers, shadow and active copies, turnaround delay
      - dv/tests/test_control.py
    * - Reset
-     - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset
-     - dv/tests/test_control.py
+     - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset, a read whose setup phase falls into the reset of its own instance
+     - dv/tests/test_control.py, dv/tests/test_smoke.py
+   * - Window read across a reset
+     - an ADE read and a CIR0 read of one instance reset in each cycle of their access phase, while another instance sweeps. The ADE read completes after the release with PSLVERR and zero data, the CIR0 read without PSLVERR, both within the APB bound and never in reset, and the next sweep is bit-exact
+     - dv/tests/test_release_window_reset.py
    * - Receive
-     - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays, the first front-end cycles of a receive against the model
+     - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays (model only), the first front-end cycles of a receive against the model
      - dv/tests/test_rx.py
+   * - DC tracking
+     - a constant offset of 3 to 6 ADC steps on I and Q, different on each antenna, with DC tracking on, bit-exact with the model, the 3-unit invariant and the first-path phases, and CIR0 within a quarter of the shift that the offset gives without tracking of the same frame without the offset
+     - dv/tests/test_release_dc.py
    * - Saturation count
      - noise far above the ADC range in a 72-symbol L = 127 receive, so the count in RX_DIAG stops at 65,535, with the group against the model
      - dv/tests/test_rx_saturation.py
    * - Acquisition target
-     - 500 preambles at the SNR of Pd 0.8 and Pfa 1e-6, 1e7 noise-only lags
+     - on the model at L = 127, 500 preambles at the SNR of Pd 0.8 and Pfa 1e-6, 1e7 noise-only lags
      - dv/tests/test_rx_acq_target.py
    * - Transmit
-     - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, far targets that must wait, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround
+     - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, far targets that must wait, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround, K = 1, 4 and 64 sequence blocks at L = 8 and 127 against AES-128, payloads of 0, 1 and 127 bytes with bursts of 1 and 16 pulses
      - dv/tests/test_tx.py
    * - Listen
-     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, hand-off to acquisition, the smallest DE sample delay of each comparator model in the listen specification (2, 3 and 5 ns) and one below it, where the block must capture the value held before
+     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, late timed starts, sweeps at PG 1, 2, 7 and 63, hand-off to acquisition, a hand-off window against a stronger reflection, the smallest DE sample delay of each comparator model in the listen specification (2, 3 and 5 ns) and one below it, where the block must capture the value held before
      - dv/tests/test_listen.py
+   * - Long listen sweep
+     - Ts 1,000 ns, tstep 11 ns, PG 6 (1.09 ms) from a timed start, across the timebase wrap, every strobe mask against the model and every pair on its own nanosecond
+     - dv/tests/test_release_long_sweep.py
    * - Listen statistics
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
      - dv/tests/test_listen_stats.py
@@ -86,16 +95,16 @@ Tests in place
      - one receive at L = 8 and K = 0 run 53 payload symbols past marker + 2^15, with 35 bytes at 3,968 ns per symbol after a gap of 1,048,512 ns so that every burst lies on the prompt lag and 27 decisions there are other than 0, the NCO word and CLOCK_OFFSET of the loops against the model and held from the last update before the marker, every symbol record, the groups, CIR0 and RX_BUF bit-exact; on the model, the same receive with the sequence end taken from the 16-bit distance alone updates the DLL past the limit and moves CLOCK_OFFSET. It runs outside make test, by make long-receive
      - dv/tests/long_receive.py
    * - Acquisition hand-off and opening
-     - noiseless L = 127 hand-off lag exact; target 4 with the receiver listening before the preamble and opened at its first symbol, at L = 8 and 127
+     - noiseless L = 127 hand-off lag exact, a receive opened 400 symbols before a noiseless packet that stays in search until the packet, a gain step whose held samples fall into the peak scan; target 4 on the model with the receiver listening before the preamble and opened at its first symbol, at L = 8, 9, 16 and 127
      - dv/tests/test_acq_handoff.py, dv/tests/test_acq_opening.py
    * - Sequence check
      - loop-back with K = 1, 4 and 64, wrong key and counter, counter refusals, early ghost through tap 0, ghost in the start word, genuine path through tap 0, K = 0, commit order, switch on time with a late peak, short code refused
      - dv/tests/test_sts.py
    * - Payload
-     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
+     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm, a sequence and payload with the timebase wrapping in the sequence, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
      - dv/tests/test_payload.py
    * - Model agreement
-     - 24 packets with sequence and payload, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py
+     - six frames, each received by the four instances (24 packets), all with a payload and five with a sequence, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py twenty_sweeps_bit_exact
      - dv/tests/test_agreement.py
    * - Tracking arithmetic
      - Farrow filter and CORDIC against the model, delay ramp, and itc_trk with a stand-in correlator and start-of-frame unit run 2^15 symbols past the marker with the NCO word and CLOCK_OFFSET held, a start without an abort, and the pending step saturated at both signs
@@ -120,18 +129,6 @@ Tests in place
      - make mutants
 
 The DE player of the testbench follows one of the three comparator models in the DE table of the listen specification, chosen by the test. It drives the bit of a pair from the edge its model gives until the capture edge and the inverse of that bit afterwards, so a capture one cycle late reads the wrong value. It also counts the pairs whose bit was not shown by their capture edge, and every listen sweep checks that count against the schedule.
-
-Planned cases
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Review row
-     - Case
-   * - A2
-     - Receiver opened ten symbols before a noiseless packet: acquisition waits for the packet.
 
 Coverage
 --------
