@@ -5,7 +5,7 @@ import pytest
 
 from itc_env import run, time_add
 from model import de_gen
-from model.timebase import TB_STEP
+from model.timebase import TB_STEP, UNITS_PER_NS
 from test_listen import WRAP_START, cfg, run_sweep, setup
 
 # Ts at its upper limit, tstep prime to Ts and to the three lanes, so the phase visits every lane
@@ -19,7 +19,9 @@ async def longest_period_sweep(dut):
     tb, listeners = await setup(dut, start_time=WRAP_START - LONG.sweep_ns * 64 // WRAP_FRACTION)
     generator = de_gen.ImpulseDeGenerator(LONG.ts_ns, LONG.tstep_ns, LONG.tw_ns, LONG.pg, 1.5, 612.0, seed=17)
     start_time = time_add(tb.time, 900 * TB_STEP + 101)
-    await run_sweep(listeners[2], LONG, generator.sweep(), when=1, start_time=start_time)
+    timing, _, _ = await run_sweep(listeners[2], LONG, generator.sweep(), when=1, start_time=start_time)
+    end_time = time_add(timing.start_time, LONG.sweep_ns * UNITS_PER_NS)
+    assert end_time < timing.start_time, "the timebase does not wrap inside the sweep"
 
 
 CASES = ["longest_period_sweep"]
