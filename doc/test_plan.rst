@@ -28,8 +28,8 @@ Tests in place
    * - Reset while a start waits
      - one instance each with a receive waiting for START_TIME, a timed transmit waiting in the transmitter, a listen waiting for tb_sync and a turnaround receive waiting for its delay, each reset alone with a STATE read in its first cycle out of reset. Nothing starts at the times and the tb_sync that follow, every register reads as after reset, and a transmit on every instance is then exact with frame number 1
      - dv/tests/test_release_reset_waiting.py
-   * - Reset in the sequence and the payload
-     - one instance reset while bank 1 accumulates, one between the end of the sequence pass and the sequence result, one halfway through the payload, and the fourth left alone and bit-exact. The three read their result groups, STATUS and STATE as after reset, and the next frame with four sequence blocks and a payload is bit-exact on all four in STATUS, every group, CIR0, CIR1 and RX_BUF
+   * - Reset in each receive phase
+     - one instance each reset in the acquisition search, between detection and the accumulation, in the first-path search and in the start-of-frame wait, each then reading its groups, STATUS and STATE as after reset, and the next frame bit-exact on all four in STATUS, the group, CIR0 and the rf_rx_on and irq edges. Then one instance reset while bank 1 accumulates, one between the end of the sequence pass and the sequence result, one halfway through the payload, and the fourth left alone and bit-exact. The three read their result groups, STATUS and STATE as after reset, and the next frame with four sequence blocks and a payload is bit-exact on all four in STATUS, every group, CIR0, CIR1 and RX_BUF
      - dv/tests/test_release_reset_phases.py
    * - Receive
      - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays (model only), the first front-end cycles of a receive against the model

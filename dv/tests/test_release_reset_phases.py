@@ -1,5 +1,4 @@
-"""A reset of one instance in the sequence pass, in the sequence check or in the payload decoder, and the next
-frame with a sequence and a payload bit-exact on every instance."""
+"""A reset of one instance in each phase of a receive, and the next frame bit-exact on every instance."""
 
 import cocotb
 import numpy as np
@@ -9,7 +8,9 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from itc_env import run
 from model import sts, tx
 from test_agreement import LAYOUT_GAP_NS, LAYOUT_PIPE_NS, STS_DEFAULT
-from test_rx import each, level_edges
+from test_rx import check_receive, each, launch, level_edges, make_frame, model_receive, receive_frame, single_link
+from test_rx import configure as configure_receive
+from test_rx import rx_config as receive_config
 from test_sts import (
     ANTENNAS,
     CODE_31,
@@ -63,6 +64,20 @@ async def reset_at(tb, frame, antenna, cycle: int) -> int:
     return tb.time
 
 
+async def cleared_after(tb, index: int, release: int) -> list[str]:
+    failures = []
+    antenna = tb[index]
+    for name in CLEARED:
+        value = await antenna.read(name)
+        if value:
+            failures.append(f"antenna {index}: {name} 0x{value:08x} after the reset")
+    times, data = await antenna.event_recorder.read()
+    rises = level_edges(times, data, RF_RX_ON, rising=True) + level_edges(times, data, IRQ, rising=True)
+    if any((time - release) % (1 << 40) < 1 << 39 for time in rises):
+        failures.append(f"antenna {index}: rf_rx_on or irq rose after the reset")
+    return failures
+
+
 @cocotb.test()
 async def reset_in_sequence_and_payload(dut):
     tb = await boot(dut)
@@ -92,16 +107,7 @@ async def reset_in_sequence_and_payload(dut):
 
     failures = await check_instance(tb, frame, 3, expectations[3], full=True)
     for index, release in enumerate(releases):
-        antenna = tb[index]
-        for name in CLEARED:
-            value = await antenna.read(name)
-            if value:
-                failures.append(f"antenna {index}: {name} 0x{value:08x} after the reset")
-        times, data = await antenna.event_recorder.read()
-        late = [time for time in level_edges(times, data, RF_RX_ON, rising=True) + level_edges(times, data, IRQ, True)
-                if (time - release) % (1 << 40) < 1 << 39]
-        if late:
-            failures.append(f"antenna {index}: rf_rx_on or irq rose after the reset")
+        failures += await cleared_after(tb, index, release)
     report(failures)
 
     # the next frame, the first after reset on three instances
@@ -115,7 +121,42 @@ async def reset_in_sequence_and_payload(dut):
     report(await check_all(tb, frame, expectations, full=True))
 
 
-CASES = ["reset_in_sequence_and_payload"]
+@cocotb.test()
+async def reset_in_receive_phases(dut):
+    """Search, seed, first-path search and start-of-frame wait, one instance each."""
+    tb = await boot(dut)
+    cfg = receive_config()
+    await each(tb.antennas, configure_receive, cfg)
+    frame = make_frame(cfg, single_link(), player_start(tb))
+    model_receive(frame)
+    cycles = []
+    for outcome in frame.outcomes:
+        units = outcome.units
+        bounds = [outcome.start, units["detection"].cycle, units["accumulation"].count_events[0][0],
+                  units["accumulation"].done_cycle, units["fpd"].cycle, units["sfd"].match_cycle]
+        assert outcome.committed and bounds == sorted(bounds) and len(set(bounds)) == len(bounds), bounds
+        cycles.append(bounds)
+    cycles = [(cycles[phase][step] + cycles[phase][step + 1]) // 2 for phase, step in enumerate((0, 1, 3, 4))]
+
+    resets = [cocotb.start_soon(reset_at(tb, frame, tb[index], cycle)) for index, cycle in enumerate(cycles)]
+    await launch(tb, frame, range(ANTENNAS))
+    releases = [await task for task in resets]
+    await wait_for_cycle(tb, frame, max(outcome.end for outcome in frame.outcomes) + 4)
+    failures = []
+    for index, release in enumerate(releases):
+        failures += await cleared_after(tb, index, release)
+    report(failures)
+
+    for antenna in tb.antennas:
+        for recorder in antenna.recorders:
+            await recorder.clear()
+    second = make_frame(cfg, single_link(delay=1234.0), player_start(tb))
+    model_receive(second)
+    await receive_frame(tb, second)
+    report(await check_receive(tb, second, range(ANTENNAS)))
+
+
+CASES = ["reset_in_receive_phases", "reset_in_sequence_and_payload"]
 EXPECTED_FAILURES: dict[str, str] = {}
 
 
