@@ -52,10 +52,9 @@ def residual_limit(cfg, offsets) -> float:
     return RESIDUAL_FRACTION * 2 * smallest * abs(sum(cfg.code)) * cfg.acc_symbols
 
 
-@cocotb.test()
-async def constant_offset_removed(dut):
+async def offset_receive(dut, cfg, precondition=None, message=""):
+    """The frame with the offsets of every antenna against the model, the invariant and the frame without them."""
     tb = await boot(dut)
-    cfg = rx_config(code=CODE_31, dc_shift=DC_SHIFT)
     link = single_link(adc_rms=ADC_RMS)
     await each(tb.antennas, configure, cfg)
     player_time = player_start(tb)
@@ -67,6 +66,8 @@ async def constant_offset_removed(dut):
         "the offset drives the ADC into saturation")
     model_receive(frame)
     require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
+    if precondition is not None:
+        require(frame, precondition, message)
 
     # without tracking the offset must show in CIR0, or the case could not fail
     limit = residual_limit(cfg, OFFSETS)
@@ -92,7 +93,21 @@ async def constant_offset_removed(dut):
     report(failures)
 
 
-CASES = ["constant_offset_removed"]
+@cocotb.test()
+async def constant_offset_removed(dut):
+    await offset_receive(dut, rx_config(code=CODE_31, dc_shift=DC_SHIFT))
+
+
+@cocotb.test()
+async def offset_with_gain_steps(dut):
+    """The gain loop steps up three times before lock, and the held samples of each settle leave the estimate."""
+    cfg = rx_config(code=CODE_31, dc_shift=DC_SHIFT, agc_enable=True, gain_init=28, window_log2=5,
+                    power_high=0xFFFF, power_low=0xFFF0)
+    await offset_receive(dut, cfg, lambda outcome: [event.code for event in outcome.gain_events] == [28, 29, 30, 31],
+                         "the gain does not step up to 31")
+
+
+CASES = ["constant_offset_removed", "offset_with_gain_steps"]
 EXPECTED_FAILURES: dict[str, str] = {}
 
 
