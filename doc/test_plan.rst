@@ -35,7 +35,7 @@ Tests in place
      - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays (model only), the first front-end cycles of a receive against the model
      - dv/tests/test_rx.py
    * - DC tracking
-     - a constant offset of 3 to 6 ADC steps on I and Q, different on each antenna, with DC tracking on, once with the gain fixed and once with three gain steps before lock, bit-exact with the model, the 3-unit invariant and the first-path phases, and CIR0 within a quarter of the shift that the offset gives without tracking of the same frame without the offset
+     - a constant offset of 3 to 6 ADC steps on I and Q, different on each antenna, with DC tracking on, once with the gain fixed and once with three gain steps before lock, bit-exact with the model, the 3-unit invariant and the first-path phases, and CIR0, against the same frame without the offset, within a quarter of the shift that the offset gives without tracking
      - dv/tests/test_release_dc.py
    * - Saturation count
      - noise far above the ADC range in a 72-symbol L = 127 receive, so the count in RX_DIAG stops at 65,535, with the group against the model
