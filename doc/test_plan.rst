@@ -37,6 +37,9 @@ Tests in place
    * - DC tracking
      - a constant offset of 3 to 6 ADC steps on I and Q, different on each antenna, with DC tracking on, once with the gain fixed and once with three gain steps before lock, bit-exact with the model, the 3-unit invariant and the first-path phases, and CIR0, against the same frame without the offset, within a quarter of the shift that the offset gives without tracking
      - dv/tests/test_release_dc.py
+   * - Full-scale accumulation
+     - a noiseless L = 127 preamble whose largest sample is 30 ADC steps, accumulated over 1,024 symbols on four instances, CIR0 and the group bit-exact with the model, the CIR0 peak equal to 1,024 times twice the ADC correlation of one symbol within 2%, and a tap component above 2^22
+     - dv/tests/test_release_full_scale.py
    * - Saturation count
      - noise far above the ADC range in a 72-symbol L = 127 receive, so the count in RX_DIAG stops at 65,535, with the group against the model
      - dv/tests/test_rx_saturation.py
