@@ -24,22 +24,22 @@ Tests in place
      - dv/tests/test_control.py, dv/tests/test_smoke.py
    * - Window read across a reset
      - an ADE read and a CIR0 read of one instance reset in each cycle of their access phase, while another instance sweeps. The ADE read completes after the release with PSLVERR and zero data, the CIR0 read without PSLVERR, both within the APB bound and never in reset, and the next sweep is bit-exact
-     - dv/tests/test_release_window_reset.py
+     - dv/tests/test_window_reset.py
    * - Reset while a start waits
      - one instance each with a receive waiting for START_TIME, a timed transmit waiting in the transmitter, a listen waiting for tb_sync and a turnaround receive waiting for its delay, each reset alone with a STATE read in its first cycle out of reset. Nothing starts at the times and the tb_sync that follow, every register reads as after reset, and a transmit on every instance is then exact with frame number 1
-     - dv/tests/test_release_reset_waiting.py
+     - dv/tests/test_reset_waiting.py
    * - Reset in each receive phase
      - one instance each reset in the acquisition search, between detection and the accumulation, in the first-path search and in the start-of-frame wait, each then reading its groups, STATUS and STATE as after reset, and the next frame bit-exact on all four in STATUS, the group, CIR0 and the rf_rx_on and irq edges. Then one instance reset while bank 1 accumulates, one between the end of the sequence pass and the sequence result, one halfway through the payload, and the fourth left alone and bit-exact. The three read their result groups, STATUS and STATE as after reset, and the next frame with four sequence blocks and a payload is bit-exact on all four in STATUS, every group, CIR0, CIR1 and RX_BUF
-     - dv/tests/test_release_reset_phases.py
+     - dv/tests/test_reset_phases.py
    * - Receive
      - noiseless single path on four antennas with antenna delays, bit-exact CIR and result group, first-path phase differences, timebase wrap, searchback through tap 0, gain step mid-accumulation and gain steps up, pattern with 0 and −1 symbols, CIR_SHORT, L = 8 and L = 127, the 1,024-symbol packet, ADC gap, the three timeouts, abort and reset mid-frame, CIR read while owned, commit and timestamp latency, noiseless hand-off over a sweep of delays (model only), the first front-end cycles of a receive against the model
      - dv/tests/test_rx.py
    * - DC tracking
      - a constant offset of 3 to 6 ADC steps on I and Q, different on each antenna, with DC tracking on, once with the gain fixed and once with three gain steps before lock, bit-exact with the model, the 3-unit invariant and the first-path phases, and CIR0, against the same frame without the offset, within a quarter of the shift that the offset gives without tracking
-     - dv/tests/test_release_dc.py
+     - dv/tests/test_dc_offset.py
    * - Full-scale accumulation
      - a noiseless L = 127 preamble whose largest sample is 30 ADC steps, accumulated over 1,024 symbols on four instances, CIR0 and the group bit-exact with the model, the CIR0 peak equal to 1,024 times twice the ADC correlation of one symbol within 2%, and a tap component above 2^22
-     - dv/tests/test_release_full_scale.py
+     - dv/tests/test_full_scale.py
    * - Saturation count
      - noise far above the ADC range in a 72-symbol L = 127 receive, so the count in RX_DIAG stops at 65,535, with the group against the model
      - dv/tests/test_rx_saturation.py
@@ -54,7 +54,7 @@ Tests in place
      - dv/tests/test_listen.py
    * - Long listen sweep
      - Ts 1,000 ns, tstep 11 ns, PG 6 (1.09 ms) from a timed start, across the timebase wrap, every strobe mask against the model and every pair on its own nanosecond
-     - dv/tests/test_release_long_sweep.py
+     - dv/tests/test_long_sweep.py
    * - Listen statistics
      - ADE histograms against eq. 11 and max-detection rate against eq. 15 of the Crepaldi et al. paper
      - dv/tests/test_listen_stats.py
@@ -69,7 +69,7 @@ Tests in place
      - dv/tests/test_rx_track.py
    * - Invariant at other code lengths
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units
-     - dv/tests/test_release_invariant_codes.py
+     - dv/tests/test_invariant_codes.py
    * - Slips forced by a clock offset
      - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model
      - dv/tests/test_rx_slip.py

@@ -116,5 +116,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_dc(case):
-    run("test_release_dc", testcase=case)
+def test_dc_offset(case):
+    run("test_dc_offset", testcase=case)

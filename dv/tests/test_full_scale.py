@@ -89,5 +89,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_full_scale(case):
-    run("test_release_full_scale", testcase=case)
+def test_full_scale(case):
+    run("test_full_scale", testcase=case)

@@ -165,5 +165,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_reset_phases(case):
-    run("test_release_reset_phases", testcase=case)
+def test_reset_phases(case):
+    run("test_reset_phases", testcase=case)

@@ -101,5 +101,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_invariant_codes(case):
-    run("test_release_invariant_codes", testcase=case)
+def test_invariant_codes(case):
+    run("test_invariant_codes", testcase=case)

@@ -116,5 +116,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_window_reset(case):
-    run("test_release_window_reset", testcase=case)
+def test_window_reset(case):
+    run("test_window_reset", testcase=case)

@@ -33,5 +33,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_long_sweep(case):
-    run("test_release_long_sweep", testcase=case)
+def test_long_sweep(case):
+    run("test_long_sweep", testcase=case)

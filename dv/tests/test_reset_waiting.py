@@ -110,5 +110,5 @@ EXPECTED_FAILURES: dict[str, str] = {}
     [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
-def test_release_reset_waiting(case):
-    run("test_release_reset_waiting", testcase=case)
+def test_reset_waiting(case):
+    run("test_reset_waiting", testcase=case)
