@@ -30,6 +30,7 @@ itc_trk_loops.sv
 itc_trk.sv
 itc_clk_gate.sv
 itc_acq_tree.sv
+itc_acq_line.sv
 itc_acq_corr.sv
 itc_acq_stat.sv
 itc_acq_tl.sv
