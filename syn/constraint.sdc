@@ -73,23 +73,25 @@ proc unit_port {designs ports} {
   }
 }
 
-# itc_acq_corr
-unit_port itc_acq_corr {trk_acq_stream rst_n}
-arrival itc_acq_corr {start} $command
+# itc_acq_corr and itc_acq_line, which holds all of it but the trees
+set corr {itc_acq_corr itc_acq_line}
+unit_port $corr {trk_acq_stream rst_n}
+arrival $corr {start} $command
 # take is active and neither start nor abort, pipe_en start or active, flush start or abort
-arrival itc_acq_corr {pipe_en flush} [expr {$command + 100}]
-arrival itc_acq_corr {take} [expr {$command + 300}]
+arrival $corr {pipe_en flush} [expr {$command + 100}]
+arrival $corr {take} [expr {$command + 300}]
 # the coefficient select of itc_acq picks the preamble, the active or the staged block per lag
 arrival {itc_acq_corr itc_acq_tree} {coef_plus coef_minus n_minus} 1000
 # configuration registers of itc_acq and flops of itc_acq_seq
-arrival itc_acq_corr {align span_len flag_slot tag_offset sts_e0 sts_first_e0} $registered
-arrival itc_acq_corr {use_lag_e1 sym_start_e1 skip_s3} $registered
-# the lane flags leave through one AND with valid
+arrival $corr {align span_len flag_slot tag_offset sts_e0 sts_first_e0} $registered
+arrival $corr {use_lag_e1 sym_start_e1 skip_s3} $registered
+# the lane flags leave through one AND with valid, and itc_acq_corr adds the tree sums as wires
 arrival itc_acq_corr {corr_s3} 350
+arrival itc_acq_line {line_s3} 350
+# the taps are the delay line flops of itc_acq_line
+arrival {itc_acq_line itc_acq_tree} {tap_smp} $registered
 
 # itc_acq_tree
-# the taps are the delay line flops of itc_acq_corr
-arrival itc_acq_tree {tap_smp} $registered
 arrival itc_acq_tree {y_s3} $registered
 
 # itc_acq_seq
