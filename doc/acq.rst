@@ -3,7 +3,7 @@ Correlator and acquisition (itc_acq)
 
 itc_acq correlates the receive stream with the programmed ternary code, three lags per cycle, and passes every lag to the CIR engine, to tracking and to start-of-frame detection. Before the symbol framing runs, it also forms the energy statistic of every lag, tests the Trigg-Leach state that the CIR engine returns, verifies a candidate over a few symbols and hands the peak lag time to tracking.
 
-The unit is split into six modules:
+The unit is split into seven modules:
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +16,9 @@ The unit is split into six modules:
    * - itc_acq_seq
      - Sequence block codes, block boundaries, coefficient select per lag
    * - itc_acq_corr
-     - Lane realignment, sample delay line, span flags, three adder trees
+     - One itc_acq_line and three itc_acq_tree, with the sums joined to the stream flags
+   * - itc_acq_line
+     - Lane realignment, sample delay line, span flags, window flags delayed to meet the tree sums
    * - itc_acq_tree
      - One lag's ternary adder tree for I and Q
    * - itc_acq_stat
