@@ -117,7 +117,8 @@ Cells and worst setup slack of the sub-modules of itc_acq and itc_trk at the slo
 
 | Sub-module | Cells | Worst slack |
 |---|---|---|
-| itc_acq_corr | 67,556 (three itc_acq_tree and the delay line) | +181 ps |
+| itc_acq_corr | 69,314 (itc_acq_line and three itc_acq_tree). Before itc_acq_line was split out, the same logic mapped to 67,556 cells. The elaborated netlists have the same cells of every type, so only the technology mapping differs | +181 ps |
+| itc_acq_line | 26,579 (delay line, span flags and window flags) | +156 ps |
 | itc_acq_tree | 15,165 (one of three) | +182 ps |
 | itc_acq_stat | 15,535 (15,826 with the clock gate as itc_acq_stat_gated) | +176 ps (+165 ps) |
 | itc_acq_tl | 11,331 | +304 ps |
@@ -141,14 +142,14 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 
 The layouts of each unit in this state of the design:
 
-- itc_acq (98,962 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. That harness, itc_acq_tree, itc_acq_tl and itc_acq_seq fit the machine, and none of them has been laid out yet. itc_acq_corr is over the limit at 67,556 cells. Outside its three trees it holds the delay line and the span flags, about 22,000 cells that are not a module of their own, so that part has no layout.
+- itc_acq (98,962 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. That harness, itc_acq_line, itc_acq_tree, itc_acq_tl and itc_acq_seq fit the machine, and none of them has been laid out yet. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules.
 - itc_trk (73,394 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. Each of them fits the machine, and none has been laid out.
 - itc_sts was laid out whole from its RTL before a receive start cancelled its consistency check (design review, X5), a change to three valid terms that has not been laid out again.
 - itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole and have no layout figures in this state of the design.
 
 A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Its ports are timed against a virtual clock whose source latency spans 80 to 200 ps, the insertion delay of a unit's clock tree, so a neighbour's flop launches and captures about as late as the sub-module's own. Each port carries the time at which its signal crosses the boundary, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
 
-- itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, and start and abort through the operation state into the enables of itc_acq_corr, itc_acq_seq and itc_acq_stat.
+- itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, start and abort through the operation state into the enables of itc_acq_line, itc_acq_seq and itc_acq_stat, and the lane flags of each window, gated by valid in itc_acq_line, into the tap and symbol numbers of itc_acq.
 - itc_trk: the sample window into the first stage of each itc_trk_farrow, the lead of a frame from itc_trk_frame through the early-slip decision of itc_trk_delay and back into the framing, the framing flags into itc_trk_delay and the stream registers of itc_trk, the rate, seed flag and lane phases of itc_trk_delay into the registers of itc_trk, the event valid into itc_trk_dll and itc_trk_carrier, the prompt product into itc_trk_cordic, and start and abort through the framing run into every sub-module.
 
 ## Known issues
@@ -164,7 +165,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself and is laid out as itc_acq_line and its three trees. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
