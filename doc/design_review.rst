@@ -306,22 +306,22 @@ The RTL of the receive, listen and transmit paths was read as a block to tape ou
      - itc_dem_soft scaled and rotated both halves of a payload symbol in the same cycle, with eight 12 x 9 multipliers and four saturating shifters, though a symbol lasts at least 16 cycles.
      - low
      - Half 0 passes one scaler and one rotator a cycle ahead of half 1. The magnitudes stay per half, because the amplitude of the first symbol needs both before any half is scaled. The soft pair comes at m + 19 and the add-compare-select at m + 20, one cycle later, and θ is still updated before the next symbol is rotated. itc_dem fell from 58,075 to 54,418 cells.
-     - dv/unit/dem (soft pairs bit-exact with the model at the new cycle), test_payload.py short and noisy cases, make synth UNIT=itc_dem
+     - dv/unit/dem (soft pairs bit-exact with the model at the new cycle), test_payload.py loop_back_short_payloads and the noisy cases, make synth UNIT=itc_dem
    * - C18
      - itc_trk_dll formed the in-phase and quadrature products of the early-late error on two 15 x 14 multipliers in the same cycle, once per symbol.
      - low
      - One multiplier forms the in-phase product and then the quadrature product, and the sum follows a cycle later. The DLL result comes one cycle later, and itc_trk_loops holds it one cycle less, so the pending load keeps its cycle c_d + 20 and every bit. The bound checker asserts that no DLL event arrives while the multiplier still serves the previous one (a_dll_event_spacing).
-     - dv/unit/trk (all cases), test_rx.py noiseless cases, test_payload.py short, make synth UNIT=itc_trk
+     - dv/unit/trk (all cases), test_rx.py noiseless cases, test_payload.py loop_back_short_payloads, make synth UNIT=itc_trk
    * - C19
      - itc_trk_cordic ran its 14 steps on 7 pipelined stages, though it takes one vector per symbol. It had no clear, so a vector in flight at a start or abort could still deliver its angle to the seed of the new receive.
      - low
      - One round of two steps is iterated 7 times on one set of registers, with the shift and the arctangent selected by the round, and the angle still comes 8 cycles after the vector. start and abort now clear the round counter and the angle valid. The unit cases cordic_random and cordic_accuracy feed vectors 8 to 21 cycles apart, the shortest being the CORDIC latency and the longest the shortest symbol, and check each angle and its cycle against the model. The bound checker asserts that no vector arrives while one is in flight (a_cordic_one_vector). test_rx_b2b.py receive_in_first_accepted_cycle starts a receive while an angle of the earlier one is in flight, and it failed with seeded one symbol early until the clear was added. With C18, itc_trk fell from 79,032 to 73,394 cells. The worst path of the unit runs from the start command to a symbol number of the framing both before (u_frame.sym_count) and after (record_sym), and its slack went from +375 ps to +119 ps with no change to that logic.
-     - dv/unit/trk cordic_random and cordic_accuracy, test_rx.py noiseless cases, test_payload.py short, make synth UNIT=itc_trk
+     - dv/unit/trk cordic_random and cordic_accuracy, test_rx.py noiseless cases, test_payload.py loop_back_short_payloads, make synth UNIT=itc_trk
    * - C20
      - itc_dem_vit ran all 64 add-compare-select units in one cycle per trellis step, though a step lasts at least 16 cycles.
      - medium
      - 16 units update the states in four rounds, taking the target groups 0 to 15, 32 to 47, 16 to 31 and 48 to 63, so the first two rounds read the lower half of the metrics and the last two the upper half. The results of the first two rounds wait in a 32-metric buffer until their half has been read. Every metric and decision stays bit-exact. The survivor write and the step count move from m + 20 to m + 23, and every traceback and byte follows three cycles later. Soft pairs must be at least 4 cycles apart, which the checker asserts (a_pair_spacing). The formal harness counts a step in flight for its four rounds, and the cover job sends a soft pair every 4 cycles, the shortest spacing the decoder takes, instead of every cycle. At the 16 cycles of the specification the cover trace would need about 610 steps. The cover job checks from step 148 on and reaches both covers at steps 153 and 154 in 9 minutes of process time. itc_dem fell from 54,418 to 49,841 cells, and its slack went from +1,005 ps to +976 ps.
-     - dv/unit/dem test_dem_vit.py (path metrics at every step against the model) and test_dem.py (dem_ctl_result at the new cycle), make formal (dem_vit, dem_vit_cover), test_payload.py short, make synth UNIT=itc_dem
+     - dv/unit/dem test_dem_vit.py (path metrics at every step against the model) and test_dem.py (dem_ctl_result at the new cycle), make formal (dem_vit, dem_vit_cover), test_payload.py loop_back_short_payloads, make synth UNIT=itc_dem
 
 Review of the third changed plan
 --------------------------------
