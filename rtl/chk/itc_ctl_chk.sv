@@ -29,6 +29,8 @@ module itc_ctl_chk
     input sts_key_t                           ctl_sts_key,
     input tx_buf_req_t                        tx_ctl_buf,
     input tx_buf_rsp_t                        ctl_tx_buf,
+    input tx_status_t                         tx_ctl_status,
+    input led_result_t                        led_ctl_result,
     input logic         [ BUF_BYTES-1:0][7:0] rx_bytes,
     input logic         [       AES_W:0]      mark_q,
     input logic                               key_clear,
@@ -53,9 +55,15 @@ module itc_ctl_chk
 );
 
   localparam int unsigned OPERATION_W = 8;
+  localparam int unsigned RESTART_CYCLES = 2;
+  localparam int unsigned SINCE_W = 2;
   localparam logic [WORD_W-1:0] COMPLETION_BITS = (WORD_W'(1) << ST_RX_TS)
       | (WORD_W'(1) << ST_RX_STS) | (WORD_W'(1) << ST_RX_PAYLOAD) | (WORD_W'(1) << ST_TX_DONE)
       | (WORD_W'(1) << ST_LISTEN_DONE);
+  localparam logic [WORD_W-1:0] STOP_BITS = (WORD_W'(1) << ST_ABORTED)
+      | (WORD_W'(1) << ST_TB_JUMP) | (WORD_W'(1) << ST_ADC_GAP) | (WORD_W'(1) << ST_PRE_TIMEOUT)
+      | (WORD_W'(1) << ST_SFD_TIMEOUT) | (WORD_W'(1) << ST_FRAME_TIMEOUT)
+      | (WORD_W'(1) << ST_CIR_SHORT) | (WORD_W'(1) << ST_TX_LATE) | (WORD_W'(1) << ST_LISTEN_LATE);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -187,6 +195,134 @@ module itc_ctl_chk
   a_rx_on_end :
   assert property (seen_cycle_q |-> ctl_rx_cmd.abort == $fell(rf_rx_on));
 
+  // end of every operation and the spacing of the next start
+  logic               stop_event;
+  logic               rx_ts_seen_q;
+  logic               rx_sts_seen_q;
+  logic               rx_pay_seen_q;
+  logic               rx_groups_done;
+  logic               rx_ending;
+  logic               rx_open_q;
+  logic               tx_open_q;
+  logic               led_open_q;
+  logic               tx_reported;
+  logic               led_reported;
+  logic               tx_reported_q;
+  logic               led_reported_q;
+  logic [SINCE_W-1:0] since_abort_q;
+  logic [SINCE_W-1:0] tx_since_end_q;
+  logic [SINCE_W-1:0] led_since_end_q;
+  logic               any_start;
+  logic               any_abort;
+
+  assign stop_event = (seq_reg_status_set & STOP_BITS) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_ts_seen_q  <= 1'b0;
+      rx_sts_seen_q <= 1'b0;
+      rx_pay_seen_q <= 1'b0;
+    end else if (ctl_rx_cmd.start) begin
+      rx_ts_seen_q  <= seq_res_rx_commit;
+      rx_sts_seen_q <= seq_res_sts_commit;
+      rx_pay_seen_q <= seq_res_pay_commit;
+    end else begin
+      rx_ts_seen_q  <= rx_ts_seen_q || seq_res_rx_commit;
+      rx_sts_seen_q <= rx_sts_seen_q || seq_res_sts_commit;
+      rx_pay_seen_q <= rx_pay_seen_q || seq_res_pay_commit;
+    end
+  end
+
+  // the flags of the earlier receive still show in the start cycle
+  assign rx_groups_done = (rx_ts_seen_q && !ctl_rx_cmd.start || seq_res_rx_commit)
+      && (ctl_rx_cfg.sts.blocks == '0 || rx_sts_seen_q && !ctl_rx_cmd.start || seq_res_sts_commit)
+      && (ctl_rx_cfg.pay.sym_ns == '0 || rx_pay_seen_q && !ctl_rx_cmd.start || seq_res_pay_commit);
+  assign rx_ending = rf_rx_on && (stop_event || rx_groups_done);
+
+  // the unit's own end of a transmit or listen, counted from the cycle after its report
+  assign tx_reported = tx_open_q && tx_ctl_status.done;
+  assign led_reported = led_open_q && led_ctl_result.valid;
+  assign any_start = ctl_rx_cmd.start || ctl_tx_cmd.start || ctl_led_cmd.start;
+  assign any_abort = ctl_rx_cmd.abort || ctl_tx_cmd.abort || ctl_led_cmd.abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_open_q      <= 1'b0;
+      tx_open_q      <= 1'b0;
+      led_open_q     <= 1'b0;
+      tx_reported_q  <= 1'b0;
+      led_reported_q <= 1'b0;
+    end else begin
+      rx_open_q      <= (rx_open_q || ctl_rx_cmd.start) && !ctl_rx_cmd.abort;
+      tx_open_q      <= (tx_open_q || ctl_tx_cmd.start) && !ctl_tx_cmd.abort && !tx_reported;
+      led_open_q     <= (led_open_q || ctl_led_cmd.start) && !ctl_led_cmd.abort && !led_reported;
+      tx_reported_q  <= tx_reported;
+      led_reported_q <= led_reported;
+    end
+  end
+
+  // cycles since the last abort, saturating; reset counts as an abort in its release cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_abort_q <= '0;
+    end else if (any_abort) begin
+      since_abort_q <= SINCE_W'(1);
+    end else if (since_abort_q != '1) begin
+      since_abort_q <= since_abort_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_since_end_q <= '0;
+    end else if (ctl_tx_cmd.abort || tx_reported_q) begin
+      tx_since_end_q <= SINCE_W'(1);
+    end else if (tx_since_end_q != '1) begin
+      tx_since_end_q <= tx_since_end_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      led_since_end_q <= '0;
+    end else if (ctl_led_cmd.abort || led_reported_q) begin
+      led_since_end_q <= SINCE_W'(1);
+    end else if (led_since_end_q != '1) begin
+      led_since_end_q <= led_since_end_q + 1'b1;
+    end
+  end
+
+  // every receive end and every stopped transmit or listen is aborted in the next cycle
+  a_rx_end_abort :
+  assert property (rx_ending |=> ctl_rx_cmd.abort);
+  a_rx_abort_cause :
+  assert property (seen_cycle_q && ctl_rx_cmd.abort |-> $past(rx_ending));
+  a_tx_stop_abort :
+  assert property (tx_run_q && stop_event |=> ctl_tx_cmd.abort);
+  a_tx_abort_cause :
+  assert property (seen_cycle_q && ctl_tx_cmd.abort |-> $past(tx_run_q && stop_event));
+  a_led_stop_abort :
+  assert property (led_run_q && stop_event |=> ctl_led_cmd.abort);
+  a_led_abort_cause :
+  assert property (seen_cycle_q && ctl_led_cmd.abort |-> $past(led_run_q && stop_event));
+
+  // a unit starts only after its last operation has ended, and never soon after an abort
+  a_rx_start_ended :
+  assert property (ctl_rx_cmd.start |-> !rx_open_q);
+  a_tx_start_ended :
+  assert property (ctl_tx_cmd.start |-> !tx_open_q);
+  a_led_start_ended :
+  assert property (ctl_led_cmd.start |-> !led_open_q);
+  a_start_after_abort :
+  assert property (any_start |-> !any_abort && since_abort_q >= SINCE_W'(RESTART_CYCLES));
+  a_tx_start_after_end :
+  assert property (ctl_tx_cmd.start |-> tx_since_end_q >= SINCE_W'(RESTART_CYCLES));
+  a_led_start_after_end :
+  assert property (ctl_led_cmd.start |-> led_since_end_q >= SINCE_W'(RESTART_CYCLES));
+
+  c_rx_restart_shortest :
+  cover property (ctl_rx_cmd.abort ##RESTART_CYCLES ctl_rx_cmd.start);
+
   // a timed receive never opens before its time
   a_rx_time :
   assert property (ctl_rx_cmd.start && $past(
@@ -275,6 +411,8 @@ bind itc_ctl itc_ctl_chk u_ctl_chk (
     .ctl_sts_key       (ctl_sts_key),
     .tx_ctl_buf        (tx_ctl_buf),
     .ctl_tx_buf        (ctl_tx_buf),
+    .tx_ctl_status     (tx_ctl_status),
+    .led_ctl_result    (led_ctl_result),
     .rx_bytes          (u_buf.rx_bytes_q),
     .mark_q            (u_key.mark_q),
     .key_clear         (u_key.key_clear),
