@@ -81,9 +81,44 @@ Commands to the units use cmd_t.
    * - abort
      - One-cycle pulse in the cycle after the operation ends
 
-abort is pulsed for the receive on every end, the normal end after its last group included. It is pulsed for the transmit and the listen only when they are ended by an abort command, an error or a timebase jump, because their normal end is reported by the unit itself. An operation that ends before its start pulse gets no abort pulse. start and abort of one command are never high in the same cycle.
+Ends and restarts
+-----------------
 
-An abort command, TB_JUMP, a receive error, TX_LATE and LISTEN_LATE all end every operation that runs or waits. LISTEN_LATE is raised by led_ctl_result.late during a listen. A normal end ends only its own operation.
+An operation ends in cycle e, the last cycle in which its run flag is high. The events below end it. A normal end ends only its own operation, and every other event ends every operation that runs or waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Event in cycle e
+     - Ends
+     - Abort pulse in cycle e + 1
+   * - Last expected group of a receive commits
+     - The receive
+     - ctl_rx_cmd
+   * - tx_ctl_status.done (TX_DONE)
+     - The transmit
+     - None, because the transmitter is idle from the cycle of its report
+   * - led_ctl_result.valid (LISTEN_DONE)
+     - The listen
+     - None, because the listen unit is idle from the cycle of its report
+   * - PRE_TIMEOUT, SFD_TIMEOUT, FRAME_TIMEOUT, ADC_GAP, CIR_SHORT, TX_LATE (tx_ctl_status.late), LISTEN_LATE (led_ctl_result.late), abort command, TB_JUMP
+     - Every operation
+     - ctl_rx_cmd, ctl_tx_cmd and ctl_led_cmd, each while its operation runs in cycle e
+   * - rst_n low
+     - Every operation
+     - None, because the reset clears every unit
+
+So the receive units get an abort at every end of a receive, and the transmitter and the listen unit at every end that they did not report themselves. An operation that waits for its trigger in cycle e has sent no start and gets no abort. start and abort of one command are never high in the same cycle. An end in the cycle after the start pulse is possible (an abort command judged in that cycle), and its abort then follows the start by one cycle.
+
+A command is judged against the state at the start of its cycle, so a start judged in cycle e is refused with BUSY. The earliest accepted start is judged in cycle e + 1, fires in cycle e + 2 and pulses start in cycle e + 3. These rules follow, for every kind of end and for receive, transmit and listen alike.
+
+* No start pulse on any command comes in the cycle of an abort pulse on any command or in the cycle after it. The shortest spacing from an abort pulse to the next start pulse is two cycles.
+* A unit gets a start only after its last operation has ended. Between two receive starts there is a receive abort. Between two transmit or listen starts there is an abort of that command or the unit's own done report.
+* After TX_DONE or LISTEN_DONE in cycle e, the next start of the same unit comes in cycle e + 3 at the earliest.
+* The reset takes the place of the abort for the first start after it. The reset values of the staging registers fail the checks of every operation, so that start comes only after register writes that follow the release.
+
+A turnaround receive belongs to its transmit. It is armed by the transmitter's marker and can start while the transmit runs or in any cycle after TX_DONE, but never within two cycles of an abort, because every abort during the transmit also cancels the armed receive. itc_sts takes both commands, and its receive start in a turnaround comes without an abort of its transmit channel, which that start stops as the sequence specification describes.
 
 Receive sequencing
 ------------------
@@ -233,7 +268,7 @@ With ITC_ASAP7_MACROS defined, a RAM of more than 4,096 bits is built from ASAP7
 State across operations
 -----------------------
 
-The sequencer takes a unit's report only while the operation of that unit runs, so a report that arrives after an abort or an error is dropped. At the end of a receive the abort pulse reaches every receive unit, and the next receive start follows it by at least two cycles, because the new command is judged in the cycle after the end at the earliest. Transmit and listen end on their unit's own report, and the unit is idle from the cycle of that report. The registers that carry anything from one operation into the next are listed below.
+The sequencer takes a unit's report only while the operation of that unit runs, so a report that arrives after an abort or an error is dropped. The abort pulses and the spacing of the next start are those of Ends and restarts. The registers that carry anything from one operation into the next are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -301,5 +336,7 @@ Assertions
 ----------
 
 itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, a high-water mark that only grows between clears, and an empty RX_BUF after the start of a receive with a payload and after the abort pulse of one whose payload group did not commit (a_rx_buf_start_clear, a_rx_buf_end_clear). It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
+
+The rules of Ends and restarts are checked at the command outputs. The checker forms the end of a receive from the STATUS events and the group commits, and asserts that every such end is followed by a receive abort and that every receive abort follows such an end (a_rx_end_abort, a_rx_abort_cause). A transmit or listen is aborted exactly in the cycle after an ending event other than its own report (a_tx_stop_abort, a_tx_abort_cause and the like). No unit is started before its last operation has ended (a_rx_start_ended, a_tx_start_ended, a_led_start_ended), no start pulse comes in the cycle of an abort pulse or in the cycle after it (a_start_after_abort), and a transmit or listen start comes at least three cycles after the done report of its unit (a_tx_start_after_end, a_led_start_after_end). The checker counts the reset as an abort in the first cycle after the release. The cover c_rx_restart_shortest is reached by a receive start two cycles after a receive abort.
 
 itc_ctl_apb_chk is bound to itc_ctl_apb and itc_ctl_key_chk to itc_ctl_key. They carry the properties that make formal proves on the same modules: PREADY within 65 cycles and never in reset, one window request per window read, a failed window read completing with PSLVERR and zero data, and for the key window that the counter checks follow the table of doc/interface.rst and that no counter value is used twice between key writes.

@@ -71,7 +71,7 @@ Tests in place
      - the packet of the +40 ppm run that gives none, its pattern prompts split on the model into the noiseless signal, run through the NCO words and delays that the loops took, and the noise, with the one pattern symbol decided 0 taken there by the noise alone and the noise of the preamble against the SNR of the run; the packet through the RTL against the model, ended by the start-of-frame timeout
      - dv/tests/test_offset_lost_packet.py
    * - Back-to-back receives
-     - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
+     - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline and the next start two cycles after the abort, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
      - dv/tests/test_rx_b2b.py
    * - Abort and restart
      - sequences drawn from a seed, one on each instance: receive after receive, receive then transmit then its turnaround receive, listen with hand-off then receive, and transmit then receive. The first operation is aborted in a cycle drawn from one phase (gain settle, acquisition, accumulation, first-path search, start-of-frame wait, sequence pass, payload, transmit chips, listen sweep), and the next start comes 0 to 64 cycles after the earliest access that the APB allows. Every receive is compared with a fresh receive of the model in STATUS, every result group, CIR0, CIR1 and RX_BUF, the gain pulses and the rf_rx_on edges, and every transmit pulse, strobe and rf_tx_on and rf_listen_on edge with the model. make test runs four cases of four sequences, and make abort-soak runs random sequences until ABORT_OPERATIONS operations have run
@@ -192,6 +192,9 @@ The planned cover points are these.
    * - ``itc_dem_chk``
      - ``c_half_open``
      - A half-symbol window of the combiner is open.
+   * - ``itc_ctl_chk``
+     - ``c_rx_restart_shortest``
+     - A receive starts two cycles after a receive abort, the shortest spacing that the control unit allows.
 
 A cover property of a checker that the table does not name is reported as not planned and does not fail the run.
 
