@@ -78,7 +78,7 @@ The trigger depends on WHEN and on the operation.
      - any
      - tb_sync is high
 
-A receive takes the ADC samples presented in cycle c and every later cycle. For a timed receive, cycle c is therefore the cycle whose three samples contain time T (tb_time ≤ T < tb_time + 192). A START_TIME that has already passed when the command is accepted opens the window at once, in cycle a + 2. For a start at tb_sync, the first samples are those presented with the tb_sync pulse, on the new timebase. A tb_sync in cycle a or a + 1 does not trigger the start.
+A receive takes the ADC samples presented in cycle c and every later cycle. For a timed receive, cycle c is therefore the cycle whose three samples contain time T (tb_time ≤ T < tb_time + 192). A START_TIME that has already passed when the command is accepted opens the window at once, in cycle a + 2. For a start at tb_sync, the first samples are those presented with the tb_sync pulse, on the new timebase. A tb_sync in cycle a or a + 1 does not trigger the start. No timeout runs while an operation waits for its trigger, so a start at tb_sync waits until a tb_sync comes or the operation is ended by an abort, a timebase jump or a reset.
 
 Abort (OP 4) ends every operation that runs or waits in cycle a + 1. An abort while nothing runs or waits has no effect and sets no status bit. A CMD write with an OP value other than 1 to 4, or with WHEN 3, has no effect.
 
@@ -180,7 +180,7 @@ A report of a group that the receive does not expect (a sequence result with K =
    * - CIR_SHORT
      - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol, or in which the result of a negated start-of-frame match arrives. No group commits
 
-A timeout register of zero disables that timeout. The receive pipeline events that these rules refer to are defined in the receive sections of the specification.
+A timeout register of zero disables that timeout. A receive with RX_PRE_TIMEOUT and RX_FRAME_TIMEOUT both zero therefore waits for a preamble until an abort or an error such as ADC_GAP ends it, and one with RX_SFD_TIMEOUT and RX_FRAME_TIMEOUT both zero waits in the same way for the start-of-frame pattern after acquisition, also after a false detection on noise. The receive pipeline events that these rules refer to are defined in the receive sections of the specification.
 
 Timebase
 --------
