@@ -173,8 +173,8 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
 18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
-19. A receive whose expected sequence or payload group never comes ends only by the frame timeout or an abort.
-20. The control unit pulses a receive abort at every end and starts the next receive at least two cycles later, so the faults of a start without an abort found in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) cannot be reached through itc_top and are tested on the unit testbenches only. That spacing is not yet stated as a rule of the control specification or checked by itc_ctl_chk.
+19. Some waits have no bound in the block and end only by an abort, a reset, a timebase jump or, for a running receive, another error (interface specification, Operations and Receive sequencing). A receive, transmit or listen started at tb_sync waits for tb_sync. A receive with RX_PRE_TIMEOUT and RX_FRAME_TIMEOUT both 0 waits for a preamble, and one with RX_SFD_TIMEOUT and RX_FRAME_TIMEOUT both 0 waits for the start-of-frame pattern after a detection, a false one on noise included. A receive with RX_FRAME_TIMEOUT 0 whose expected sequence or payload group never comes waits for it. The specification leaves these bounds to firmware, which sets RX_FRAME_TIMEOUT for every receive with a sequence or a payload.
+20. The control unit pulses a receive abort at every end of a receive and starts no unit in the cycle of an abort or the cycle after it (control specification, Ends and restarts), and itc_ctl_chk asserts this at the command outputs in every test. The faults of a start without an abort found in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) therefore cannot be reached through itc_top and are tested on the unit testbenches only.
 21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
