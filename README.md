@@ -88,7 +88,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +812 ps setup on the data paths (clk path group), 479,860 cells (69,469 µm²), mapped module by module. Not counted: the reset recovery paths (−1,334 ps, asynchronous path group), whose reset net is not buffered before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair | make synth |
 | itc_led routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus | make gate-reset UNIT=itc_led |
 | itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin and itc_sts (before the change of X5) met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
@@ -98,20 +98,21 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
 
-Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout). Apart from itc_cir, these figures and the whole-block figure above were measured before the fixes of the state review (design review, X1 to X12), which add a few registers and gates to most units, and have not been measured again:
+Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>`. The figures in parentheses are earlier states of the design:
 
 | Unit | Cells | Worst slack |
 |---|---|---|
-| itc_acq | 98,962 (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate) | +154 ps |
-| itc_trk | 73,394 (79,032 before the shared DLL multiplier and the iterated CORDIC) | +119 ps |
-| itc_fpd | 49,081 (64,206 before the shared upsampling and threshold multipliers) | +455 ps |
+| itc_acq | ACQ_CELLS (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate) | ACQ_SLACK |
+| itc_trk | 74,438 (79,032 before the shared DLL multiplier and the iterated CORDIC) | +216 ps |
 | itc_dem | 49,841 (54,418 before the add-compare-select was shared over four cycles) | +976 ps |
-| itc_sfd | 42,280 (56,570 before its multipliers were shared and its dividers trimmed) | +565 ps |
-| itc_cir | 41,087 with the owed lanes of tap p − 1 and the start flush (39,694 before) | +653 ps (+1,002 ps before) |
-| itc_ctl | 38,313 | +729 ps |
-| itc_sts | 19,508 | worst path 2.01 ns |
+| itc_fpd | 47,559 (64,206 before the shared upsampling and threshold multipliers) | +622 ps |
+| itc_sfd | 43,161 (56,570 before its multipliers were shared and its dividers trimmed) | +224 ps |
+| itc_cir | 41,087 (39,694 before the owed lanes of tap p − 1 and the start flush) | +653 ps |
+| itc_ctl | 37,943 | +765 ps |
+| itc_rxin | 20,622 | +661 ps |
+| itc_sts | 19,653 | +997 ps |
 | itc_led | 8,611 | +1,084 ps |
-| itc_tx | 6,838 | +656 ps (after layout) |
+| itc_tx | 6,994 | +689 ps |
 
 Cells and worst setup slack of the sub-modules of itc_acq and itc_trk at the slow corner, before placement, each from `make synth UNIT=<sub-module>` with its own port budget (below the layout table). A sub-module takes the file set of its unit, and every parameter keeps the value of its instance. Before placement the clock of a sub-module is ideal while the virtual clock of its ports already has its full latency, so a path from an input port is pessimistic there by up to 200 ps:
 
