@@ -13,7 +13,8 @@ MODEL_TESTS := $(wildcard dv/tests/test_*_stats.py)
 TEST_FILES := $(wildcard dv/tests/test_*.py) $(wildcard dv/unit/*/test_*.py)
 # the long files run each case in a process of its own, the others in groups
 SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_ranging_target.py test_rx.py test_payload.py test_rx_track.py test_sts.py \
-  test_clock_offset.py test_acq_opening.py test_listen_stats.py test_abort_restart.py test_rx_slip.py test_listen.py)
+  test_clock_offset.py test_acq_opening.py test_listen_stats.py test_abort_restart.py test_rx_slip.py test_listen.py \
+  test_sts_tolerance.py)
 TEST_ORDER := $(filter $(SLOW_TESTS),$(TEST_FILES)) $(filter-out $(SLOW_TESTS),$(TEST_FILES))
 TEST_JOBS ?= $(shell nproc)
 
@@ -185,3 +186,13 @@ ABORT_SEED ?= 1700
 abort-soak:
 	ITC_ABORT_OPERATIONS=$(ABORT_OPERATIONS) ITC_ABORT_SEED=$(ABORT_SEED) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} \
 	  $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/abort_soak.py
+
+# the sequence tolerance measurement at its full count on the model, one process per case, outside make test
+# because it takes about 95 CPU-minutes
+
+.PHONY: sts-tolerance
+
+sts-tolerance:
+	export ITC_TOLERANCE_FULL=1; \
+	$(PYTHON) -m pytest -p no:cacheprovider -q --collect-only dv/tests/test_sts_tolerance.py | grep '::' \
+	  | xargs -P $(TEST_JOBS) -I{} $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX {}
