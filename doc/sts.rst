@@ -122,6 +122,78 @@ where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor i
 
 sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive start or abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
 
+Setting the tolerance
+---------------------
+
+Firmware sets sts.tolerance to the largest \|diff\| that a frame without a ghost shows at the SNR of the application. A ghost that lies no further ahead of the preamble first path than the tolerance then passes the check, so the tolerance also bounds the advance that a ghost gains unflagged. On a consistent frame diff moves away from 0 for three reasons. Noise moves either first path, most of all in a sequence CIR of few blocks. The block codes are random, so their sidelobes add to the taps around a weak first path, which the periodic preamble code does not do. A block with an early slip leaves tap p − 1 of the sequence CIR one block short.
+
+The table gives the 99.9 % point of \|diff\| on the model over two-path channels (make sts-tolerance). Every frame has a unit first path and a later path 0 to 4 ns behind it with 0 to 10 dB more power, and the delay and phase of the later path, the channel delay and the carrier phase are drawn at random. The receive runs with L = 127, a 64-symbol preamble, 32 accumulated symbols, p = 40, noise_mult 0x30, peak_frac 0x40, a noise block of 64 taps and a searchback window of 32 taps. The noisy frames have the SNR at which the preamble CIR reaches an accumulated peak-to-noise of 30 dB (the ranging target of the requirements). The sequence CIR is then 15 dB below the preamble CIR at K = 1 and 3 dB above it at K = 64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 30 30
+
+   * - K
+     - Clock offset
+     - Noiseless
+     - 30 dB accumulated peak-to-noise
+   * - 64
+     - +40 ppm
+     - 2
+     - 4
+   * - 64
+     - −40 ppm
+     - 3
+     - 4
+   * - 64
+     - 0
+     - 3
+     - 3
+   * - 1
+     - +40 ppm
+     - 3
+     - 32
+   * - 1
+     - −40 ppm
+     - 3
+     - 32
+   * - 1
+     - 0
+     - 3
+     - 32
+
+Each entry comes from 1,000 frames. Up to 7 of them end without a timestamp or a sequence result at the lower SNR, and one noiseless frame at K = 1 and −40 ppm stops the model, so those frames are not counted. At 0 ppm no slip occurs, yet \|diff\| reaches 3, so noise and the code sidelobes set the tolerance more than the early slip does. The first-path threshold lies at a quarter of the peak, and a first path 10 dB below the later path is only about 2 dB above it, so a small change in either CIR can move the searchback tap onto the later path.
+
+At K = 64 the tolerance must be 4. The table below gives the frames that are still flagged at that tolerance when a ghost as strong as the genuine signal and ahead of it by the advance shown is added to the sequence alone, at +40 ppm and 30 dB, 100 frames each. A ghost up to 4 ns (1.2 m) ahead of the first path therefore passes the check in nearly every frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Ghost advance
+     - K = 64, tolerance 4
+     - K = 1, tolerance 32
+   * - 2 ns
+     - 0
+     - 1
+   * - 3 ns
+     - 0
+     - 0
+   * - 4 ns
+     - 8
+     - 0
+   * - 6 ns
+     - 99 (of the 99 with a timestamp)
+     - 1
+   * - 8 ns
+     - 100
+     - 0
+   * - 12 ns
+     - 100
+     - 0
+
+At K = 1 and the SNR of the ranging target no tolerance separates consistent frames from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 32 taps, the window length, ahead of d0. A tolerance of 4 fails 67 to 81 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags at most one ghost frame in 100 at any advance. Without noise a tolerance of 3 is enough at K = 1. The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
+
 Reset
 -----
 
