@@ -84,6 +84,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Loops past marker + 2^15 symbols through itc_top, L = 8, K = 0, 35 payload bytes at 3,968 ns per symbol after a gap of 1,048,512 ns with every burst on the prompt lag, instance 0 | NCO word and CLOCK_OFFSET held from the end of the sequence, payload bit-exact with the model | held from the last loop update (symbol 63, marker at symbol 64) to the end of the receive at symbol 36,140, through 3,309 symbol records past marker + 2^15 and 27 decisions other than 0 there. The 56 changes of the NCO word and the 56 of CLOCK_OFFSET (last −360, −0.084 ppm) match the model in value and cycle, and every symbol record, the groups, CIR0 and RX_BUF are bit-exact. The run takes 6.3 minutes and 6.1 CPU-minutes on the shared eight-core machine, of which the simulation of 772,000 cycles takes 5.8 minutes | make long-receive |
 | Delayed transmit, all 192 slot and fine-delay values and across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
 | Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
+| Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an injected early ghost clears it | 99.9 % point of \|diff\| 4 at K = 64 and 32 at K = 1 with noise, 2 to 3 without. At the tolerance of 4 for K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 8 of 100 at 4 ns and every frame with a timestamp from 6 ns on. At K = 1 no tolerance separates them (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
@@ -155,7 +156,7 @@ A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
 
-1. A sequence block with an early slip of the framing has no lane for tap p − 1, so that tap of the sequence CIR in bank 1 holds one block fewer per such block (CIR specification, Sequence accumulation). The preamble CIR makes up the same shortfall from the symbols after the accumulation, but no block follows the last one. At +40 ppm and L = 127 a block holds an early slip with a probability of 4.1 %, so with K = 1 that tap is zero in 4.1 % of frames, and with K = 64 it holds 61 or 62 blocks. In the review of the owed symbols (design review, T2) a path at p − 0.5 with K = 1 and peak_frac 64 gave d0 = 0 and d1 = −2, and |diff| reached 2 or 3 in 367 of 2,208 two-path channels, so a tolerance of 1 does not absorb it and the sequence check can fail on a consistent frame. The model measurement of diff at K = 1 and 64 over a two-path channel, which would give the tolerance that firmware needs, has not been run.
+1. At K = 1 and the SNR of the ranging target the sequence check cannot tell a consistent frame from one with an injected early ghost. On a consistent frame diff departs from 0 because noise moves either first path, the random block codes add sidelobes around a weak first path, and a block with an early slip leaves tap p − 1 of the sequence CIR one block short (CIR specification, Sequence accumulation). Over two-path channels with a later path up to 10 dB stronger and 0 to 4 ns behind, at L = 127 and 1,000 model frames per point, the 99.9 % point of |diff| is 4 at K = 64 and 32 at K = 1 with 30 dB accumulated peak-to-noise in the preamble CIR, and 2 to 3 at both K without noise (sequence specification, Setting the tolerance). At K = 64 firmware therefore sets a tolerance of 4, which still flags a ghost 6 ns ahead of the first path in every frame with a timestamp but a ghost 4 ns ahead in only 8 of 100. At K = 1 the sequence CIR lies 15 dB below the preamble CIR, so noise above the threshold in the 32-tap searchback window moves d1 by up to the window. A tolerance of 4 then fails 67 to 81 of 1,000 consistent frames, and the tolerance of 32 that passes them flags at most 1 of 100 ghost frames at any advance from 2 to 12 ns. The SNR at which one block separates the two was not measured. One noiseless frame at K = 1 and −40 ppm stops the model with an IndexError, because the tracking model indexes past the end of its stream when a late slip falls on the last sample, so that case of make sts-tolerance is marked xfail. make sts-tolerance runs the full count (about 95 CPU-minutes), and make test runs the first 32 frames of three points (test_sts_tolerance.py).
 2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The CLOCK_OFFSET run at +40 ppm and L = 127 lost 10 of 200 packets before the fix, 9 of them in the same way, and now loses 1 of 200 (figures above). That packet, number 170 of the run, is lost to noise as the start-of-frame specification allows. Its sixth pattern symbol (−1) is decided 0, so the 8-of-8 match is never reached and only a timeout ends the receive. Along the reference, in units of the mean prompt amplitude, that prompt lies at −0.497 against the decision threshold of ±0.5. Run through the same NCO words and delays, its noiseless part lies at −1.006 and its noise at +0.510. The noise along the reference has a standard deviation of 0.145 over the 42 preamble symbols before the pattern, and 0.126 follows from the 14.9 dB per prompt of the run, so the noise of that symbol is 3.5 to 4.0 times it. At that spread a pattern symbol is lost with a probability of 3.9e-5 to 2.7e-4. No slip falls in the pattern, and the other seven pattern symbols are decided as sent, at 0.92 to 1.19 on their side. The packet runs through the RTL with the start-of-frame timeout set and ends as in the model (test_offset_lost_packet.py).
 3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. make long-receive runs one receive through itc_top past the limit, with 27 decisions other than 0 there, and the loops hold (figures above). It stays out of make test because it takes about 6 CPU-minutes and its own testbench build, whose ADC player holds 2^20 cycles. In that run the NCO word could not show the fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart. The symbol records and CLOCK_OFFSET can, so the run sets the DLL rate shift to 24, at which the preamble leaves the rate within 0.1 ppm. The same receive on the model with the sequence end taken from the 16-bit distance alone makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 at the first. Only 27 of the 53 payload bursts past the limit are decided other than 0, because the NCO word that the loops reach at L = 8 (−4,544, with no carrier offset on the channel) turns the prompt by about 1.3 turns over the payload, and a burst whose phase lies too far from the reference is decided 0.
