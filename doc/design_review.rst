@@ -601,7 +601,7 @@ A symbol with an early slip has no lane for tap (p − 1) mod N, so that tap of 
      - K = 1, +40 ppm, L = 127, peak_frac 64. A block with an early slip leaves tap p − 1 of bank 1 at zero, and a path at p − 0.5 then gives d0 = 0 and d1 = −2, so the plan's statements that a missing block cannot create an earlier path and that a tolerance of 1 absorbs it were wrong. Over a grid of two-path channels the reader found |diff| of 2 or 3 in 367 of 2,208 cases.
      - medium
      - The statements are dropped. The specification states that bank 1 keeps the shortfall and that it can move the sequence first path by 2 taps or more, and it is a listed known issue. No change of the sequence framing was made.
-     - None yet. The model measurement of diff at K = 1 and 64 over a two-path channel has not been run (known issues)
+     - make sts-tolerance (test_sts_tolerance.py), which gives the tolerance per K in the sequence specification (Setting the tolerance)
    * - T3
      - The plan's room rule acc_symbols + ⌈acc_symbols·N·ε⌉ + 1 is one symbol short at 40 ppm, L = 127 and 1,024 symbols (1,068 needed), and 83 short at 244 ppm (1,362 needed).
      - low

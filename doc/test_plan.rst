@@ -112,6 +112,9 @@ Tests in place
    * - Sequence check
      - loop-back with K = 1, 4 and 64, wrong key and counter, counter refusals, early ghost through tap 0, ghost in the start word, genuine path through tap 0, K = 0, commit order, switch on time with a late peak, short code refused
      - dv/tests/test_sts.py
+   * - Sequence-check tolerance
+     - model only: the 99.9 % point of \|diff\| on frames without a ghost over random two-path channels at K = 1 and 64, 0 and ±40 ppm, noiseless and at the ranging SNR, and the frames with an early ghost of 2 to 12 ns that the tolerance of each K still flags; make test runs the first 32 frames of three points, make sts-tolerance the full count
+     - dv/tests/test_sts_tolerance.py
    * - Payload
      - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm, a sequence and payload with the timebase wrapping in the sequence, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
      - dv/tests/test_payload.py
