@@ -131,7 +131,13 @@ long-receive:
 
 # per-corner timing and routed nets of each laid-out unit, then one results row per unit
 PNR_UNITS ?= $(UNIT)
-GATE_NETLIST ?= $(BUILD)/pnr/itc_tx/results/asap7/itc_tx/base/6_final.v
+
+# gate-level runs take the netlist of make synth (GATE_FROM=synth) or of make pnr (GATE_FROM=pnr)
+GATE_FROM ?= synth
+GATE_STEM = $(if $(filter pnr,$(GATE_FROM)),6_final,1_2_yosys)
+gate_netlist = $(BUILD)/$(GATE_FROM)/$(1)/results/asap7/$(1)/base/$(GATE_STEM).v
+GATE_NETLIST ?= $(call gate_netlist,itc_tx)
+GATE_LIMIT ?= 3600
 
 .PHONY: pnr-report pnr-clock-gate gate gate-reset gate-top
 
@@ -157,14 +163,16 @@ pnr-clock-gate:
 	@cat $(BUILD)/pnr/$(UNIT)/reports/asap7/$(UNIT)/base/6_clock_gate.rpt
 
 gate:
-	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make pnr UNIT=itc_tx first"; exit 1; }
-	$(PYTHON) dv/gate/gate_reset.py $(GATE_NETLIST) itc_tx $(BUILD)/gate/itc_tx
+	@case "$(GATE_FROM)" in synth|pnr) ;; *) echo "gate: GATE_FROM must be synth or pnr"; exit 1;; esac
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make $(GATE_FROM) UNIT=itc_tx first"; exit 1; }
+	$(PYTHON) dv/gate/gate_reset.py --limit $(GATE_LIMIT) $(GATE_NETLIST) itc_tx $(BUILD)/gate/itc_tx
 	ITC_GATE_NETLIST=$(abspath $(GATE_NETLIST)) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))/gate} \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/test_tx_gate.py
 
 gate-reset:
-	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "gate-reset: run make pnr UNIT=$(UNIT) first"; exit 1; }
-	$(PYTHON) dv/gate/gate_reset.py $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(UNIT) $(BUILD)/gate/$(UNIT)
+	@case "$(GATE_FROM)" in synth|pnr) ;; *) echo "gate-reset: GATE_FROM must be synth or pnr"; exit 1;; esac
+	@test -f $(call gate_netlist,$(UNIT)) || { echo "gate-reset: run make $(GATE_FROM) UNIT=$(UNIT) first"; exit 1; }
+	$(PYTHON) dv/gate/gate_reset.py --limit $(GATE_LIMIT) $(call gate_netlist,$(UNIT)) $(UNIT) $(BUILD)/gate/$(GATE_FROM)_$(UNIT)
 
 # one top-level test with one unit replaced by its routed netlist
 GATE_TEST ?= dv/tests/test_listen.py

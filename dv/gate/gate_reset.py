@@ -1,57 +1,229 @@
-"""Run a unit netlist from unknown state through reset in Icarus and check that its outputs are known."""
+"""Run a unit netlist from unknown state through reset in Icarus and check that its control outputs are known."""
 
 from __future__ import annotations
 
 import argparse
 import os
 import re
+import resource
 import subprocess
 import sys
+import threading
+import time
+from dataclasses import dataclass, field
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parents[2]
+PACKAGE = ROOT / "rtl" / "itc_pkg.sv"
 CELL_DIR = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog"
 RAM_MODELS = Path(__file__).resolve().parent / "asap7_ram_models.v"
 MODELLED_MACROS = {"fakeram7_128x64", "fakeregfile_128x64"}
 PERIOD_NS = 3.0
 RESET_CYCLES = 4
 IDLE_CYCLES = 16
+PASS_LINE = "gate_reset: every control output known"
 
-# outputs whose control bits are only the top few (a valid or request bit and its flags), and whose
-# lower fields are data read only under them, so they may stay unknown after reset
-CONTROL_TOP_BITS = {
-    "itc_tx": {"tx_ctl_buf": 1},
-    "itc_led": {"led_acq_phase": 1, "led_ctl_result": 2},
-    "itc_rxin": {"rxin_trk_stream": 2},
+# Fields left out of the check. Each is carried under a valid or request bit of its own port, is read only
+# while that bit is asserted, and is not among the state that the unit specification's reset rule clears.
+# A path names a field of the port's struct, and a field inside an array applies to every element.
+EXCLUDED = {
+    "itc_tx": {
+        "tx_ctl_buf": (["index"], "Transmitter, Abort and reset: reset clears req only, "
+                       "and the control unit takes the index with req (Control unit, TX_BUF port)"),
+    },
+    "itc_led": {
+        "led_ctl_rd": (["err", "data"], "Listen sequencer, read port: taken with the valid of the answer"),
+        "led_acq_phase": (["phase_time", "period_ns"], "Listen sequencer, Abort and reset: reset clears valid only, "
+                          "and acquisition reads the phase with valid"),
+        "led_ctl_result": (["found_index", "max_index", "max_value", "sweep_start"],
+                           "Control unit, Result capture: the listen group takes them on valid"),
+    },
+    "itc_rxin": {
+        "rxin_trk_stream": (["tag", "nco_phase", "nco_turns", "nco_freq", "smp"],
+                            "Receive front end, Reset: sample, product and phase registers are not reset, "
+                            "because their valid flags are"),
+    },
+    "itc_sts": {
+        "sts_acq_code": (["block", "neg"], "Sequence generator and check, Reset: code valid flags are reset, "
+                         "the buffers and counters are not"),
+        "sts_tx_code": (["block", "neg"], "Sequence generator and check, Reset: code valid flags are reset, "
+                        "the buffers and counters are not"),
+        "sts_ctl_result": (["consistent", "fp_offset", "peak_mag", "noise"],
+                           "Sequence generator and check, State across operations: data under the result valid flag"),
+    },
+    "itc_ctl": {
+        "ctl_cir_rd": (["bank", "tap", "imag"], "CIR banks and engine, APB port: the address is taken with req"),
+        "ctl_led_rd": (["index"], "Listen sequencer, read port: the position index is taken with req"),
+    },
+    "itc_cir": {
+        "cir_acq_tl": (["tag", "sym", "lane"], "CIR banks and engine, Start, abort and reset: "
+                       "lane data registers are not reset, the pipeline valid flags are"),
+        "cir_fpd_rd": (["data"], "CIR banks and engine, Start, abort and reset: word buffers are not reset, "
+                       "the read-port valid flags are"),
+        "cir_ctl_rd": (["err", "data"], "CIR banks and engine, APB port: err and data come with the valid answer"),
+    },
+    "itc_sfd": {
+        "sfd_trk_decision": (["sym", "decision"], "Start of frame and timestamp, decisions: "
+                             "the symbol number and decision are carried with valid"),
+        "sfd_ctl_result": (["cir_short", "timestamp", "marker_sym", "marker", "centre_time", "centre_phase",
+                            "centre_freq"],
+                           "Start of frame and timestamp, State across operations: result data stages are "
+                           "read only with their valid flags"),
+    },
+    "itc_fpd": {
+        "fpd_cir_rd": (["bank", "addr"], "CIR banks and engine, First-path port: bank and address are taken with req"),
+        "fpd_unit_result": (["peak_tap", "peak_mag", "noise", "threshold", "fp_tap", "fp_offset", "fp_frac",
+                             "fp_val"], "First-path detection, State across operations: data under a valid flag"),
+        "fpd_sts_result": (["peak_tap", "peak_mag", "noise", "threshold", "fp_tap", "fp_offset", "fp_frac",
+                            "fp_val"], "First-path detection, State across operations: data under a valid flag"),
+        "fpd_dem_chan": (["val"], "First-path detection, Start, abort and reset: FIR data registers are not reset"),
+    },
+    "itc_dem": {
+        "dem_ctl_byte": (["index", "data"], "Control unit, Result capture: the byte is written on valid"),
+        "dem_ctl_result": (["crc_ok", "bytes"], "Control unit, Result capture: the payload group takes them on valid"),
+    },
+    "itc_trk": {
+        "trk_acq_stream": (["tag", "lane.smp"], "Symbol framing and tracking, Reset and restart: sample registers "
+                           "are not reset, because their valid flags are"),
+        "trk_sfd_sym": (["sym", "start_time", "mu", "rate", "nco_phase", "nco_turns", "nco_freq"],
+                        "Symbol framing and tracking, Reset and restart: record data are not reset, "
+                        "because their valid flags are"),
+        "trk_rxin_nco": (["freq"], "Receive front end, Ports: the frequency word is used while valid is high"),
+    },
+    "itc_acq": {
+        "acq_unit_stream": (["tag", "lane.y"], "Correlator and acquisition, Start, abort and reset: "
+                            "the delay line and adder-tree registers are not reset"),
+        "acq_trk_detect": (["peak_time"], "Symbol framing and tracking, framing: peak_time is taken with valid"),
+    },
 }
 
-PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\\?\S+?)\s*;", re.MULTILINE)
+PARAM = re.compile(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);")
+VECTOR = re.compile(r"typedef\s+logic\s+(?:signed\s+)?\[([^\]]+)\]\s*(\w+)\s*;")
+ENUM = re.compile(r"typedef\s+enum\s+logic\s+\[([^\]]+)\]\s*\{[^}]*\}\s*(\w+)\s*;")
+ARRAY = re.compile(r"typedef\s+(\w+)\s+\[([^\]]+)\]\s*(\w+)\s*;")
+STRUCT = re.compile(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*(\w+)\s*;")
+MEMBER = re.compile(r"^\s*(\w+)\s+(?:signed\s+)?(?:\[([^\]]+)\]\s*)?(\w+)\s*;", re.MULTILINE)
+RTL_PORT = re.compile(r"^\s*(input|output)\s+(\w+)\s*(?:signed\s*)?(?:\[([^\]]+)\]\s*)?(\w+)\s*,?\s*$", re.MULTILINE)
+NETLIST_PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?(\\?\S+?)\s*;", re.MULTILINE)
 
 
-def module_ports(netlist: Path, unit: str) -> list[tuple[str, int, str]]:
+@dataclass
+class Kind:
+    width: int
+    fields: list[tuple[str, "Kind"]] = field(default_factory=list)
+    element: "Kind | None" = None
+    count: int = 0
+
+
+class Package:
+    def __init__(self, path: Path):
+        self.params: dict[str, int] = {}
+        self.kinds: dict[str, Kind] = {"logic": Kind(1)}
+        text = re.sub(r"//.*", "", path.read_text())
+        for name, value in PARAM.findall(text):
+            self.params[name] = self.value(value)
+        for statement in re.findall(r"typedef[^;{]*(?:\{[^}]*\})?[^;]*;", text):
+            if match := STRUCT.fullmatch(statement):
+                members = [(member, self.member(kind, dims)) for kind, dims, member in MEMBER.findall(match[1])]
+                self.kinds[match[2]] = Kind(sum(kind.width for _, kind in members), members)
+            elif match := ENUM.fullmatch(statement):
+                self.kinds[match[2]] = Kind(self.span(match[1]))
+            elif match := VECTOR.fullmatch(statement):
+                self.kinds[match[2]] = Kind(self.span(match[1]))
+            elif match := ARRAY.fullmatch(statement):
+                self.kinds[match[3]] = self.member(match[1], match[2])
+            else:
+                sys.exit(f"gate_reset: unparsed typedef in {path}: {statement}")
+
+    def value(self, expression: str) -> int:
+        names = {name: value for name, value in self.params.items()}
+        if not re.fullmatch(r"[\w\s+\-*/()]+", expression):
+            sys.exit(f"gate_reset: unparsed expression {expression}")
+        return int(eval(expression, {"__builtins__": {}}, names))
+
+    def span(self, dims: str) -> int:
+        msb, lsb = (self.value(part) for part in dims.split(":"))
+        return abs(msb - lsb) + 1
+
+    def member(self, kind_name: str, dims: str | None) -> Kind:
+        if kind_name not in self.kinds:
+            sys.exit(f"gate_reset: unknown type {kind_name} in {PACKAGE}")
+        kind = self.kinds[kind_name]
+        if not dims:
+            return kind
+        count = self.span(dims)
+        if kind_name == "logic":
+            return Kind(count)
+        return Kind(kind.width * count, element=kind, count=count)
+
+
+def excluded_bits(kind: Kind, path: list[str], low: int = 0) -> list[int]:
+    """Bit positions, counted from bit 0 of the port, of the field named by path."""
+    if kind.element is not None:
+        return [bit for index in range(kind.count)
+                for bit in excluded_bits(kind.element, path, low + index * kind.element.width)]
+    if not path:
+        return list(range(low, low + kind.width))
+    position = low + kind.width
+    for name, member in kind.fields:
+        position -= member.width
+        if name == path[0]:
+            return excluded_bits(member, path[1:], position)
+    sys.exit(f"gate_reset: no field {'.'.join(path)} in the port type")
+
+
+def rtl_port_kinds(unit: str, package: Package) -> dict[str, Kind]:
+    source = ROOT / "rtl" / f"{unit}.sv"
+    if not source.is_file():
+        sys.exit(f"gate_reset: missing {source}")
+    text = re.sub(r"//.*", "", source.read_text())
+    header = text[text.index(f"module {unit}"):]
+    header = header[:header.index(");")]
+    kinds = {}
+    for _, kind_name, dims, name in RTL_PORT.findall(header):
+        kinds[name] = package.member(kind_name, dims)
+    return kinds
+
+
+def netlist_ports(netlist: Path, unit: str) -> list[tuple[str, int, str]]:
     text = netlist.read_text()
     start = re.search(rf"^module\s+{re.escape(unit)}\b", text, re.MULTILINE)
     if not start:
         sys.exit(f"gate_reset: no module {unit} in {netlist}")
     body = text[start.start():text.index("endmodule", start.start())]
     ports = []
-    for direction, msb, lsb, name in PORT.findall(body):
+    for direction, msb, lsb, name in NETLIST_PORT.findall(body):
         width = abs(int(msb) - int(lsb)) + 1 if msb else 1
         ports.append((direction, width, name))
-    if not any(name == "clk" for _, _, name in ports) or not any(name == "rst_n" for _, _, name in ports):
+    names = {name for _, _, name in ports}
+    if "clk" not in names or "rst_n" not in names:
         sys.exit(f"gate_reset: {unit} has no clk or rst_n port in {netlist}")
     return ports
 
 
-def control_mask(unit: str, name: str, width: int) -> str:
-    mask = (1 << width) - 1
-    if name in CONTROL_TOP_BITS.get(unit, {}):
-        data_bits = width - CONTROL_TOP_BITS[unit][name]
-        mask &= ~((1 << data_bits) - 1)
-    return f"{width}'h{mask:x}"
+def control_masks(unit: str, ports: list[tuple[str, int, str]]) -> dict[str, int]:
+    kinds = rtl_port_kinds(unit, Package(PACKAGE))
+    unused = set(EXCLUDED.get(unit, {})) - {name for direction, _, name in ports if direction == "output"}
+    if unused:
+        sys.exit(f"gate_reset: excluded fields name ports that {unit} lacks: {', '.join(sorted(unused))}")
+    masks = {}
+    for direction, width, name in ports:
+        if direction != "output":
+            continue
+        if name not in kinds:
+            sys.exit(f"gate_reset: output {name} of the netlist is not a port of the {unit} RTL")
+        if kinds[name].width != width:
+            sys.exit(f"gate_reset: {name} is {width} bits in the netlist and {kinds[name].width} in the RTL")
+        mask = (1 << width) - 1
+        for path in EXCLUDED.get(unit, {}).get(name, ([], ""))[0]:
+            for bit in excluded_bits(kinds[name], path.split(".")):
+                mask &= ~(1 << bit)
+        masks[name] = mask
+    return masks
 
 
-def testbench(unit: str, ports: list[tuple[str, int, str]]) -> str:
-    lines = ["`timescale 1ns/10ps", "module gate_reset_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
+def testbench(unit: str, ports: list[tuple[str, int, str]], masks: dict[str, int]) -> str:
+    lines = ["`timescale 1ns/10ps", "module gate_reset_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b1;"]
     for direction, width, name in ports:
         if name in ("clk", "rst_n"):
             continue
@@ -65,23 +237,41 @@ def testbench(unit: str, ports: list[tuple[str, int, str]]) -> str:
               "  task check(input [8*16-1:0] when);", "    begin"]
     for direction, width, name in ports:
         if direction == "output":
-            mask = control_mask(unit, name, width)
-            lines.append(f"      if (^({name} & {mask}) === 1'bx) begin")
+            lines.append(f"      if (^({name} & {width}'h{masks[name]:x}) === 1'bx) begin")
             lines.append(f"        $display(\"unknown %0s: {name} = %b\", when, {name});")
             lines.append("        unknown = unknown + 1;")
             lines.append("      end")
     lines += ["    end", "  endtask", "",
               "  initial begin",
+              f"    #{PERIOD_NS / 6} rst_n = 1'b0;",
+              f"    #{PERIOD_NS / 6} check(\"in reset\");",
               f"    repeat ({RESET_CYCLES}) @(posedge clk);",
               f"    #{PERIOD_NS / 4} rst_n = 1'b1;",
               "    @(posedge clk);",
               f"    #{PERIOD_NS / 4} check(\"after reset\");",
               f"    repeat ({IDLE_CYCLES}) @(posedge clk);",
               f"    #{PERIOD_NS / 4} check(\"idle\");",
-              "    if (unknown == 0) $display(\"gate_reset: every control output known\");",
+              f"    if (unknown == 0) $display(\"{PASS_LINE}\");",
               "    else $display(\"gate_reset: %0d outputs with unknown control bits\", unknown);",
               "    $finish;", "  end", "endmodule", ""]
     return "\n".join(lines)
+
+
+def timed(step: str, command: list[str], log: Path, limit: float) -> tuple[int, str]:
+    """Run one step, report its wall time and peak memory, and fail on a time-out."""
+    begin = time.monotonic()
+    with log.open("w") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT)
+        timer = threading.Timer(limit, process.kill)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    elapsed = time.monotonic() - begin
+    process.returncode = os.waitstatus_to_exitcode(status)
+    print(f"gate_reset: {step} {elapsed:.1f} s, peak memory {usage.ru_maxrss / 1024:.0f} MB")
+    if elapsed >= limit:
+        sys.exit(f"gate_reset: {step} stopped after the limit of {limit:.0f} s")
+    return process.returncode, log.read_text()
 
 
 def main() -> int:
@@ -89,28 +279,37 @@ def main() -> int:
     parser.add_argument("netlist", type=Path)
     parser.add_argument("unit")
     parser.add_argument("build", type=Path)
+    parser.add_argument("--limit", type=float, default=3600.0, help="seconds allowed for each of compile and run")
     options = parser.parse_args()
     if not options.netlist.is_file():
         sys.exit(f"gate_reset: missing netlist {options.netlist}")
     options.build.mkdir(parents=True, exist_ok=True)
-    bench = options.build / "gate_reset_tb.v"
-    bench.write_text(testbench(options.unit, module_ports(options.netlist, options.unit)))
+    print(f"gate_reset: {options.unit} from {options.netlist}")
 
-    cells = sorted((CELL_DIR / "stdcell").glob("*RVT*.v")) + [CELL_DIR / "stdcell" / "empty.v"]
+    ports = netlist_ports(options.netlist, options.unit)
+    masks = control_masks(options.unit, ports)
+    for name, (paths, reason) in sorted(EXCLUDED.get(options.unit, {}).items()):
+        print(f"gate_reset: left out {name}.{{{', '.join(paths)}}} ({reason})")
+    bench = options.build / "gate_reset_tb.v"
+    bench.write_text(testbench(options.unit, ports, masks))
+
     macros = set(re.findall(r"^\s*(fake\w+)\s", options.netlist.read_text(), re.MULTILINE))
     unknown_macros = sorted(macros - MODELLED_MACROS)
     if unknown_macros:
         sys.exit(f"gate_reset: no simulation model of {', '.join(unknown_macros)}")
+    cells = sorted((CELL_DIR / "stdcell").glob("*RVT*.v")) + [CELL_DIR / "stdcell" / "empty.v"]
     binary = options.build / "gate_reset.vvp"
-    compile_run = subprocess.run(["iverilog", "-g2012", "-o", str(binary), "-s", "gate_reset_tb", str(bench),
-                                  str(options.netlist)] + [str(path) for path in cells + [RAM_MODELS]],
-                                 capture_output=True, text=True)
-    if compile_run.returncode != 0:
-        print(compile_run.stdout + compile_run.stderr, end="")
+    status, log = timed("iverilog", ["iverilog", "-g2012", "-o", str(binary), "-s", "gate_reset_tb", str(bench),
+                                     str(options.netlist)] + [str(path) for path in cells + [RAM_MODELS]],
+                        options.build / "iverilog.log", options.limit)
+    if status != 0:
+        print(log, end="")
         sys.exit(f"gate_reset: iverilog failed on {options.netlist}")
-    result = subprocess.run(["vvp", "-n", str(binary)], capture_output=True, text=True, check=True)
-    print(result.stdout, end="")
-    return 0 if "gate_reset: every control output known" in result.stdout else 1
+    status, log = timed("vvp", ["vvp", "-n", str(binary)], options.build / "vvp.log", options.limit)
+    print(log, end="")
+    if status != 0:
+        sys.exit(f"gate_reset: vvp failed with status {status}")
+    return 0 if PASS_LINE in log.splitlines() else 1
 
 
 if __name__ == "__main__":
