@@ -23,9 +23,9 @@ RESET_CYCLES = 4
 IDLE_CYCLES = 16
 PASS_LINE = "gate_reset: every control output known"
 
-# Fields left out of the check. Each is carried under a valid or request bit of its own port, is read only
-# while that bit is asserted, and is not among the state that the unit specification's reset rule clears.
-# A path names a field of the port's struct, and a field inside an array applies to every element.
+# fields left out, each with the rule that lets it stay unknown: it travels under a valid or request bit of
+# its port, is read only with that bit, and the unit's reset rule does not clear it. A field of an array
+# element (lane.smp) is left out in every element.
 EXCLUDED = {
     "itc_tx": {
         "tx_ctl_buf": (["index"], "Transmitter, Abort and reset: reset clears req only, "
@@ -158,7 +158,6 @@ class Package:
 
 
 def excluded_bits(kind: Kind, path: list[str], low: int = 0) -> list[int]:
-    """Bit positions, counted from bit 0 of the port, of the field named by path."""
     if kind.element is not None:
         return [bit for index in range(kind.count)
                 for bit in excluded_bits(kind.element, path, low + index * kind.element.width)]
@@ -258,7 +257,6 @@ def testbench(unit: str, ports: list[tuple[str, int, str]], masks: dict[str, int
 
 
 def timed(step: str, command: list[str], log: Path, limit: float) -> tuple[int, str]:
-    """Run one step, report its wall time and peak memory, and fail on a time-out."""
     begin = time.monotonic()
     with log.open("w") as output:
         process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT)
