@@ -32,7 +32,7 @@ EXCLUDED = {
                        "and the control unit takes the index with req (Control unit, TX_BUF port)"),
     },
     "itc_led": {
-        "led_ctl_rd": (["err", "data"], "Listen sequencer, read port: taken with the valid of the answer"),
+        "led_ctl_rd": (["err", "data"], "Listen sequencer, ADE readout: taken with the valid of the answer"),
         "led_acq_phase": (["phase_time", "period_ns"], "Listen sequencer, Abort and reset: reset clears valid only, "
                           "and acquisition reads the phase with valid"),
         "led_ctl_result": (["found_index", "max_index", "max_value", "sweep_start"],
@@ -53,7 +53,7 @@ EXCLUDED = {
     },
     "itc_ctl": {
         "ctl_cir_rd": (["bank", "tap", "imag"], "CIR banks and engine, APB port: the address is taken with req"),
-        "ctl_led_rd": (["index"], "Listen sequencer, read port: the position index is taken with req"),
+        "ctl_led_rd": (["index"], "Listen sequencer, ADE readout: the position index is taken with req"),
     },
     "itc_cir": {
         "cir_acq_tl": (["tag", "sym", "lane"], "CIR banks and engine, Start, abort and reset: "
@@ -63,7 +63,7 @@ EXCLUDED = {
         "cir_ctl_rd": (["err", "data"], "CIR banks and engine, APB port: err and data come with the valid answer"),
     },
     "itc_sfd": {
-        "sfd_trk_decision": (["sym", "decision"], "Start of frame and timestamp, decisions: "
+        "sfd_trk_decision": (["sym", "decision"], "Start of frame and timestamp, Decision: "
                              "the symbol number and decision are carried with valid"),
         "sfd_ctl_result": (["cir_short", "timestamp", "marker_sym", "marker", "centre_time", "centre_phase",
                             "centre_freq"],
@@ -76,7 +76,7 @@ EXCLUDED = {
                              "fp_val"], "First-path detection, State across operations: data under a valid flag"),
         "fpd_sts_result": (["peak_tap", "peak_mag", "noise", "threshold", "fp_tap", "fp_offset", "fp_frac",
                             "fp_val"], "First-path detection, State across operations: data under a valid flag"),
-        "fpd_dem_chan": (["val"], "First-path detection, Start, abort and reset: FIR data registers are not reset"),
+        "fpd_dem_chan": (["val"], "First-path detection, State across operations: data under a valid flag"),
     },
     "itc_dem": {
         "dem_ctl_byte": (["index", "data"], "Control unit, Result capture: the byte is written on valid"),
@@ -86,14 +86,13 @@ EXCLUDED = {
         "trk_acq_stream": (["tag", "lane.smp"], "Symbol framing and tracking, Reset and restart: sample registers "
                            "are not reset, because their valid flags are"),
         "trk_sfd_sym": (["sym", "start_time", "mu", "rate", "nco_phase", "nco_turns", "nco_freq"],
-                        "Symbol framing and tracking, Reset and restart: record data are not reset, "
-                        "because their valid flags are"),
+                        "Symbol framing and tracking, State across operations: record fields are written "
+                        "before the record flag of their symbol"),
         "trk_rxin_nco": (["freq"], "Receive front end, Ports: the frequency word is used while valid is high"),
     },
     "itc_acq": {
         "acq_unit_stream": (["tag", "lane.y"], "Correlator and acquisition, Start, abort and reset: "
                             "the delay line and adder-tree registers are not reset"),
-        "acq_trk_detect": (["peak_time"], "Symbol framing and tracking, framing: peak_time is taken with valid"),
     },
 }
 
