@@ -136,9 +136,12 @@ class Package:
 
     def value(self, expression: str) -> int:
         names = {name: value for name, value in self.params.items()}
-        if not re.fullmatch(r"[\w\s+\-*/()]+", expression):
-            sys.exit(f"gate_reset: unparsed expression {expression}")
-        return int(eval(expression, {"__builtins__": {}}, names))
+        try:
+            if not re.fullmatch(r"[\w\s+\-*/()]+", expression):
+                raise NameError(expression)
+            return int(eval(expression, {"__builtins__": {}}, names))
+        except NameError:
+            sys.exit(f"gate_reset: unparsed expression {expression.strip()}, only package constants are known")
 
     def span(self, dims: str) -> int:
         msb, lsb = (self.value(part) for part in dims.split(":"))
@@ -239,6 +242,9 @@ def testbench(unit: str, ports: list[tuple[str, int, str]], masks: dict[str, int
             lines.append(f"        $display(\"unknown %0s: {name} = %b\", when, {name});")
             lines.append("        unknown = unknown + 1;")
             lines.append("      end")
+            if masks[name] != (1 << width) - 1:
+                lines.append(f"      else if (^{name} === 1'bx)")
+                lines.append(f"        $display(\"left-out bits unknown %0s: {name} = %b\", when, {name});")
     lines += ["    end", "  endtask", "",
               "  initial begin",
               f"    #{PERIOD_NS / 6} rst_n = 1'b0;",
