@@ -138,6 +138,8 @@ GATE_STEM = $(if $(filter pnr,$(GATE_FROM)),6_final,1_2_yosys)
 gate_netlist = $(BUILD)/$(GATE_FROM)/$(1)/results/asap7/$(1)/base/$(GATE_STEM).v
 GATE_NETLIST ?= $(call gate_netlist,itc_tx)
 GATE_LIMIT ?= 3600
+# zero, or unknown until the reset release
+GATE_INPUTS ?= zero
 
 .PHONY: pnr-report pnr-clock-gate gate gate-reset gate-top
 
@@ -172,7 +174,8 @@ gate:
 gate-reset:
 	@case "$(GATE_FROM)" in synth|pnr) ;; *) echo "gate-reset: GATE_FROM must be synth or pnr"; exit 1;; esac
 	@test -f $(call gate_netlist,$(UNIT)) || { echo "gate-reset: run make $(GATE_FROM) UNIT=$(UNIT) first"; exit 1; }
-	$(PYTHON) dv/gate/gate_reset.py --limit $(GATE_LIMIT) $(call gate_netlist,$(UNIT)) $(UNIT) $(BUILD)/gate/$(GATE_FROM)_$(UNIT)
+	$(PYTHON) dv/gate/gate_reset.py --limit $(GATE_LIMIT) --inputs $(GATE_INPUTS) $(call gate_netlist,$(UNIT)) $(UNIT) \
+	  $(BUILD)/gate/$(GATE_FROM)_$(UNIT)_$(GATE_INPUTS)
 
 # one top-level test with one unit replaced by its routed netlist
 GATE_TEST ?= dv/tests/test_listen.py

@@ -223,13 +223,16 @@ def control_masks(unit: str, ports: list[tuple[str, int, str]]) -> dict[str, int
     return masks
 
 
-def testbench(unit: str, ports: list[tuple[str, int, str]], masks: dict[str, int]) -> str:
+def testbench(unit: str, ports: list[tuple[str, int, str]], masks: dict[str, int], unknown_inputs: bool) -> str:
     lines = ["`timescale 1ns/10ps", "module gate_reset_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b1;"]
+    inputs = [(width, name) for direction, width, name in ports
+              if direction == "input" and name not in ("clk", "rst_n")]
+    start = "{{{}{{1'bx}}}}" if unknown_inputs else "{}'d0"
     for direction, width, name in ports:
         if name in ("clk", "rst_n"):
             continue
         kind = "reg" if direction == "input" else "wire"
-        value = f" = {width}'d0" if direction == "input" else ""
+        value = f" = {start.format(width)}" if direction == "input" else ""
         lines.append(f"  {kind} [{width - 1}:0] {name}{value};")
     connections = ",\n".join(f"      .{name}({name})" for _, _, name in ports)
     lines += [f"  {unit} dut (\n{connections}\n  );", "",
@@ -250,8 +253,10 @@ def testbench(unit: str, ports: list[tuple[str, int, str]], masks: dict[str, int
               f"    #{PERIOD_NS / 6} rst_n = 1'b0;",
               f"    #{PERIOD_NS / 6} check(\"in reset\");",
               f"    repeat ({RESET_CYCLES}) @(posedge clk);",
-              f"    #{PERIOD_NS / 4} rst_n = 1'b1;",
-              "    @(posedge clk);",
+              f"    #{PERIOD_NS / 4} rst_n = 1'b1;"]
+    if unknown_inputs:
+        lines += [f"    {name} = {width}'d0;" for width, name in inputs]
+    lines += ["    @(posedge clk);",
               f"    #{PERIOD_NS / 4} check(\"after reset\");",
               f"    repeat ({IDLE_CYCLES}) @(posedge clk);",
               f"    #{PERIOD_NS / 4} check(\"idle\");",
@@ -283,18 +288,20 @@ def main() -> int:
     parser.add_argument("unit")
     parser.add_argument("build", type=Path)
     parser.add_argument("--limit", type=float, default=3600.0, help="seconds allowed for each of compile and run")
+    parser.add_argument("--inputs", choices=("zero", "unknown"), default="zero",
+                        help="inputs held at zero, or unknown until the reset release and zero after it")
     options = parser.parse_args()
     if not options.netlist.is_file():
         sys.exit(f"gate_reset: missing netlist {options.netlist}")
     options.build.mkdir(parents=True, exist_ok=True)
-    print(f"gate_reset: {options.unit} from {options.netlist}")
+    print(f"gate_reset: {options.unit} from {options.netlist}, inputs {options.inputs} in reset")
 
     ports = netlist_ports(options.netlist, options.unit)
     masks = control_masks(options.unit, ports)
     for name, (paths, reason) in sorted(EXCLUDED.get(options.unit, {}).items()):
         print(f"gate_reset: left out {name}.{{{', '.join(paths)}}} ({reason})")
     bench = options.build / "gate_reset_tb.v"
-    bench.write_text(testbench(options.unit, ports, masks))
+    bench.write_text(testbench(options.unit, ports, masks, options.inputs == "unknown"))
 
     macros = set(re.findall(r"^\s*(fake\w+)\s", options.netlist.read_text(), re.MULTILINE))
     unknown_macros = sorted(macros - MODELLED_MACROS)
