@@ -57,8 +57,8 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make pnr UNIT=itc_tx | one unit or sub-module through the OpenROAD flow to a routed layout; without UNIT the whole block |
 | make pnr-report PNR_UNITS="itc_led itc_tx" | worst setup and hold slack of each laid-out unit at both corners from the extracted parasitics, its routed nets, then one results row per unit; fails on a missing report, an unparsed figure or a missed target |
 | make pnr-clock-gate UNIT=itc_acq_stat_gated | the clock of a layout with one clock gate: insertion delay of the gated and the ungated registers, worst setup and hold of the gated registers and of the gate's enable, at both corners; with GATE_STAGE=4_cts in the environment it reads the clock-tree stage with parasitics estimated from the placement |
-| make gate | the itc_tx netlist (GATE_NETLIST, by default the routed one) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator |
-| make gate-reset UNIT=itc_led | the routed netlist of one unit from an unknown state through reset in Icarus, failing on an unknown control output |
+| make gate | the itc_tx netlist (GATE_NETLIST, by default the synthesized one, or the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator |
+| make gate-reset UNIT=itc_led | the synthesized netlist of one unit (the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, failing on an unknown control output; it prints the fields it leaves out with their reasons, and the compile and run times and peak memory |
 | make gate-top UNIT=itc_led | one top-level test (GATE_TEST, GATE_CASE, by default test_listen.py target_one_decision_time) with the unit replaced by its routed netlist in every instance |
 
 ## Measured results
@@ -89,11 +89,10 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
-| itc_led routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus | make gate-reset UNIT=itc_led |
-| itc_rxin routed netlist at gate level | every control output known after reset from an unknown state | every control output known after reset and after 16 idle cycles in Icarus (the stream's valid and hold, its data fields may stay unknown) | make gate-reset UNIT=itc_rxin |
+| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 9 of 10 units run with every control output known in reset, after it and after 16 idle cycles in Icarus (itc_acq not run, its synthesis had not finished), and the whole block's netlist the same (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin and itc_sts (before the change of X5) met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | not measured, the layout of itc_acq_stat_gated has not finished (known issue 10) | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
-| itc_tx netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known after reset and after 16 idle cycles in Icarus, and 6 of 6 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate GATE_NETLIST=build/synth/itc_tx/results/asap7/itc_tx/base/1_2_yosys.v |
+| itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
@@ -151,6 +150,27 @@ A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a
 - itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, and start and abort through the operation state into the enables of itc_acq_corr, itc_acq_seq and itc_acq_stat.
 - itc_trk: the sample window into the first stage of each itc_trk_farrow, the lead of a frame from itc_trk_frame through the early-slip decision of itc_trk_delay and back into the framing, the framing flags into itc_trk_delay and the stream registers of itc_trk, the rate, seed flag and lane phases of itc_trk_delay into the registers of itc_trk, the event valid into itc_trk_dll and itc_trk_carrier, the prompt product into itc_trk_cordic, and start and abort through the framing run into every sub-module.
 
+
+Each unit's netlist from an unknown state through reset in Icarus, from `make synth UNIT=<unit>` and then `make gate-reset UNIT=<unit>`, or from `make pnr` and `make gate-reset GATE_FROM=pnr` for a routed netlist. The whole block's netlist comes from `make synth` and `make gate-reset UNIT=itc_top`, and it leaves out nothing. Every flop and RAM output starts unknown and every input is held at zero, or with GATE_INPUTS=unknown is unknown until the release of rst_n and zero after it, as the interface specification lets the inputs float during reset. rst_n falls 0.5 ns before the first clock edge and the outputs are checked 0.5 ns later, before any edge, because the reset is asynchronous and clears the control state at once. They are checked again one cycle after the release and after 16 further cycles. Any unknown output bit fails the check, except in the fields it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails it, with rf_tx_on unknown in reset, although that flop is known again after one clock edge. The RAM macros run on the models in dv/gate (known issue 10). Times are wall-clock on the shared machine at a load average of about 20, and the memory is the peak of the compile.
+
+| Unit | Netlist | Cells | Compile | Run | Memory | Result |
+|---|---|---|---|---|---|---|
+| itc_tx | synthesized | 6,994 | 1 s | 1 s | 93 MB | every control output known |
+| itc_led | synthesized | 8,611 | 2 s | 2 s | 112 MB | every control output known |
+| itc_rxin | synthesized | 20,622 | 10 s | 8 s | 230 MB | every control output known |
+| itc_sts | synthesized | 19,653 | 9 s | 8 s | 215 MB | every control output known |
+| itc_ctl | synthesized | 37,943 | 24 s | 24 s | 546 MB | every control output known |
+| itc_cir | synthesized | 41,087 | 8 s | 7 s | 440 MB | every control output known |
+| itc_sfd | synthesized | 43,161 | 6 s | 8 s | 472 MB | every control output known |
+| itc_fpd | synthesized | 47,559 | 5 s | 7 s | 492 MB | every control output known |
+| itc_dem | synthesized | 49,841 | 7 s | 8 s | 589 MB | every control output known |
+| itc_trk | synthesized | 74,438 | 11 s | 10 s | 785 MB | fails: trk_acq_stream.hold and the use_lag, sym_start and skip labels of every lane unknown in reset, after it and when idle (known issue 24) |
+| itc_acq | synthesized | — | — | — | — | not run, its synthesis had not finished |
+| itc_top (whole block) | synthesized, mapped module by module | 479,860 | 90 s | 78 s | 5.1 GB | every control output known |
+| itc_top, inputs unknown in reset | synthesized | 479,860 | 88 s | 82 s | 5.1 GB | every control output known |
+| itc_tx | routed | — | 2 s | 1 s | 94 MB | every control output known |
+| itc_sts | routed, before the change of X5 | — | 2 s | 2 s | 205 MB | every control output known |
+
 ## Known issues
 
 Features not built yet, targets not met, and tests that fail. Each line gives the reason.
@@ -164,7 +184,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on a netlist. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
@@ -178,3 +198,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
+24. The synthesized itc_trk netlist fails the gate-level reset check (gate-level table). In reset, after it and after 16 idle cycles, trk_acq_stream.hold and the use_lag, sym_start and skip labels of all three lanes are unknown, while valid, framed and seeded are 0. The tracking specification (State across operations) leaves the labels in flight uncleared because every use of them is gated by the flags, and the correlator forces its own flags to 0 in a cycle without valid, so the whole block's netlist leaves reset with every output known. The check does not leave these fields out, so either the RTL clears them at reset or the check leaves them out for that reason.
