@@ -89,7 +89,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
-| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 9 of 10 units run with every control output known in reset, after it and after 16 idle cycles in Icarus (itc_acq not run, its synthesis had not finished), and the whole block's netlist the same (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
+| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 9 of the 10 units run pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk fails (known issue 24), and itc_acq has not been run because its synthesis had not finished. The whole block's netlist passes as well (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin and itc_sts (before the change of X5) met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | not measured, the layout of itc_acq_stat_gated has not finished (known issue 10) | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
@@ -149,7 +149,6 @@ A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a
 
 - itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, and start and abort through the operation state into the enables of itc_acq_corr, itc_acq_seq and itc_acq_stat.
 - itc_trk: the sample window into the first stage of each itc_trk_farrow, the lead of a frame from itc_trk_frame through the early-slip decision of itc_trk_delay and back into the framing, the framing flags into itc_trk_delay and the stream registers of itc_trk, the rate, seed flag and lane phases of itc_trk_delay into the registers of itc_trk, the event valid into itc_trk_dll and itc_trk_carrier, the prompt product into itc_trk_cordic, and start and abort through the framing run into every sub-module.
-
 
 Each unit's netlist from an unknown state through reset in Icarus, from `make synth UNIT=<unit>` and then `make gate-reset UNIT=<unit>`, or from `make pnr` and `make gate-reset GATE_FROM=pnr` for a routed netlist. The whole block's netlist comes from `make synth` and `make gate-reset UNIT=itc_top`, and it leaves out nothing. Every flop and RAM output starts unknown and every input is held at zero, or with GATE_INPUTS=unknown is unknown until the release of rst_n and zero after it, as the interface specification lets the inputs float during reset. rst_n falls 0.5 ns before the first clock edge and the outputs are checked 0.5 ns later, before any edge, because the reset is asynchronous and clears the control state at once. They are checked again one cycle after the release and after 16 further cycles. Any unknown output bit fails the check, except in the fields it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails it, with rf_tx_on unknown in reset, although that flop is known again after one clock edge. The RAM macros run on the models in dv/gate (known issue 10). Times are wall-clock on the shared machine at a load average of about 20, and the memory is the peak of the compile.
 
