@@ -5,7 +5,6 @@ from __future__ import annotations
 import argparse
 import os
 import re
-import resource
 import subprocess
 import sys
 import threading
@@ -135,11 +134,10 @@ class Package:
                 sys.exit(f"gate_reset: unparsed typedef in {path}: {statement}")
 
     def value(self, expression: str) -> int:
-        names = {name: value for name, value in self.params.items()}
         try:
             if not re.fullmatch(r"[\w\s+\-*/()]+", expression):
                 raise NameError(expression)
-            return int(eval(expression, {"__builtins__": {}}, names))
+            return int(eval(expression, {"__builtins__": {}}, dict(self.params)))
         except NameError:
             sys.exit(f"gate_reset: unparsed expression {expression.strip()}, only package constants are known")
 
