@@ -89,7 +89,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +616 ps setup on the data paths, 525,477 cells (74,493 µm²), mapped module by module. Not counted: the reset recovery paths (−1,266 ps), whose reset net is not buffered before placement, and a −12 ps hold at the read enable of a register-file macro at the fast corner before clock-tree synthesis and hold repair | make synth |
-| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 9 of the 10 units run pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk fails (known issue 24), and itc_acq has not been run because its synthesis had not finished. The whole block's netlist passes as well (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
+| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 9 of the 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq fail (known issue 24). The whole block's netlist passes as well (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin and itc_sts (before the change of X5) met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | not measured, the layout of itc_acq_stat_gated has not finished (known issue 10) | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
@@ -164,7 +164,7 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | itc_fpd | synthesized | 47,559 | 5 s | 7 s | 492 MB | every control output known |
 | itc_dem | synthesized | 49,841 | 7 s | 8 s | 589 MB | every control output known |
 | itc_trk | synthesized | 74,438 | 11 s | 10 s | 785 MB | fails: trk_acq_stream.hold and the use_lag, sym_start and skip labels of every lane unknown in reset, after it and when idle (known issue 24) |
-| itc_acq | synthesized | — | — | — | — | not run, its synthesis had not finished |
+| itc_acq | synthesized | 97,934 | 14 s | 12 s | 1.1 GB | fails: acq_unit_stream.hold, framed, seeded, sym and the tap of every lane unknown in reset, after it and when idle (known issue 24) |
 | itc_top (whole block) | synthesized, mapped module by module | 479,860 | 90 s | 78 s | 5.1 GB | every control output known |
 | itc_top, inputs unknown in reset | synthesized | 479,860 | 88 s | 82 s | 5.1 GB | every control output known |
 | itc_tx | routed | — | 2 s | 1 s | 94 MB | every control output known |
@@ -197,4 +197,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
-24. The synthesized itc_trk netlist fails the gate-level reset check (gate-level table). In reset, after it and after 16 idle cycles, trk_acq_stream.hold and the use_lag, sym_start and skip labels of all three lanes are unknown, while valid, framed and seeded are 0. The tracking specification (State across operations) leaves the labels in flight uncleared because every use of them is gated by the flags, and the correlator forces its own flags to 0 in a cycle without valid, so the whole block's netlist leaves reset with every output known. The check does not leave these fields out, so either the RTL clears them at reset or the check leaves them out for that reason.
+24. The synthesized netlists of itc_trk and itc_acq fail the gate-level reset check (gate-level table). In reset, after it and after 16 idle cycles, valid is 0 on both output streams, but trk_acq_stream.hold and the use_lag, sym_start and skip labels of its three lanes are unknown, and so are acq_unit_stream.hold, framed, seeded, sym and the tap of its three lanes. In both units these fields come from pipeline registers that are not reset and are not gated by valid at the port, whereas the correlator gates use_lag, sym_start, sts and sts_first. The tracking specification (State across operations) leaves the labels in flight uncleared because every use of them is gated by the flags, and the correlator's reset rule (Start, abort and reset) leaves its data registers uncleared, so the consumers read these fields only in valid cycles and the whole block's netlist leaves reset with every output known. The check does not leave these fields out, so either the RTL clears or gates them at reset, or the check leaves them out with those reasons.
