@@ -58,7 +58,7 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make pnr-report PNR_UNITS="itc_led itc_tx" | worst setup and hold slack of each laid-out unit at both corners from the extracted parasitics, its routed nets, then one results row per unit; fails on a missing report, an unparsed figure or a missed target |
 | make pnr-clock-gate UNIT=itc_acq_stat_gated | the clock of a layout with one clock gate: insertion delay of the gated and the ungated registers, worst setup and hold of the gated registers and of the gate's enable, at both corners; with GATE_STAGE=4_cts in the environment it reads the clock-tree stage with parasitics estimated from the placement |
 | make gate | the itc_tx netlist (GATE_NETLIST, by default the synthesized one, or the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator |
-| make gate-reset UNIT=itc_led | the synthesized netlist of one unit (the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, failing on an unknown control output; it prints the fields it leaves out with their reasons, and the compile and run times and peak memory |
+| make gate-reset UNIT=itc_led | the synthesized netlist of one unit (the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, failing on an unknown control output; it prints the fields it leaves out with their reasons, and the compile and run times and peak memory; GATE_INPUTS=unknown leaves the inputs unknown until the reset release |
 | make gate-top UNIT=itc_led | one top-level test (GATE_TEST, GATE_CASE, by default test_listen.py target_one_decision_time) with the unit replaced by its routed netlist in every instance |
 
 ## Measured results
