@@ -155,14 +155,14 @@ The table gives the 99.9 % point of \|diff\| on the model over two-path channels
      - 32
    * - 1
      - −40 ppm
-     - 3
+     - 2
      - 32
    * - 1
      - 0
      - 3
      - 32
 
-Each entry comes from 1,000 frames. Up to 7 of them end without a timestamp or a sequence result at the lower SNR, and one noiseless frame at K = 1 and −40 ppm stops the model, so those frames are not counted. At 0 ppm no slip occurs, yet \|diff\| reaches 3, so noise and the code sidelobes set the tolerance more than the early slip does. The first-path threshold lies at a quarter of the peak, and a first path 10 dB below the later path is only about 2 dB above it, so a small change in either CIR can move the searchback tap onto the later path.
+Each entry comes from 1,000 frames. Up to 7 of them end without a timestamp or a sequence result at the lower SNR, and those frames are not counted. At 0 ppm no slip occurs, yet \|diff\| reaches 3, so noise and the code sidelobes set the tolerance more than the early slip does. The first-path threshold lies at a quarter of the peak, and a first path 10 dB below the later path is only about 2 dB above it, so a small change in either CIR can move the searchback tap onto the later path.
 
 At K = 64 the tolerance must be 4. The table below gives the frames that are still flagged at that tolerance when a ghost as strong as the genuine signal and ahead of it by the advance shown is added to the sequence alone, at +40 ppm and 30 dB, 100 frames each. A ghost up to 4 ns (1.2 m) ahead of the first path therefore passes the check in nearly every frame.
 

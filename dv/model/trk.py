@@ -485,7 +485,9 @@ class Tracker:
         if slip:
             self.framing.slips.append((n, slip))
         if slip == -1:
-            self.use_lag[n + 1] = False
+            # a late slip on the last sample of a finite stream drops nothing
+            if n + 1 < self.samples:
+                self.use_lag[n + 1] = False
             self.dropped[symbol] = n + 1
             self.framing.dropped.append(n + 1)
         if slip == 1 and self.peak_tap:

@@ -56,7 +56,6 @@ class Sample:
     sequence: int | None
     peak_mag: int = 0
     noise: int = 0
-    error: str = ""
 
     @property
     def diff(self) -> int | None:
@@ -114,13 +113,8 @@ def measure(seed: int, blocks: int, ppm: float, noisy: bool, frames: int, ghost_
                  for _ in range(min(BATCH, frames - first))]
         detections = search_prefix([frame.ports[0] for frame in batch], batch[0].start)
         for frame, detection in zip(batch, detections):
-            # the tracking model can index past the end of the stream, so such a frame is kept as a failure
-            try:
-                outcome = ReceiveChain().run(CONFIG, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES,
-                                             detection=detection, sts_cfg=sts_cfg, key=KEY, counter=COUNTER)
-            except IndexError as error:
-                samples.append(Sample(None, None, error=f"model stopped: {error}"))
-                continue
+            outcome = ReceiveChain().run(CONFIG, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES,
+                                         detection=detection, sts_cfg=sts_cfg, key=KEY, counter=COUNTER)
             sequence = outcome.units.get("sts")
             if not outcome.committed or sequence is None or sequence.result_cycle is None:
                 samples.append(Sample(None, None))
@@ -154,17 +148,13 @@ def flagged(samples: list[Sample], tolerance: int) -> int:
     return sum(1 for sample in samples if sample.diff is not None and sample.flagged(tolerance))
 
 
-def stopped(samples: list[Sample]) -> list[str]:
-    return [f"frame {index}: {sample.error}" for index, sample in enumerate(samples) if sample.error]
-
-
 # frames of the full count, the 99.9 % point of |diff| and the frames that end without a timestamp or a sequence
 # result, by K, clock offset and noise
 DIFF_POINTS = {
     (64, 40.0, True): (1000, 4, 3), (64, -40.0, True): (1000, 4, 7), (64, 0.0, True): (1000, 3, 0),
     (1, 40.0, True): (1000, 32, 3), (1, -40.0, True): (1000, 32, 7), (1, 0.0, True): (1000, 32, 2),
     (64, 40.0, False): (1000, 2, 0), (64, -40.0, False): (1000, 3, 0), (64, 0.0, False): (1000, 3, 0),
-    (1, 40.0, False): (1000, 3, 0), (1, -40.0, False): (1000, 3, 1), (1, 0.0, False): (1000, 3, 0),
+    (1, 40.0, False): (1000, 3, 0), (1, -40.0, False): (1000, 2, 0), (1, 0.0, False): (1000, 3, 0),
 }
 
 # the tolerance for firmware at the ranging target's SNR, and the frames of 100 with an early ghost on the
@@ -179,10 +169,7 @@ GHOST_FLAGGED = {
 # make test runs the first frames of three points of the full count
 FULL = os.environ.get("ITC_TOLERANCE_FULL") == "1"
 QUICK_FRAMES = 32
-STOPPED = {(1, -40.0, False): "the tracking model indexes past the end of the stream when a late slip falls on "
-                               "its last sample (frame 39 of batch 1)"}
-DIFF_CASES = ([pytest.param(*point, marks=pytest.mark.xfail(strict=True, reason=STOPPED[point])) if point in STOPPED
-               else point for point in DIFF_POINTS] if FULL else [(64, 40.0, True), (1, 40.0, False)])
+DIFF_CASES = list(DIFF_POINTS) if FULL else [(64, 40.0, True), (1, 40.0, False)]
 GHOST_CASES = list(GHOST_FLAGGED) if FULL else [(64, 8)]
 
 
@@ -193,7 +180,6 @@ def test_consistent_frame_diff(blocks, ppm, noisy):
     frames = frames if FULL else QUICK_FRAMES
     samples = measure(point_seed(blocks, ppm, noisy), blocks, ppm, noisy, frames)
     print(f"\nK = {blocks}, {ppm:+.0f} ppm, {'ranging SNR' if noisy else 'noiseless'}: {describe(samples)}")
-    assert not stopped(samples), "\n".join(stopped(samples))
     missing = sum(1 for sample in samples if sample.diff is None)
     point = quantile(samples, 0.999)
     if FULL:
@@ -212,7 +198,6 @@ def test_early_ghost_flagged(blocks, advance):
     count = flagged(samples, TOLERANCE[blocks])
     print(f"\nK = {blocks}, ghost {advance} ns ahead, tolerance {TOLERANCE[blocks]}: {count} of {frames} flagged, "
           f"{describe(samples)}")
-    assert not stopped(samples), "\n".join(stopped(samples))
     if FULL:
         assert count == GHOST_FLAGGED[(blocks, advance)], (
             f"{count} of {frames} flagged, stated {GHOST_FLAGGED[(blocks, advance)]}")
