@@ -491,7 +491,7 @@ Start, abort and reset
 
 The coefficients, n_minus and the other values derived from the configuration follow ctl_rx_cfg while the unit is idle and are frozen from the start cycle on. start clears the mean states, the fill, warm-up, tap and symbol counters, the span counters, the detector and the sequence state (match, block count, block maxima). abort clears the same state and returns the detector to idle, and the output stream is invalid from the cycle after abort.
 
-A start can follow the abort of the earlier operation in the next cycle, or come without an abort to restart a turnaround receive. In both cases lags, Trigg-Leach returns and matches of the earlier operation are still in flight. The unit therefore takes none of trk_acq_stream, cir_acq_tl and sfd_acq_match in the cycle of start or abort, and start clears every output stage and every valid flag of the correlator pipeline as abort does. The first valid output of an operation is then a lag whose samples all belong to it, and its tap and symbol numbers count from its own first valid lane. The derived values are loaded in the start cycle as well as while idle, so a start without an abort also takes the configuration of the new operation. sts_acq_code is read only at a take, which comes at the earliest a symbol after the start. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
+A start can follow the abort of the earlier operation in the next cycle, or come without an abort to restart a turnaround receive. In both cases lags, Trigg-Leach returns and matches of the earlier operation are still in flight. The unit therefore takes none of trk_acq_stream, cir_acq_tl and sfd_acq_match in the cycle of start or abort, and start clears every output stage and every valid flag of the correlator pipeline as abort does. The first valid output of an operation is then a lag whose samples all belong to it, and its tap and symbol numbers count from its own first valid lane. The derived values are loaded in the start cycle as well as while idle, so a start without an abort also takes the configuration of the new operation. sts_acq_code is read only at a take, which comes at the earliest a symbol after the start. The unit has one clock input and one reset. Reset clears every control state (pipeline valid bits, counters, mean states, detector, phase) and the output stages, so that acq_unit_stream is known in every field from reset on, but not the delay line or the adder-tree registers. The coefficients and the other derived values are not reset either. They follow the configuration in every idle cycle, reset included, so a start in the first cycle after reset already uses them. While rst_n is low the outputs show no valid cycle and no detection, and the first start after reset behaves like any other.
 
 State across operations
 ~~~~~~~~~~~~~~~~~~~~~~~

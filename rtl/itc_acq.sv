@@ -373,11 +373,19 @@ module itc_acq
     end
   end
 
-  always_ff @(posedge gclk) begin
-    data_s4 <= stream_next;
-    data_s5 <= stream_s4;
-    data_s6 <= stream_s5;
-    data_s7 <= stream_s6;
+  // reset, because the labels reach the port beside valid
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_s4 <= '0;
+      data_s5 <= '0;
+      data_s6 <= '0;
+      data_s7 <= '0;
+    end else begin
+      data_s4 <= stream_next;
+      data_s5 <= stream_s4;
+      data_s6 <= stream_s5;
+      data_s7 <= stream_s6;
+    end
   end
 
   always_comb begin

@@ -353,8 +353,10 @@ module itc_trk
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (frame_s0) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      labels_pipe <= '0;
+    end else if (frame_s0) begin
       labels_pipe <= {labels_pipe[LABEL_STAGES-2:0], labels_s2};
     end
   end
