@@ -166,15 +166,19 @@ gate-reset:
 	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "gate-reset: run make pnr UNIT=$(UNIT) first"; exit 1; }
 	$(PYTHON) dv/gate/gate_reset.py $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(UNIT) $(BUILD)/gate/$(UNIT)
 
-# one top-level test with one unit replaced by its routed netlist
-GATE_TEST ?= dv/tests/test_listen.py
-GATE_CASE ?= target_one_decision_time
+# top-level cases with one unit replaced by its netlist in every instance, by default the unit's own cases of
+# dv/gate/gate_top.py on the synthesized netlist; GATE_FROM=pnr takes the routed one, and NETLIST_BUILD the
+# build folder that holds the netlist
+GATE_FROM ?= synth
+NETLIST_BUILD ?= $(BUILD)
+GATE_CASES ?=
+GATE_TOP_NETLIST = $(NETLIST_BUILD)/$(GATE_FROM)/$(UNIT)/results/asap7/$(UNIT)/base/$(if $(filter pnr,$(GATE_FROM)),6_final.v,1_2_yosys.v)
 
 gate-top:
-	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "gate-top: run make pnr UNIT=$(UNIT) first"; exit 1; }
-	$(PYTHON) dv/gate/swap_unit.py $(UNIT) $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(BUILD)/gate/rtl_$(UNIT)
-	ITC_RTL_DIR=$(abspath $(BUILD))/gate/rtl_$(UNIT) ITC_BUILD_ROOT=$(abspath $(BUILD))/gate/top_$(UNIT) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider $(GATE_TEST) -k $(GATE_CASE)
+	@case "$(GATE_FROM)" in synth|pnr) ;; *) echo "gate-top: GATE_FROM is synth or pnr"; exit 1;; esac
+	@test -f $(GATE_TOP_NETLIST) || { echo "gate-top: $(GATE_TOP_NETLIST) is missing, run make $(GATE_FROM) UNIT=$(UNIT) first"; exit 1; }
+	ITC_BUILD_JOBS=$${ITC_BUILD_JOBS:-2} $(PYTHON) dv/gate/gate_top.py $(UNIT) $(GATE_TOP_NETLIST) \
+	  $(abspath $(BUILD))/gate/top_$(UNIT)_$(GATE_FROM) $(GATE_CASES)
 
 # random abort-and-restart sequences of test_abort_restart.py until ABORT_OPERATIONS operations have run, outside make test
 ABORT_OPERATIONS ?= 200
