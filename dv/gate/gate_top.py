@@ -21,7 +21,7 @@ CASES = {
     "itc_tx": ["dv/tests/test_tx.py::test_frame_across_timebase_wrap"],
     "itc_led": ["dv/tests/test_listen.py::test_target_one_decision_time"],
     "itc_rxin": [RECEIVE],
-    "itc_sts": ["dv/tests/test_sts.py::test_loop_back_l127_k1"],
+    "itc_sts": ["dv/tests/test_sts.py::test_commit_order_and_end"],
     "itc_ctl": ["dv/tests/test_regs.py::test_regs[read_write_strobes]", RECEIVE],
     "itc_dem": ["dv/tests/test_payload.py::test_loop_back_short_payloads"],
     "itc_acq": [RECEIVE],
@@ -31,8 +31,8 @@ CASES = {
     "itc_sfd": [RECEIVE],
 }
 
-# The netlist's evaluation code is long runs of single-bit operations, which gcc compiles at -O2 at
-# about half again the time of -O1 for little gain, and the run-once code needs no optimization.
+# The netlist's evaluation code is long runs of single-bit operations, which gcc takes about one and a
+# half times as long to compile at -O2 as at -O1. The run-once code needs no optimization.
 OPT_FAST = "-O1"
 OPT_SLOW = "-O0"
 

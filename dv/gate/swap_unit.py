@@ -4,41 +4,50 @@ from __future__ import annotations
 
 import argparse
 import os
-import re
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-CELL_DIR = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
+PLATFORM_DIR = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7"
+LIB_DIR = PLATFORM_DIR / "lib" / "NLDM"
+# the physical-only cells of a routed netlist, which have no Liberty function
+PHYSICAL_CELLS = PLATFORM_DIR / "verilog" / "stdcell" / "empty.v"
+LIB_FAMILIES = ("AO", "OA", "INVBUF", "SIMPLE", "SEQ")
 GATE_DIR = Path(__file__).resolve().parent
 RAM_MODELS = GATE_DIR / "asap7_ram_models.v"
-CONTROL_FILE = GATE_DIR / "gate_top.vlt"
-
-# the timing-check notifier of a sequential cell
-NOTIFIER = re.compile(r"^(\s*)reg\s+notifier\s*;", re.MULTILINE)
 
 
-def copy_cells(folder: Path) -> list[Path]:
-    """The platform's cell models, with the notifier of every sequential cell tied low.
+def liberty_files() -> list[Path]:
+    files = []
+    for family in LIB_FAMILIES:
+        found = sorted(LIB_DIR.glob(f"asap7sc7p5t_{family}_RVT_TT_nldm_*.lib*"))
+        if len(found) != 1:
+            sys.exit(f"swap_unit: expected one {family} library in {LIB_DIR}, found {len(found)}")
+        files += found
+    return files
 
-    Verilator ignores the specify blocks that drive the notifier, but the notifier still enters the
-    cell's primitive as a level input, so each flop got a scheduling trigger of its own and the
-    generated C++ grew several times over.
+
+def with_cell_functions(unit: str, netlist: Path, target: Path) -> None:
+    """Write the netlist together with a model of every cell it uses, built from the Liberty functions.
+
+    Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models: with the
+    itc_led netlist in place, the ADE bits of the listen sweep were taken from the wrong synchronizer
+    phase, while Icarus on the same models and Verilator on the Liberty functions both matched the RTL.
     """
-    folder.mkdir(parents=True, exist_ok=True)
-    cells = []
-    for source in sorted(CELL_DIR.glob("*RVT*.v")):
-        original = source.read_text()
-        text, count = NOTIFIER.subn(r"\1wire notifier = 1'b0;", original)
-        if "notifier" in original and not count:
-            sys.exit(f"swap_unit: {source} declares its notifier in an unexpected form")
-        target = folder / source.name
-        target.write_text(text)
-        cells.append(target)
-    if not cells:
-        sys.exit(f"swap_unit: no cell models in {CELL_DIR}")
-    return cells + [CELL_DIR / "empty.v"]
+    script = [f"read_liberty -ignore_miss_func {path}" for path in liberty_files()]
+    script += [
+        f"read_verilog -lib {RAM_MODELS} {PHYSICAL_CELLS}",
+        f"read_verilog {netlist}",
+        f"hierarchy -check -top {unit}",
+        "check -assert",
+        f"write_verilog -noattr {target}",
+    ]
+    log = target.with_suffix(".log")
+    result = subprocess.run(["yosys", "-q", "-l", str(log), "-p", "; ".join(script)])
+    if result.returncode or not target.is_file():
+        sys.exit(f"swap_unit: yosys could not model the cells of {netlist}, see {log}")
 
 
 def swap(unit: str, netlist: Path, copy: Path) -> list[str]:
@@ -57,11 +66,9 @@ def swap(unit: str, netlist: Path, copy: Path) -> list[str]:
     if f"{unit}.sv" not in unit_files:
         sys.exit(f"swap_unit: {unit}.sv is not in {top_list}")
     kept = [line for line in lines if line not in unit_files]
-    sources = [CONTROL_FILE, *copy_cells(copy / "cells"), RAM_MODELS, netlist.resolve()]
-    missing = [str(path) for path in sources if not path.is_file()]
-    if missing:
-        sys.exit(f"swap_unit: missing {', '.join(missing)}")
-    top_list.write_text("\n".join(kept + [str(path) for path in sources]) + "\n")
+    gate = copy / f"{unit}_gate.v"
+    with_cell_functions(unit, netlist.resolve(), gate)
+    top_list.write_text("\n".join(kept + [str(RAM_MODELS), gate.name]) + "\n")
 
     # the checkers of the unit and of its sub-modules bind to signals that the netlist no longer has
     checker_list = copy / "itc_chk.f"
