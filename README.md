@@ -59,7 +59,7 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make pnr-clock-gate UNIT=itc_acq_stat_gated | the clock of a layout with one clock gate: insertion delay of the gated and the ungated registers, worst setup and hold of the gated registers and of the gate's enable, at both corners; with GATE_STAGE=4_cts in the environment it reads the clock-tree stage with parasitics estimated from the placement |
 | make gate | the itc_tx netlist (GATE_NETLIST, by default the routed one) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator |
 | make gate-reset UNIT=itc_led | the routed netlist of one unit from an unknown state through reset in Icarus, failing on an unknown control output |
-| make gate-top UNIT=itc_led | one top-level test (GATE_TEST, GATE_CASE, by default test_listen.py target_one_decision_time) with the unit replaced by its routed netlist in every instance |
+| make gate-top UNIT=itc_led | the unit's top-level cases of dv/gate/gate_top.py (or GATE_CASES) with the unit replaced by its netlist in every instance, the synthesized one by default and the routed one with GATE_FROM=pnr, read from the build folder NETLIST_BUILD (by default BUILD), its cells simulated from their Liberty functions |
 
 ## Measured results
 
@@ -97,6 +97,15 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
+
+The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of this state of the design, was run in place of the unit's RTL in all four instances of the top-level testbench. The cells are simulated from the functions in the platform's Liberty files, because Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models (known issue 10). The RAM macros use the models in dv/gate. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine.
+
+| Unit | Netlist | Top-level case | Result | CPU time | Target |
+|---|---|---|---|---|---|
+| itc_tx | synthesized (make synth UNIT=itc_tx) | test_tx.py frame_across_timebase_wrap | passed | 383 s | make gate-top UNIT=itc_tx |
+| itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 432 s | make gate-top UNIT=itc_led |
+| itc_rxin | synthesized (make synth UNIT=itc_rxin) | test_rx.py single_path | passed | 721 s | make gate-top UNIT=itc_rxin |
+| itc_sts | synthesized (make synth UNIT=itc_sts) | test_sts.py commit_order_and_end | passed | 633 s | make gate-top UNIT=itc_sts |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>` (itc_rxin was synthesized alone only as part of its layout). Apart from itc_cir, these figures and the whole-block figure above were measured before the fixes of the state review (design review, X1 to X12), which add a few registers and gates to most units, and have not been measured again:
 
@@ -164,7 +173,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level. make gate-top UNIT=itc_led was started, but its Verilator build had compiled 10 of 91 files after 15 minutes on a loaded machine and was stopped, so it has no result.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level as one netlist. Instead the synthesized netlists of @RUN@ each pass one top-level case with make gate-top (table above). @NOTRUN@ Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist took each ADE bit from the wrong synchronizer phase and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
