@@ -68,7 +68,7 @@ def swap(unit: str, netlist: Path, copy: Path) -> list[str]:
     kept = [line for line in lines if line not in unit_files]
     gate = copy / f"{unit}_gate.v"
     with_cell_functions(unit, netlist.resolve(), gate)
-    top_list.write_text("\n".join(kept + [str(RAM_MODELS), gate.name]) + "\n")
+    top_list.write_text("\n".join(kept + [str(RAM_MODELS), str(PHYSICAL_CELLS), gate.name]) + "\n")
 
     # the checkers of the unit and of its sub-modules bind to signals that the netlist no longer has
     checker_list = copy / "itc_chk.f"
