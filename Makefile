@@ -167,8 +167,8 @@ gate-reset:
 	$(PYTHON) dv/gate/gate_reset.py $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(UNIT) $(BUILD)/gate/$(UNIT)
 
 # top-level cases with one unit replaced by its netlist in every instance, by default the unit's own cases of
-# dv/gate/gate_top.py on the synthesized netlist; GATE_FROM=pnr takes the routed one, and NETLIST_BUILD the
-# build folder that holds the netlist
+# dv/gate/gate_top.py on the synthesized netlist of the build folder NETLIST_BUILD
+# GATE_FROM=pnr takes the routed netlist instead
 GATE_FROM ?= synth
 NETLIST_BUILD ?= $(BUILD)
 GATE_CASES ?=
