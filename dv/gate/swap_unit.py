@@ -32,9 +32,9 @@ def liberty_files() -> list[Path]:
 def with_cell_functions(unit: str, netlist: Path, target: Path) -> None:
     """Write the netlist together with a model of every cell it uses, built from the Liberty functions.
 
-    Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models: with the
-    itc_led netlist in place, the ADE bits of the listen sweep were taken from the wrong synchronizer
-    phase, while Icarus on the same models and Verilator on the Liberty functions both matched the RTL.
+    Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models. With the
+    itc_led netlist in place a listen sweep wrote other ADE counts than the RTL, while Icarus on the same
+    models and Verilator on the Liberty functions both matched the RTL.
     """
     script = [f"read_liberty -ignore_miss_func {path}" for path in liberty_files()]
     script += [

@@ -178,7 +178,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level as one netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 24. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level, for lack of time on the shared machine. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes there. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist took each ADE bit from the wrong synchronizer phase and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself, and the delay line outside its trees is not a module, so that part has no layout. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized itc_tx netlist has been run through reset and the unit cases, and the routed itc_led and itc_rxin netlists through reset only, because neither unit has a unit testbench. The reset check holds every input at zero. It leaves out the fields below a valid or request bit (the byte index of the TX_BUF request, the phase of led_acq_phase and the figures of led_ctl_result), which are read only while that bit is asserted. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. The whole block has not been simulated at gate level as one netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 24. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level, for lack of time on the shared machine. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes there. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
