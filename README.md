@@ -89,8 +89,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +812 ps setup on the data paths (clk path group), 479,860 cells (69,469 µm²), mapped module by module. Not counted: the reset recovery paths (−1,334 ps, asynchronous path group), whose reset net is not buffered before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair | make synth |
-| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 9 of the 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq fail (known issue 24). The whole block's netlist passes as well (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +812 ps setup on the data paths (clk path group), 479,860 cells (69,469 µm²), mapped module by module. Not counted: the reset recovery paths (−1,334 ps, asynchronous path group), whose reset net is not buffered before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. Run on the RTL before the output labels of itc_trk and the output stages of itc_acq were given a reset | make synth |
+| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, from the RTL before that reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin and itc_sts (before the change of X5) met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | not measured, the layout of itc_acq_stat_gated has not finished (known issue 10) | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
@@ -106,7 +106,7 @@ The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of thi
 | itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 432 s | make gate-top UNIT=itc_led |
 | itc_rxin | synthesized (make synth UNIT=itc_rxin) | test_rx.py single_path | passed | 721 s | make gate-top UNIT=itc_rxin |
 | itc_sts | synthesized (make synth UNIT=itc_sts) | test_sts.py commit_order_and_end | passed | 633 s | make gate-top UNIT=itc_sts |
-| itc_ctl | synthesized (make synth UNIT=itc_ctl) | test_regs.py read_write_strobes, test_rx.py single_path | failed at power-on: the a_rate_range assertion of the itc_trk checker in instance 3 fired at the first clock edge, before any stimulus (known issue 24) | 1,096 s | make gate-top UNIT=itc_ctl |
+| itc_ctl | synthesized (make synth UNIT=itc_ctl) | test_regs.py read_write_strobes, test_rx.py single_path | failed at power-on: the a_rate_range assertion of the itc_trk checker in instance 3 fired at the first clock edge, before any stimulus (known issue 25) | 1,096 s | make gate-top UNIT=itc_ctl |
 | itc_cir | synthesized (make synth UNIT=itc_cir) | test_rx.py single_path | passed | 995 s | make gate-top UNIT=itc_cir |
 | itc_dem | synthesized (make synth UNIT=itc_dem) | test_payload.py loop_back_short_payloads | passed | 1,293 s | make gate-top UNIT=itc_dem |
 | itc_sfd | synthesized (make synth UNIT=itc_sfd) | test_rx.py single_path | passed | 1,076 s | make gate-top UNIT=itc_sfd |
@@ -116,8 +116,8 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 
 | Unit | Cells | Worst slack |
 |---|---|---|
-| itc_acq | ACQ_CELLS (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate) | ACQ_SLACK |
-| itc_trk | 74,438 (79,032 before the shared DLL multiplier and the iterated CORDIC) | +216 ps |
+| itc_acq | 99,100 (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate) | +274 ps |
+| itc_trk | 74,152 (79,032 before the shared DLL multiplier and the iterated CORDIC) | +267 ps |
 | itc_dem | 49,841 (54,418 before the add-compare-select was shared over four cycles) | +976 ps |
 | itc_fpd | 47,559 (64,206 before the shared upsampling and threshold multipliers) | +622 ps |
 | itc_sfd | 43,161 (56,570 before its multipliers were shared and its dividers trimmed) | +224 ps |
@@ -154,6 +154,8 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 | itc_led | 8,931 of 8,931 | 0 | +1,175 ps | +47 ps | +1,666 ps | +4 ps | 9,382 | 1,628 µm² | make pnr UNIT=itc_led |
 | itc_rxin | 20,325 of 20,325 | 0 | +559 ps | +43 ps | +1,373 ps | +8 ps | 21,200 | 2,648 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,157 of 19,157 | 0 | +579 ps | +61 ps | +1,389 ps | +16 ps | 19,522 | 2,339 µm² | make pnr UNIT=itc_sts |
+| itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
+| itc_trk_frame (sub-module) | 2,222 of 2,222 | 0 | +1 ps | +12 ps | +151 ps | −108 ps, not met | 2,293 | 259 µm² | make pnr UNIT=itc_trk_frame |
 
 The layouts of each unit in this state of the design:
 
@@ -180,8 +182,8 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | itc_sfd | synthesized | 43,161 | 6 s | 8 s | 472 MB | every control output known |
 | itc_fpd | synthesized | 47,559 | 5 s | 7 s | 492 MB | every control output known |
 | itc_dem | synthesized | 49,841 | 7 s | 8 s | 589 MB | every control output known |
-| itc_trk | synthesized | 74,438 | 11 s | 10 s | 785 MB | fails: trk_acq_stream.hold and the use_lag, sym_start and skip labels of every lane unknown in reset, after it and when idle (known issue 24) |
-| itc_acq | synthesized | 97,934 | 14 s | 12 s | 1.1 GB | fails: acq_unit_stream.hold, framed, seeded, sym and the tap of every lane unknown in reset, after it and when idle (known issue 24) |
+| itc_trk | synthesized | 74,152 | 13 s | 9 s | 790 MB | every control output known |
+| itc_acq | synthesized | 99,100 | 11 s | 10 s | 1.2 GB | every control output known |
 | itc_top (whole block) | synthesized, mapped module by module | 479,860 | 90 s | 78 s | 5.1 GB | every control output known |
 | itc_top, inputs unknown in reset | synthesized | 479,860 | 88 s | 82 s | 5.1 GB | every control output known |
 | itc_tx | routed | — | 2 s | 1 s | 94 MB | every control output known |
@@ -200,7 +202,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself and is laid out as itc_acq_line and its three trees. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 24. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level, for lack of time on the shared machine. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes there. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
+10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself and is laid out as itc_acq_line and its three trees. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 25. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level, for lack of time on the shared machine. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes there. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
@@ -214,5 +216,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
-24. The synthesized netlists of itc_trk and itc_acq fail the gate-level reset check (gate-level table). In reset, after it and after 16 idle cycles, valid is 0 on both output streams, but trk_acq_stream.hold and the use_lag, sym_start and skip labels of its three lanes are unknown, and so are acq_unit_stream.hold, framed, seeded, sym and the tap of its three lanes. In both units these fields come from pipeline registers that are not reset and are not gated by valid at the port, whereas the correlator gates use_lag, sym_start, sts and sts_first. The tracking specification (State across operations) leaves the labels in flight uncleared because every use of them is gated by the flags, and the correlator's reset rule (Start, abort and reset) leaves its data registers uncleared, so the consumers read these fields only in valid cycles and the whole block's netlist leaves reset with every output known. The check does not leave these fields out, so either the RTL clears or gates them at reset, or the check leaves them out with those reasons.
 25. The bound checkers can fire before the reset reaches them. At time 0 every register holds a random value, including the synchronized reset and the enables of the checkers, and the assertions are evaluated on that state. Every top-level case runs with the one Verilator seed 20261220, whose random state passes. With itc_ctl replaced by its netlist in make gate-top, the a_rate_range assertion of the itc_trk checker fired at the first clock edge, and with the seeds 1 to 8 other assertions (a_peak_range of itc_trk, a_job_current of itc_sts, a_gap_flag of itc_rxin, a_no_earlier_return of itc_acq) fired at time 0 or at the first edge in the same build. The build with itc_cir replaced, which passes with the default seed, fails the same way with the seeds 1 to 3, and so does the RTL alone with the seed 1 (a_peak_range of itc_trk at the first clock edge), so the fault lies in the testbench and the checkers, not in a netlist. Whether the itc_ctl netlist passes its cases is therefore not known.
