@@ -91,7 +91,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +812 ps setup on the data paths (clk path group), 479,860 cells (69,469 µm²), mapped module by module. Not counted: the reset recovery paths (−1,334 ps, asynchronous path group), whose reset net is not buffered before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. Run on the RTL before the output labels of itc_trk and the output stages of itc_acq were given a reset | make synth |
 | Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, from the RTL before that reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin and itc_sts (before the change of X5) met. The other units and the sub-modules of itc_acq and itc_trk have not been laid out in this state of the design (layout table below) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met. itc_trk_frame misses hold at the fast corner by 108 ps at an output port, from the port budget of the sub-modules (known issue 10). The other sub-modules of itc_acq and itc_trk and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no layout in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | not measured, the layout of itc_acq_stat_gated has not finished (known issue 10) | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
@@ -159,10 +159,10 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 
 The layouts of each unit in this state of the design:
 
-- itc_acq (98,962 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. That harness, itc_acq_line, itc_acq_tree, itc_acq_tl and itc_acq_seq fit the machine, and none of them has been laid out yet. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules.
-- itc_trk (73,394 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. Each of them fits the machine, and none has been laid out.
+- itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq were in the layout queue when these results were taken, and itc_acq_line was not started, so none of them has figures yet.
+- itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_frame is laid out and misses the hold target at the fast corner at an output port (known issue 10). itc_trk_loops, itc_trk_delay and itc_trk_farrow were in the layout queue when these results were taken.
 - itc_sts was laid out whole from its RTL before a receive start cancelled its consistency check (design review, X5), a change to three valid terms that has not been laid out again.
-- itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole and have no layout figures in this state of the design.
+- itc_tx was laid out whole in this state of the design and met every target. itc_ctl (37,943 cells), itc_cir (41,087), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started, because a layout of about 20,000 cells took two and a half hours on three cores of the shared machine.
 
 A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Its ports are timed against a virtual clock whose source latency spans 80 to 200 ps, the insertion delay of a unit's clock tree, so a neighbour's flop launches and captures about as late as the sub-module's own. Each port carries the time at which its signal crosses the boundary, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
 
@@ -202,7 +202,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The units add up to over five times the plan's 100,000 cells for the whole block (table above). In this state of the design itc_led and itc_rxin have been laid out with the per-corner report, both with every target met. An earlier run of make pnr UNIT=itc_tx routed with no DRC violation, +656 ps setup slack and no hold violation, but its per-corner figures were not kept. itc_acq and itc_trk are over the about 60,000 cells that can be routed in the 24 GB of the layout machine, and no parameter reduces them without an RTL change, because the correlator length is the package constant CODE_LEN_MAX. They are laid out by their sub-modules instead (layout table), each with its own port budget, but no sub-module layout has run yet, because the layout of the 19,508-cell itc_sts ahead of them in the queue had not finished after two hours on three cores of the shared machine. itc_acq_corr is over the limit by itself and is laid out as itc_acq_line and its three trees. itc_sts was laid out on three cores of the shared machine and met every target (layout table), from its RTL before the change of X5. itc_dem, itc_fpd, itc_sfd, itc_cir, itc_ctl and itc_tx fit the machine whole but have no layout figures yet. The timing of the gated correlator clock after clock-tree synthesis (review G2) comes from the layout of itc_acq_stat_gated with make pnr-clock-gate, and that layout has not finished, so the timing has not been measured. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 25. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level, for lack of time on the shared machine. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes there. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
+10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. itc_trk_frame routes cleanly and meets setup at both corners and hold at the slow corner, but misses hold at the fast corner by 108 ps at its output port frame_prompts_ready. The miss comes from the port budget of the sub-modules, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the SDC's own reason for that span is an insertion delay of about 100 ps at the fast corner. At the fast corner the hold check of an output port therefore captures at 200 ps plus 20 ps uncertainty, against a launch through the sub-module's own tree of 53 ps, so every output driven from a flop fails by about 100 ps there. The same budget applies to every sub-module layout, so they will show the same miss until the latency of the virtual clock follows the corner. No layout was re-run with a corrected budget. Not laid out in this state: itc_acq_stat_gated (and with it the gated correlator clock of review G2, measured with make pnr-clock-gate), itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_delay, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 25. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
