@@ -206,7 +206,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
-14. .ci/run needs about 150 CPU-minutes, so on two cores it takes 79 minutes, 41 minutes inside CI's two-hour limit, and only the eight-core run meets the half-hour aim of the requirements. Lint, test and elab take 15.5 minutes on eight cores against the ten-minute aim. The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split, the two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it was left out.
+14. .ci/run needs about 150 CPU-minutes, so on two cores it takes 79 minutes, 41 minutes inside CI's two-hour limit, and on eight cores 30.2 minutes, just over the half-hour aim of the requirements. Those runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to make test, and have not been repeated on an idle machine since. Lint, test and elab take 15.5 minutes on eight cores against the ten-minute aim. The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split, the two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it was left out.
 15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
@@ -217,3 +217,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
 25. The bound checkers can fire before the reset reaches them. At time 0 every register holds a random value, including the synchronized reset and the enables of the checkers, and the assertions are evaluated on that state. Every top-level case runs with the one Verilator seed 20261220, whose random state passes. With itc_ctl replaced by its netlist in make gate-top, the a_rate_range assertion of the itc_trk checker fired at the first clock edge, and with the seeds 1 to 8 other assertions (a_peak_range of itc_trk, a_job_current of itc_sts, a_gap_flag of itc_rxin, a_no_earlier_return of itc_acq) fired at time 0 or at the first edge in the same build. The build with itc_cir replaced, which passes with the default seed, fails the same way with the seeds 1 to 3, and so does the RTL alone with the seed 1 (a_peak_range of itc_trk at the first clock edge), so the fault lies in the testbench and the checkers, not in a netlist. Whether the itc_ctl netlist passes its cases is therefore not known.
+26. The listen decision of the first listen target comes at 39,969 ns, 31 ns before 40 µs (test_listen.py target_one_decision_time). The listen specification reads the target as an upper bound of 40 µs plus 64 cycles, because the last DE bit of the sweep is sampled near 39.94 µs, and the test checks only that bound. Read as a window that opens at 40 µs, the target is missed by 31 ns.
