@@ -577,6 +577,11 @@ The RTL was read unit by unit for state of one operation that reaches the next: 
      - low
      - The abort pulse of such a receive clears RX_BUF at the end of its cycle, one cycle after the end, when no decoded byte can be written any more. The payload section gives the cycle and what a read around it returns.
      - test_payload.py abort_in_payload_clears_rx_buf (fails without the fix), a_rx_buf_start_clear and a_rx_buf_end_clear in itc_ctl_chk (make test)
+   * - X13
+     - The synthesized netlists of itc_trk and itc_acq, started from an unknown state, left reset with valid 0 on their output streams but with the hold, framing and lane labels beside it unknown (trk_acq_stream from labels_pipe, acq_unit_stream from the output stages). Every consumer reads them only in valid cycles, so the whole block left reset known, but a unit port carried unknown control bits.
+     - low
+     - Reset clears labels_pipe in itc_trk and the output stages of itc_acq. The tracking and correlator reset rules say so.
+     - make gate-reset UNIT=itc_trk and UNIT=itc_acq on the synthesized netlists (failed before the fix)
 
 Review of the owed symbols of tap p − 1
 ---------------------------------------
