@@ -91,7 +91,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +812 ps setup on the data paths (clk path group), 479,860 cells (69,469 µm²), mapped module by module. Not counted: the reset recovery paths (−1,334 ps, asynchronous path group), whose reset net is not buffered before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. Run on the RTL before the output labels of itc_trk and the output stages of itc_acq were given a reset | make synth |
 | Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, from the RTL before that reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met. The sub-modules itc_acq_stat_gated and itc_trk_frame route cleanly but miss setup or hold at their flop-driven output ports by up to 108 ps, from the port budget of the sub-modules (known issue 10). The other sub-modules of itc_acq and itc_trk and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no layout in this state of the design (layout table below) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met. The sub-modules itc_acq_stat_gated, itc_trk_delay and itc_trk_frame route cleanly but miss setup or hold at their flop-driven output ports by up to 108 ps, from the port budget of the sub-modules (known issue 10). The other sub-modules of itc_acq and itc_trk and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no layout in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout, after clock-tree synthesis and again after routing: gated registers +468 ps setup and +24 ps hold at WC, +1,233 ps and +16 ps at BC; the gate's enable +2,133 ps and +146 ps at WC, +2,206 ps and +102 ps at BC. The 437 gated registers sit at an insertion delay of 191 to 218 ps (WC) and 103 to 119 ps (BC), against 179 to 196 ps and 98 to 111 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
@@ -156,12 +156,13 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 | itc_sts | 19,157 of 19,157 | 0 | +579 ps | +61 ps | +1,389 ps | +16 ps | 19,522 | 2,339 µm² | make pnr UNIT=itc_sts |
 | itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
 | itc_acq_stat_gated (sub-module with the clock gate) | 16,436 of 16,436 | 0 | −61 ps, not met | +18 ps | +106 ps | −63 ps, not met | 17,048 | 2,013 µm² | make pnr UNIT=itc_acq_stat_gated |
+| itc_trk_delay (sub-module) | 5,220 of 5,220 | 0 | +6 ps | +9 ps | +230 ps | −20 ps, not met | 5,477 | 603 µm² | make pnr UNIT=itc_trk_delay |
 | itc_trk_frame (sub-module) | 2,222 of 2,222 | 0 | +1 ps | +12 ps | +151 ps | −108 ps, not met | 2,293 | 259 µm² | make pnr UNIT=itc_trk_frame |
 
 The layouts of each unit in this state of the design:
 
 - itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated is laid out, meets the timing of the gated clock and misses the timing of two output ports (known issue 10). itc_acq_tree, itc_acq_tl and itc_acq_seq were in the layout queue when these results were taken, and itc_acq_line was not started.
-- itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_frame is laid out and misses the hold target at the fast corner at an output port (known issue 10). itc_trk_loops, itc_trk_delay and itc_trk_farrow were in the layout queue when these results were taken.
+- itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_frame and itc_trk_delay are laid out and miss the hold target at the fast corner at an output port (known issue 10). itc_trk_loops and itc_trk_farrow were in the layout queue when these results were taken.
 - itc_sts was laid out whole from its RTL before a receive start cancelled its consistency check (design review, X5), a change to three valid terms that has not been laid out again.
 - itc_tx was laid out whole in this state of the design and met every target. itc_ctl (37,943 cells), itc_cir (41,087), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started, because a layout of about 20,000 cells took two and a half hours on three cores of the shared machine.
 
@@ -203,7 +204,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Two sub-modules were laid out, and both route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside both layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_delay, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 25. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
+10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 25. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
