@@ -43,6 +43,7 @@ module itc_led_chk
   localparam int unsigned CAPTURE_NS = 3;
 
   logic active;
+  logic released;
   logic [LANES-1:0] strobes;
   logic gap_minus_ok;
   logic gap_plus_ok;
@@ -53,15 +54,18 @@ module itc_led_chk
   logic [OPERATION_W-1:0] fired_operation;
   logic [OPERATION_W-1:0] capture_operation[CAPTURE_STAGES];
 
-  // Checks follow a flop cleared by the reset, so that the reset stays a pure
-  // asynchronous net for lint.
+  // checks run from the first edge after reset release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= 1'b0;
+      released <= 1'b0;
     end else begin
-      active <= 1'b1;
+      released <= 1'b1;
     end
   end
+
+  // rst_n gates the checks as well, because a synchronized reset that is already low at time 0
+  // never falls, so the flop keeps its random start value until the first edge
+  assign active = rst_n && released;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -33,6 +33,7 @@ module itc_sts_chk
   localparam int unsigned CHECK_STAGES = 3;
 
   logic                    check_enable;
+  logic                    released;
   logic                    rx_running;
   logic                    tx_running;
   logic                    rx_first_pending;
@@ -56,11 +57,15 @@ module itc_sts_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_enable <= 1'b0;
+      released <= 1'b0;
     end else begin
-      check_enable <= 1'b1;
+      released <= 1'b1;
     end
   end
+
+  // rst_n gates the checks as well, because a synchronized reset that is already low at time 0
+  // never falls, so the flop keeps its random start value until the first edge
+  assign check_enable = rst_n && released;
 
   default disable iff (!check_enable);
 

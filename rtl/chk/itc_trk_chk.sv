@@ -60,6 +60,7 @@ module itc_trk_chk
   tb_t                          distance;
   logic                         first_start_pending;
   logic                         check_enable;
+  logic                         released;
   sym_t                         last_sym;
   logic                         last_sym_valid;
   tb_t                          start_time_now;
@@ -201,11 +202,15 @@ module itc_trk_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_enable <= 1'b0;
-    end else if (!check_enable) begin
-      check_enable <= 1'b1;
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
     end
   end
+
+  // rst_n gates the checks as well, because a synchronized reset that is already low at time 0
+  // never falls, so the flop keeps its random start value until the first edge
+  assign check_enable = rst_n && released;
 
   // operation epoch: every start or abort opens a new one, and the input of a start cycle
   // still comes from the front end's earlier operation

@@ -43,6 +43,7 @@ module itc_tx_chk
   tb_t                   first_seen;
 
   logic                  check_enable;
+  logic                  released;
 
   localparam int unsigned OPERATION_W = 8;
 
@@ -131,15 +132,18 @@ module itc_tx_chk
   default clocking @(posedge clk);
   endclocking
 
-  // checks run from the first edge after reset release, so that rst_n itself is only used
-  // as an asynchronous reset
+  // checks run from the first edge after reset release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_enable <= 1'b0;
+      released <= 1'b0;
     end else begin
-      check_enable <= 1'b1;
+      released <= 1'b1;
     end
   end
+
+  // rst_n gates the checks as well, because a synchronized reset that is already low at time 0
+  // never falls, so the flop keeps its random start value until the first edge
+  assign check_enable = rst_n && released;
 
   default disable iff (!check_enable);
 
