@@ -19,9 +19,23 @@ module itc_tb #(
   logic [63:0] cycle_count;
   logic        watchdog_fired;
 
+  logic        checks_started;
+
   initial begin
     cycle_count    = '0;
     watchdog_fired = 1'b0;
+    checks_started = 1'b0;
+    $assertoff;
+  end
+
+  // the checkers wait for the falling edge after the first rising edge, which the harness places
+  // inside the reset. A synchronized reset that is already low at time 0 never falls, so the
+  // flops it resets keep their random start values until that first rising edge.
+  always @(negedge clk) begin
+    if (!checks_started && cycle_count != '0) begin
+      checks_started <= 1'b1;
+      $asserton;
+    end
   end
 
   itc_tb_timebase u_timebase (
