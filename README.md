@@ -215,4 +215,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
 24. The synthesized netlists of itc_trk and itc_acq fail the gate-level reset check (gate-level table). In reset, after it and after 16 idle cycles, valid is 0 on both output streams, but trk_acq_stream.hold and the use_lag, sym_start and skip labels of its three lanes are unknown, and so are acq_unit_stream.hold, framed, seeded, sym and the tap of its three lanes. In both units these fields come from pipeline registers that are not reset and are not gated by valid at the port, whereas the correlator gates use_lag, sym_start, sts and sts_first. The tracking specification (State across operations) leaves the labels in flight uncleared because every use of them is gated by the flags, and the correlator's reset rule (Start, abort and reset) leaves its data registers uncleared, so the consumers read these fields only in valid cycles and the whole block's netlist leaves reset with every output known. The check does not leave these fields out, so either the RTL clears or gates them at reset, or the check leaves them out with those reasons.
-25. The bound checkers could fire on the random start-up state. A synchronized reset that is already low at time 0 never falls, so the flops it resets, the enables of the checkers among them, keep their random start values until the first clock edge, and the assertions of that edge were evaluated on them (a_peak_range of itc_trk with the Verilator seed 1 on the RTL alone, and then a_ready_low_in_reset of itc_ctl, which checks the reset itself). The testbench now turns the assertions on at the falling clock edge after the first rising edge, which the harness places inside the reset, and the itc_trk, itc_sts, itc_tx and itc_led checkers also hold their checks while their reset is low. On the RTL, test_smoke.py passes with the seeds 1 to 8 and 20261220, and test_rx.py single_path with the seeds 1 and 2. test_startup_seeds.py runs the start-up with the seeds 1 to 4 in make test, in about 10 s of process time on the shared testbench build. The netlist builds of make gate-top were not run again, so whether the itc_ctl netlist passes its cases is still not known.
+25. The bound checkers could fire on the random start-up state. A synchronized reset that is already low at time 0 never falls, so the flops it resets, the enables of the checkers among them, keep their random start values until the first clock edge, and the assertions of that edge were evaluated on them (a_peak_range of itc_trk with the Verilator seed 1 on the RTL alone, and then a_ready_low_in_reset of itc_ctl, which checks the reset itself). The testbench now turns the assertions on at the falling clock edge after the first rising edge, which the harness places inside the reset, and the itc_trk, itc_sts, itc_tx and itc_led checkers also hold their checks while their reset is low. On the RTL, test_smoke.py passes with the seeds 1 to 8 and 20261220, and test_rx.py single_path with the seeds 1 and 2. test_startup_seeds.py runs the start-up with the seeds 1 to 4 in make test, in about 10 s of process time on the shared testbench build. With the netlist of make synth UNIT=itc_ctl in place, make gate-top UNIT=itc_ctl passes its two cases with the default seed, and test_startup_seeds.py and test_smoke.py pass in the same build. The other netlist builds were not run again with other seeds.
