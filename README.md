@@ -106,7 +106,7 @@ The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of thi
 | itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 432 s | make gate-top UNIT=itc_led |
 | itc_rxin | synthesized (make synth UNIT=itc_rxin) | test_rx.py single_path | passed | 721 s | make gate-top UNIT=itc_rxin |
 | itc_sts | synthesized (make synth UNIT=itc_sts) | test_sts.py commit_order_and_end | passed | 633 s | make gate-top UNIT=itc_sts |
-| itc_ctl | synthesized (make synth UNIT=itc_ctl) | test_regs.py read_write_strobes, test_rx.py single_path | failed at power-on: the a_rate_range assertion of the itc_trk checker in instance 3 fired at the first clock edge, before any stimulus (known issue 25) | 1,096 s | make gate-top UNIT=itc_ctl |
+| itc_ctl | synthesized (make synth UNIT=itc_ctl) | test_regs.py read_write_strobes, test_rx.py single_path | passed, after the start-up fix of the checkers (known issue 24); it failed at power-on before | 424 s wall-clock | make gate-top UNIT=itc_ctl |
 | itc_cir | synthesized (make synth UNIT=itc_cir) | test_rx.py single_path | passed | 995 s | make gate-top UNIT=itc_cir |
 | itc_dem | synthesized (make synth UNIT=itc_dem) | test_payload.py loop_back_short_payloads | passed | 1,293 s | make gate-top UNIT=itc_dem |
 | itc_sfd | synthesized (make synth UNIT=itc_sfd) | test_rx.py single_path | passed | 1,076 s | make gate-top UNIT=itc_sfd |
@@ -204,7 +204,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and itc_ctl fails its cases at power-on by known issue 25. The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
+10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and so does itc_ctl since the start-up fix of the checkers (known issue 24). The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
@@ -218,5 +218,5 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the bound that the specification gives. After an abort late in a frame the next receive often locks onto the rest of the aborted frame and is closed by an abort of its own, so no result group of it is compared. When the restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort, a missing ABORTED of the first abort would not be seen. The random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
-25. The bound checkers can fire before the reset reaches them. At time 0 every register holds a random value, including the synchronized reset and the enables of the checkers, and the assertions are evaluated on that state. Every top-level case runs with the one Verilator seed 20261220, whose random state passes. With itc_ctl replaced by its netlist in make gate-top, the a_rate_range assertion of the itc_trk checker fired at the first clock edge, and with the seeds 1 to 8 other assertions (a_peak_range of itc_trk, a_job_current of itc_sts, a_gap_flag of itc_rxin, a_no_earlier_return of itc_acq) fired at time 0 or at the first edge in the same build. The build with itc_cir replaced, which passes with the default seed, fails the same way with the seeds 1 to 3, and so does the RTL alone with the seed 1 (a_peak_range of itc_trk at the first clock edge), so the fault lies in the testbench and the checkers, not in a netlist. Whether the itc_ctl netlist passes its cases is therefore not known.
-26. The listen decision of the first listen target comes at 39,969 ns, 31 ns before 40 µs (test_listen.py target_one_decision_time). The listen specification reads the target as an upper bound of 40 µs plus 64 cycles, because the last DE bit of the sweep is sampled near 39.94 µs, and the test checks only that bound. Read as a window that opens at 40 µs, the target is missed by 31 ns.
+24. The bound checkers could fire on the random start-up state. A synchronized reset that is already low at time 0 never falls, so the flops it resets, the enables of the checkers among them, keep their random start values until the first clock edge, and the assertions of that edge were evaluated on them (a_peak_range of itc_trk with the Verilator seed 1 on the RTL alone, and then a_ready_low_in_reset of itc_ctl, which checks the reset itself). The testbench now turns the assertions on at the falling clock edge after the first rising edge, which the harness places inside the reset, and the itc_trk, itc_sts, itc_tx and itc_led checkers also hold their checks while their reset is low. On the RTL, test_smoke.py passes with the seeds 1 to 8 and 20261220, and test_rx.py single_path with the seeds 1 and 2. test_startup_seeds.py runs the start-up with the seeds 1 to 4 in make test, in about 10 s of process time on the shared testbench build. With the netlist of make synth UNIT=itc_ctl in place, make gate-top UNIT=itc_ctl passes its two cases with the default seed, and test_startup_seeds.py and test_smoke.py pass in the same build. The other netlist builds were not run again with other seeds.
+25. The listen decision of the first listen target comes at 39,969 ns, 31 ns before 40 µs (test_listen.py target_one_decision_time). The listen specification reads the target as an upper bound of 40 µs plus 64 cycles, because the last DE bit of the sweep is sampled near 39.94 µs, and the test checks only that bound. Read as a window that opens at 40 µs, the target is missed by 31 ns.
