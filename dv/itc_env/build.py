@@ -193,7 +193,7 @@ def run(test_module: str, testcase: str | list[str] | None = None, name: str = "
     if isinstance(testcase, str):
         test_dir = test_dir / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
-    return runner.test(
+    results = runner.test(
         test_module=test_module,
         hdl_toplevel="itc_tb",
         testcase=testcase,
@@ -202,6 +202,18 @@ def run(test_module: str, testcase: str | list[str] | None = None, name: str = "
         plusargs=[f"+verilator+seed+{seed % (1 << 31) or 1}", "+verilator+rand+reset+2", *(plusargs or [])],
         extra_env=extra_env or {},
     )
+
+    # a module that fails to import or a case name that matches nothing runs no test and fails nothing
+    from cocotb_tools.check_results import get_results
+
+    tests, failed = get_results(Path(results))
+    expected = [testcase] if isinstance(testcase, str) else list(testcase or [])
+    if tests == 0 or (expected and tests != len(expected)):
+        raise AssertionError(f"{test_module}: {tests} cases ran, expected {len(expected) or 'at least one'} "
+                             f"(see {test_dir})")
+    if failed:
+        raise AssertionError(f"{test_module}: {failed} of {tests} cases failed (see {test_dir})")
+    return results
 
 
 def main(argv: list[str]) -> int:
