@@ -40,9 +40,11 @@ if {[llength $async_inputs] > 0} {
 # side in the elaborated RTL, and only the unit and whole-block synthesis time the full path.
 # A unit port keeps the unit budget, plus 100 ps for every level of glue before the sub-module.
 #
-# The neighbours' flops hang on the same clock tree, so the ports are timed against a virtual
-# clock whose source latency spans the insertion delay of a unit's tree, about 100 ps at the
-# fast corner and 200 ps at the slow corner.
+# The neighbours' flops hang on the same clock tree as the sub-module's own, so a port's time
+# counts from the edge at the end of that tree. The ports are timed against the real clock with
+# its ideal edge at the port, so an input takes the tree's insertion delay on top of its time,
+# about 200 ps at the slow corner and 80 ps at the fast one, and an output gives it up. A hold
+# check at an output compares two flops on the same edge, as at a unit port, so its delay is 0.
 set registered 250
 set to_flop [expr {$clk_period - $registered}]
 # start and abort leave itc_ctl from flops and cross the block
@@ -129,7 +131,7 @@ arrival itc_trk_frame {abort} $command
 arrival itc_trk_frame {start} [expr {$command + 200}]
 # The lead of a frame is formed in four levels from the stream, decides the early slip in
 # itc_trk_delay, and the framing acts on the slip in the same cycle. Both crossings carry the
-# margin of the virtual clock, so the split is tight on both sides before placement.
+# insertion delay of the tree, so the split is tight on both sides before placement.
 arrival {itc_trk_frame itc_trk_delay} {frame_lead} 1200
 arrival {itc_trk_frame itc_trk_delay} {lead_slip} 1750
 arrival {itc_trk_frame itc_trk_delay} {frame_lead_lane} $registered
@@ -179,11 +181,6 @@ arrival itc_trk_cordic {vector_x vector_y} 1500
 arrival itc_trk_cordic {vector_valid angle_valid angle} $registered
 
 if {[dict exists $port_arrival $design] || [dict exists $unit_ports $design]} {
-  create_clock -name clk_unit -period $clk_period
-  set_clock_latency -source -min $insertion_min [get_clocks clk_unit]
-  set_clock_latency -source -max $insertion_max [get_clocks clk_unit]
-  set_clock_uncertainty -setup 50 [get_clocks clk_unit]
-  set_clock_uncertainty -hold 20 [get_clocks clk_unit]
   set unknown {}
   foreach port [concat [all_inputs] [all_outputs]] {
     set name [regsub {\[[0-9]+\]$} [get_name $port] {}]
@@ -193,20 +190,20 @@ if {[dict exists $port_arrival $design] || [dict exists $unit_ports $design]} {
     set direction [get_property $port direction]
     if {[dict exists $unit_ports $design $name]} {
       if {$direction eq "input"} {
-        set_input_delay -max $unit_in_max -clock clk_unit $port
-        set_input_delay -min $unit_in_min -clock clk_unit $port
+        set_input_delay -max $unit_in_max -clock clk $port
+        set_input_delay -min $unit_in_min -clock clk $port
       } else {
-        set_output_delay -max $unit_out_max -clock clk_unit $port
-        set_output_delay -min $unit_out_min -clock clk_unit $port
+        set_output_delay -max $unit_out_max -clock clk $port
+        set_output_delay -min $unit_out_min -clock clk $port
       }
     } elseif {[dict exists $port_arrival $design $name]} {
       set value [dict get $port_arrival $design $name]
       if {$direction eq "input"} {
-        set_input_delay -max $value -clock clk_unit $port
-        set_input_delay -min $near_min -clock clk_unit $port
+        set_input_delay -max [expr {$value + $insertion_max}] -clock clk $port
+        set_input_delay -min [expr {$near_min + $insertion_min}] -clock clk $port
       } else {
-        set_output_delay -max [expr {$clk_period - $value}] -clock clk_unit $port
-        set_output_delay -min 0 -clock clk_unit $port
+        set_output_delay -max [expr {$clk_period - $value - $insertion_max}] -clock clk $port
+        set_output_delay -min 0 -clock clk $port
       }
     } else {
       lappend unknown $name
