@@ -116,7 +116,7 @@ def cases():
         for opening in OPENINGS:
             marks = []
             if (length, opening) in EXPECTED_FAILURES:
-                marks.append(pytest.mark.xfail(reason=EXPECTED_FAILURES[(length, opening)], strict=False))
+                marks.append(pytest.mark.xfail(reason=EXPECTED_FAILURES[(length, opening)], strict=True))
             yield pytest.param(length, opening, marks=marks, id=f"L{length}-{opening}")
 
 

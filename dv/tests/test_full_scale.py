@@ -86,7 +86,7 @@ EXPECTED_FAILURES: dict[str, str] = {}
 
 @pytest.mark.parametrize(
     "case",
-    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
      if case in EXPECTED_FAILURES else case for case in CASES],
 )
 def test_full_scale(case):

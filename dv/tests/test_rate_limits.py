@@ -80,7 +80,7 @@ async def dll_integrator_at_limit(dut):
 CASES = ["carrier_rate_above_upper_limit", "carrier_rate_below_lower_limit", "dll_integrator_at_limit"]
 
 
-@pytest.mark.parametrize("case", [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=KNOWN[name]))
+@pytest.mark.parametrize("case", [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=KNOWN[name]))
                                   if name in KNOWN else name for name in CASES])
 def test_rate_limits(case):
     run("test_rate_limits", testcase=case)

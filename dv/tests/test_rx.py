@@ -919,7 +919,7 @@ EXPECTED_FAILURES: dict[str, str] = {}
 
 @pytest.mark.parametrize(
     "case",
-    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
      if case in EXPECTED_FAILURES else case for case in RX_TESTS],
 )
 def test_rx(case):
@@ -981,7 +981,7 @@ def test_noiseless_acquisition_on_peak(length, peak_tap, count):
     report(failures)
 
 
-@pytest.mark.xfail(strict=False, reason="with the tracking latency the framing starts later, so this stimulus no longer "
+@pytest.mark.xfail(strict=True, reason="with the tracking latency the framing starts later, so this stimulus no longer "
                                         "places tap p ahead of the first symbol start")
 def test_prompt_ahead_of_first_symbol():
     """Model only: L = 31 with the first symbol start on lane 2 and tap p on lane 1 of the same cycle."""

@@ -213,7 +213,7 @@ EXPECTED_FAILURES: dict[str, str] = {}
 
 @pytest.mark.parametrize(
     "case",
-    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
      if case in EXPECTED_FAILURES else case for case in SHORT_TESTS],
 )
 def test_rx_short_preamble(case):

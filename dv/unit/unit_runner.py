@@ -70,7 +70,7 @@ class UnitBench:
         """Cases to run (all, or those named in the cases variable), known failures marked xfail."""
         wanted = os.environ.get(self.cases_variable)
         names = [name for name in self.cases() if not wanted or name in wanted.split(",")]
-        return [pytest.param(name, marks=pytest.mark.xfail(strict=False, reason=known[name]))
+        return [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=known[name]))
                 if name in known else name for name in names]
 
     def simulator(self):
