@@ -76,6 +76,9 @@ Tests in place
    * - Preamble too short
      - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated match, a pattern starting with +1, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart
      - dv/tests/test_rx_short_preamble.py
+   * - Seeded restarts the negated threshold misses
+     - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances with STATUS, the missing group and the end cycle equal to the model
+     - dv/tests/test_sfd_restart.py
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
      - dv/tests/test_ranging_target.py

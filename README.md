@@ -197,7 +197,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 
 1. At K = 1 and the SNR of the ranging target the sequence check cannot tell a consistent frame from one with an injected early ghost. On a consistent frame diff departs from 0 because noise moves either first path, the random block codes add sidelobes around a weak first path, and a block with an early slip leaves tap p − 1 of the sequence CIR one block short (CIR specification, Sequence accumulation). Over two-path channels with a later path up to 10 dB stronger and 0 to 4 ns behind, at L = 127 and 1,000 model frames per point, the 99.9 % point of |diff| is 4 at K = 64 and 32 at K = 1 with 30 dB accumulated peak-to-noise in the preamble CIR, and 2 to 3 at both K without noise (sequence specification, Setting the tolerance). At K = 64 firmware therefore sets a tolerance of 4, which still flags a ghost 6 ns ahead of the first path in every frame with a timestamp but a ghost 4 ns ahead in only 8 of 100. At K = 1 the sequence CIR lies 15 dB below the preamble CIR, so noise above the threshold in the 32-tap searchback window moves d1 by up to the window. A tolerance of 4 then fails 67 to 81 of 1,000 consistent frames, and the tolerance of 32 that passes them flags at most 1 of 100 ghost frames at any advance from 2 to 12 ns. The SNR at which one block separates the two was not measured. Both first-path passes take their threshold from FPD_CFG0, so the threshold of the sequence pass cannot be raised alone, and the design has no separate one. In the same runs up to 7 of 1,000 frames at 30 dB end without a timestamp or a sequence result (CIR short or no pattern match), which the ranging target at L = 31 does not show and which has not been examined. make sts-tolerance runs the full count (about 95 CPU-minutes), and make test runs the first 32 frames of three points (test_sts_tolerance.py).
 2. With a later path up to 10 dB stronger, 3 of 1,000 model packets gave no timestamp in the ranging target before the early slip moved to the lead sample, each because an early slip in a pattern symbol put that symbol's prompt on the transmitter's lag p + 1, so the noise took it below half the reference and the 8-of-8 match was lost. With the early slip at the lead sample the three packets keep an early slip in a pattern symbol but decide the pattern as sent. They commit on the model 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, each runs through the RTL bit-exact with the model (test_rx_twopath.py), and all 1,000 packets now give a timestamp (figures above). The CLOCK_OFFSET run at +40 ppm and L = 127 lost 10 of 200 packets before the fix, 9 of them in the same way, and now loses 1 of 200 (figures above). That packet, number 170 of the run, is lost to noise as the start-of-frame specification allows. Its sixth pattern symbol (−1) is decided 0, so the 8-of-8 match is never reached and only a timeout ends the receive. Along the reference, in units of the mean prompt amplitude, that prompt lies at −0.497 against the decision threshold of ±0.5. Run through the same NCO words and delays, its noiseless part lies at −1.006 and its noise at +0.510. The noise along the reference has a standard deviation of 0.145 over the 42 preamble symbols before the pattern, and 0.126 follows from the 14.9 dB per prompt of the run, so the noise of that symbol is 3.5 to 4.0 times it. At that spread a pattern symbol is lost with a probability of 3.9e-5 to 2.7e-4. No slip falls in the pattern, and the other seven pattern symbols are decided as sent, at 0.92 to 1.19 on their side. The packet runs through the RTL with the start-of-frame timeout set and ends as in the model (test_offset_lost_packet.py).
-3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. No test runs those cases.
+3. A seed that falls inside the start-of-frame pattern (a preamble too short for the acquisition, the seed and the accumulation) inverts the reference (review H1). Start-of-frame detection now counts the negated pattern from the seeded restart on, so a restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match. test_rx_short_preamble.py runs this case through the RTL, with the 16-symbol preamble at L = 127 of the review, and it passes. A restart that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 pattern symbol, or on a later symbol whose windows stay below the threshold) still ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states. test_sfd_restart.py runs one case of each through the RTL at L = 8 (a pattern of −1 symbols only, a restart on the 0 symbol at 12 dB, a restart on a later −1 symbol), and each ends as the model gives in every instance, by the SFD timeout or, in one instance of the 0-symbol case, as CIR short 8 cycles after a match across the seed. None of them commits a timestamp. A wrong marker was not reached in these runs.
 4. The sticky end of the sequence for the loops (review H4) is tested on itc_trk alone, with a stand-in correlator and start-of-frame unit that run 2^15 + 64 symbols past the marker (dv/unit/trk), and on the model in the reviewed layout and in one whose payload bursts fall on the prompt lag (test_sequence_end.py). The loops hold in all three. In the reviewed layout every payload burst lies at least a sample off the prompt lag and only the last five payload symbols lie past the limit, so no decision there is other than 0 and that case could not show a fault. make long-receive runs one receive through itc_top past the limit, with 27 decisions other than 0 there, and the loops hold (figures above). It stays out of make test because it takes about 6 CPU-minutes and its own testbench build, whose ADC player holds 2^20 cycles. In that run the NCO word could not show the fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart. The symbol records and CLOCK_OFFSET can, so the run sets the DLL rate shift to 24, at which the preamble leaves the rate within 0.1 ppm. The same receive on the model with the sequence end taken from the 16-bit distance alone makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 at the first. Only 27 of the 53 payload bursts past the limit are decided other than 0, because the NCO word that the loops reach at L = 8 (−4,544, with no carrier offset on the channel) turns the prompt by about 1.3 turns over the payload, and a burst whose phase lies too far from the reference is decided 0.
 5. CLOCK_OFFSET is measured on the bit-exact model with L = 127 only, where the tracking specification gives its 2 ppm (figures above). Packets without a timestamp have no CLOCK_OFFSET and are not counted (known issue 2). The default run of test_clock_offset.py takes 40 packets per offset, and the figure of 200 needs ITC_OFFSET_PACKETS=200. test_rate_limits.py holds the rate at both limits of ±2^20 through itc_top, and dv/unit/trk saturates the pending step at both signs on itc_trk_delay.
 6. The sequence check is refused below L = 16 (review F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8. The loop-back at 8 chips therefore runs at 16.
