@@ -165,12 +165,14 @@ pnr-clock-gate:
 	  || { echo "pnr-clock-gate: $(UNIT): see logs/asap7/$(UNIT)/base/6_clock_gate.log"; exit 1; }
 	@cat $(BUILD)/pnr/$(UNIT)/reports/asap7/$(UNIT)/base/6_clock_gate.rpt
 
+# reset from an unknown state in Icarus on the platform's cell models, then the itc_tx unit cases in Verilator on
+# cells built from the Liberty functions
 gate:
 	@case "$(GATE_FROM)" in synth|pnr) ;; *) echo "gate: GATE_FROM must be synth or pnr"; exit 1;; esac
 	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make $(GATE_FROM) UNIT=itc_tx first"; exit 1; }
 	$(PYTHON) dv/gate/gate_reset.py --limit $(GATE_LIMIT) $(GATE_NETLIST) itc_tx $(BUILD)/gate/itc_tx
 	ITC_GATE_NETLIST=$(abspath $(GATE_NETLIST)) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))/gate} \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/test_tx_gate.py
+	  ITC_BUILD_JOBS=$${ITC_BUILD_JOBS:-2} $(PYTHON) -m pytest -q -rfEX -p no:cacheprovider dv/gate/test_tx_gate.py
 
 gate-reset:
 	@case "$(GATE_FROM)" in synth|pnr) ;; *) echo "gate-reset: GATE_FROM must be synth or pnr"; exit 1;; esac

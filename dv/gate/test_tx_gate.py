@@ -1,4 +1,4 @@
-"""Run the itc_tx unit cases with the itc_tx netlist of the layout in place of its RTL."""
+"""Run the itc_tx unit cases with an itc_tx netlist in place of its RTL, the cells built from their Liberty functions."""
 
 from __future__ import annotations
 
@@ -10,27 +10,35 @@ from pathlib import Path
 import cocotb_tools.runner as runner
 import pytest
 
+from gate.swap_unit import PHYSICAL_CELLS, RAM_MODELS, with_cell_functions
 from unit.unit_runner import BUILD_ARGS, JOBS, ROOT, UnitBench, rtl_dir
 
-CELL_DIR = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asap7" / "verilog" / "stdcell"
-DEFAULT_NETLIST = ROOT / "build" / "pnr" / "itc_tx" / "results" / "asap7" / "itc_tx" / "base" / "6_final.v"
+DEFAULT_NETLIST = ROOT / "build" / "synth" / "itc_tx" / "results" / "asap7" / "itc_tx" / "base" / "1_2_yosys.v"
 
 
 @dataclass
 class GateBench(UnitBench):
     netlist: Path
+    unit: str
 
     def simulator(self):
         rtl = rtl_dir()
-        cells = sorted(CELL_DIR.glob("*RVT*.v")) + [CELL_DIR / "empty.v"]
-        sources = ([rtl / name for name in self.rtl] + [rtl / "chk" / name for name in self.checkers]
-                   + [self.netlist] + cells)
-        missing = [str(path) for path in sources if not path.exists()]
+        sources = [rtl / name for name in self.rtl] + [rtl / "chk" / name for name in self.checkers]
+        missing = [str(path) for path in sources + [self.netlist, RAM_MODELS, PHYSICAL_CELLS] if not path.exists()]
         assert not missing, f"missing sources: {missing}"
+
+        # Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models
+        self.build.mkdir(parents=True, exist_ok=True)
+        gate = self.build / f"{self.unit}_gate.v"
+        try:
+            with_cell_functions(self.unit, self.netlist.resolve(), gate)
+        except SystemExit as error:
+            pytest.fail(str(error))
+
         runner.MAX_PARALLEL_BUILD_JOBS = JOBS
         sim = runner.get_runner("verilator")
-        sim.build(sources=sources + [self.here / f"{self.toplevel}.sv"], hdl_toplevel=self.toplevel,
-                  build_dir=self.build / "sim_build", build_args=BUILD_ARGS + ["-Wno-SPECIFYIGN"],
+        sim.build(sources=sources + [RAM_MODELS, PHYSICAL_CELLS, gate, self.here / f"{self.toplevel}.sv"],
+                  hdl_toplevel=self.toplevel, build_dir=self.build / "sim_build", build_args=BUILD_ARGS,
                   always=False)
         return sim
 
@@ -46,6 +54,7 @@ BENCH = GateBench(
     seed_variable="STS_SEED",
     cases_variable="TX_CASES",
     netlist=Path(os.environ.get("ITC_GATE_NETLIST", DEFAULT_NETLIST)),
+    unit="itc_tx",
 )
 
 # the runner hands this process's path to the simulator, which imports the cases from there
