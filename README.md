@@ -57,7 +57,7 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make pnr UNIT=itc_tx | one unit or sub-module through the OpenROAD flow to a routed layout; without UNIT the whole block |
 | make pnr-report PNR_UNITS="itc_led itc_tx" | worst setup and hold slack of each laid-out unit at both corners from the extracted parasitics, its routed nets, then one results row per unit; fails on a missing report, an unparsed figure or a missed target |
 | make pnr-clock-gate UNIT=itc_acq_stat_gated | the clock of a layout with one clock gate: insertion delay of the gated and the ungated registers, worst setup and hold of the gated registers and of the gate's enable, at both corners; with GATE_STAGE=4_cts in the environment it reads the clock-tree stage with parasitics estimated from the placement |
-| make gate | the itc_tx netlist (GATE_NETLIST, by default the synthesized one, or the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator |
+| make gate | the itc_tx netlist (GATE_NETLIST, by default the synthesized one, or the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, then the itc_tx unit cases on it in Verilator, its cells simulated from their Liberty functions |
 | make gate-reset UNIT=itc_led | the synthesized netlist of one unit (the routed one with GATE_FROM=pnr) from an unknown state through reset in Icarus, failing on an unknown control output; it prints the fields it leaves out with their reasons, and the compile and run times and peak memory; GATE_INPUTS=unknown leaves the inputs unknown until the reset release |
 | make gate-top UNIT=itc_led | the unit's top-level cases of dv/gate/gate_top.py (or GATE_CASES) with the unit replaced by its netlist in every instance, the synthesized one by default and the routed one with GATE_FROM=pnr, read from the build folder NETLIST_BUILD (by default BUILD), its cells simulated from their Liberty functions |
 
@@ -93,7 +93,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, from the RTL before that reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met. The sub-modules itc_acq_stat_gated, itc_trk_delay and itc_trk_frame route cleanly but miss setup or hold at their flop-driven output ports by up to 108 ps, from the port budget of the sub-modules (known issue 10). The other sub-modules of itc_acq and itc_trk and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no layout in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout, after clock-tree synthesis and again after routing: gated registers +468 ps setup and +24 ps hold at WC, +1,233 ps and +16 ps at BC; the gate's enable +2,133 ps and +146 ps at WC, +2,206 ps and +102 ps at BC. The 437 gated registers sit at an insertion delay of 191 to 218 ps (WC) and 103 to 119 ps (BC), against 179 to 196 ps and 98 to 111 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
-| itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL | make synth UNIT=itc_tx, make gate |
+| itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL and its cells built from the Liberty functions | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
@@ -204,7 +204,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and so does itc_ctl since the start-up fix of the checkers (known issue 24). The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate runs the itc_tx unit cases on Verilator with the Verilog cell models and can be affected by the same fault.
+10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and so does itc_ctl since the start-up fix of the checkers (known issue 24). The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
