@@ -111,6 +111,7 @@ The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of thi
 | itc_dem | synthesized (make synth UNIT=itc_dem) | test_payload.py loop_back_short_payloads | passed | 1,293 s | make gate-top UNIT=itc_dem |
 | itc_sfd | synthesized (make synth UNIT=itc_sfd) | test_rx.py single_path | passed | 1,076 s | make gate-top UNIT=itc_sfd |
 | itc_fpd | synthesized (make synth UNIT=itc_fpd) | test_rx.py single_path | passed | 1,131 s | make gate-top UNIT=itc_fpd |
+| itc_trk | synthesized (make synth UNIT=itc_trk) | test_rx.py single_path | passed | 1,247 s | make gate-top UNIT=itc_trk |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>`. The figures in parentheses are earlier states of the design:
 
