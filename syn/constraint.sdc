@@ -115,7 +115,7 @@ arrival $stat {corr_s3} 350
 # itc_acq_tl
 unit_port itc_acq_tl {cir_acq_tl led_acq_phase acq_trk_detect acq_cfg rst_n}
 arrival itc_acq_tl {start abort} $command
-arrival itc_acq_tl {sym_taps sym_units arm_valid arm_time} $registered
+arrival itc_acq_tl {sym_taps sym_units arm_valid arm_time lag_sent} $registered
 
 # itc_trk_farrow, one per lane
 # the window is read out of the sample history by the lane's integer delay
