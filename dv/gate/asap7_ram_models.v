@@ -44,3 +44,27 @@ module fakeregfile_128x64 (
   end
 
 endmodule
+
+// The Liberty file describes the clock gate by a statetable, which yosys cannot read, and the
+// platform's Verilog model is built on a sequential primitive, the kind that Verilator mis-evaluates
+// in the platform's cells, so the gate is modelled here. Icarus runs the platform's own model and
+// skips this one.
+`ifndef __ICARUS__
+module ICGx1_ASAP7_75t_R (
+    output GCLK,
+    input  ENA,
+    input  SE,
+    input  CLK
+);
+
+  reg enable_latched;
+
+  // transparent while CLK is low
+  always @(CLK or ENA or SE) begin
+    if (!CLK) enable_latched = ENA | SE;
+  end
+
+  assign GCLK = CLK & enable_latched;
+
+endmodule
+`endif
