@@ -98,7 +98,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
 
-The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of this state of the design, was run in place of the unit's RTL in all four instances of the top-level testbench. The cells are simulated from the functions in the platform's Liberty files, because Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models (known issue 10). The RAM macros use the models in dv/gate. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine.
+The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of this state of the design, was run in place of the unit's RTL in all four instances of the top-level testbench. The cells are simulated from the functions in the platform's Liberty files, because Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models (known issue 10). The RAM macros and the clock-gate cell use the models in dv/gate, the latter because its Liberty entry is a state table that Yosys does not turn into a function. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine.
 
 | Unit | Netlist | Top-level case | Result | CPU time | Target |
 |---|---|---|---|---|---|
@@ -112,6 +112,7 @@ The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of thi
 | itc_sfd | synthesized (make synth UNIT=itc_sfd) | test_rx.py single_path | passed | 1,076 s | make gate-top UNIT=itc_sfd |
 | itc_fpd | synthesized (make synth UNIT=itc_fpd) | test_rx.py single_path | passed | 1,131 s | make gate-top UNIT=itc_fpd |
 | itc_trk | synthesized (make synth UNIT=itc_trk) | test_rx.py single_path | passed | 1,247 s | make gate-top UNIT=itc_trk |
+| itc_acq | synthesized (make synth UNIT=itc_acq) | test_rx.py single_path | passed | 1,686 s | make gate-top UNIT=itc_acq |
 
 Cells and worst setup slack of each unit after synthesis at the slow corner, before placement, each from `make synth UNIT=<unit>`. The figures in parentheses are earlier states of the design:
 
@@ -205,7 +206,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlists of itc_tx, itc_led, itc_rxin, itc_sts, itc_cir, itc_dem, itc_sfd and itc_fpd each pass one top-level case with make gate-top (table above), and so does itc_ctl since the start-up fix of the checkers (known issue 24). The netlists of itc_acq and itc_trk, the two largest units, have not been run at the top level. The build and run of a unit of 40,000 to 50,000 cells in four instances took 12 to 16 minutes on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
+10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlist of every unit passes one top-level case with make gate-top in all four instances (table above), itc_ctl since the start-up fix of the checkers (known issue 24). The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
