@@ -35,7 +35,7 @@ A comparator whose output changes at the clock edge after the first cycle withou
 Results and interrupt
 ~~~~~~~~~~~~~~~~~~~~~
 
-When the sweep ends, the block finds the maximum count, searches back from it over the positions whose count is at least the maximum minus one, allowing gaps shorter than the LED_CFG2 window, and reports the first position of that cluster. The listen group (LED_INFO, LED_RESULT, LED_START) commits, STATUS.LISTEN_DONE and STATUS.OP_END are set and irq follows IRQ_EN. With PG 10, Ts 100 ns, tstep 5 ns and Tw 30 ns the result commits about 40.03 µs after T0.
+When the sweep ends, the block finds the maximum count, searches back from it over the positions whose count is at least the maximum minus one, allowing gaps shorter than the LED_CFG2 window, and reports the first position of that cluster. The listen group (LED_INFO, LED_RESULT, LED_START) commits, STATUS.LISTEN_DONE and STATUS.OP_END are set and irq follows IRQ_EN. This happens at the end of the first cycle that begins at or after T0 + 2·PG·N·Ts, never earlier, or of a later cycle while the search still runs. With N ≤ 64 the search adds at most 16 cycles. With PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns and a DE sample delay of at most 31 ns that cycle begins 40,000 to 40,002 ns after T0.
 
 .. list-table::
    :header-rows: 1
@@ -50,7 +50,7 @@ When the sweep ends, the block finds the maximum count, searches back from it ov
    * - ADE window
      - Count of position i at 0x1000 + 4·i after a completed sweep, zero at and above N
 
-An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running, after a reset until a sweep completes, and after a sweep that was aborted. An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result.
+An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running (until its group commits), after a reset until a sweep completes, and after a sweep that was aborted. An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result.
 
 Listen then receive
 ~~~~~~~~~~~~~~~~~~~

@@ -3,7 +3,7 @@ Listen sequencer (itc_led)
 
 The listen sequencer drives the differential energy detector of the front end through a sweep of integration pairs, counts the comparator bits per phase position into the ADE memory and reduces the counts to a found phase. The method is the one of "A 1-bit Synchronization Algorithm for a Reduced Complexity Energy Detection UWB Receiver" (Crepaldi et al.), section II: the integrations of eqs. 2 and 3, the accumulation of eq. 10, the maximum of eq. 13 and the searchback with a window and a threshold of max − 1.
 
-The unit counts time in whole nanoseconds from the sweep start with a phase accumulator that advances by three every cycle. Every strobe edge is a sum of configuration values and that count, so no edge drifts over a sweep. Each cycle the four strobes are compared against the current window of three nanoseconds and the result leaves as four 3-bit masks. The DE bit of each pair passes through a two-flop synchronizer and updates its count with one read-modify-write of the ADE RAM. The maximum is tracked while the last pass finalizes the counts, and a single streaming pass over the counts then finds the start of the cluster that ends at the maximum.
+The unit counts time in whole nanoseconds from the sweep start with a phase accumulator that advances by three every cycle. Every strobe edge is a sum of configuration values and that count, so no edge drifts over a sweep. Each cycle the four strobes are compared against the current window of three nanoseconds and the result leaves as four 3-bit masks. The DE bit of each pair passes through a two-flop synchronizer and updates its count with one read-modify-write of the ADE RAM. The maximum is tracked while the last pass finalizes the counts, and a single streaming pass over the counts then finds the start of the cluster that ends at the maximum. The result is held until the full span of the sweep has elapsed.
 
 Times in nanoseconds are counted from the sweep start. Times on the timebase are 40-bit values in 1/64 ns, and every sum or difference of them is taken modulo 2^40.
 
@@ -229,9 +229,13 @@ Result
    * - period_ns (led_acq_phase)
      - Ts
 
-led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. led_ctl_result.late is high for one cycle for a late start and is never high together with valid. A late start leaves the other fields, the ADE memory and its readout as they were. Let cD be the output cycle whose ending edge captures the last DE bit and cL the last cycle with rf_listen_on high. The result is valid in cycle max(cD + 10 + ⌊m/8⌋, cL + 1), so it never comes before the strobes have ended. With N ≤ 64 that is at most 17 cycles after cD unless a long reset pulse runs later.
+led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. led_ctl_result.late is high for one cycle for a late start and is never high together with valid. A late start leaves the other fields, the ADE memory and its readout as they were.
 
-The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) has its last pair at position 0 with S = 39,935 + Dde ns, and the gap rule limits Dde to 57 ns. The result therefore comes at most about 40,035 ns after T0, well within 40 µs plus 64 cycles.
+The result never comes before the end of the sweep at T0 + 2·PG·N·Ts. Output cycles are counted from the one holding T0. Let cD be the output cycle whose ending edge captures the last DE bit, and cE = ⌈(2·PG·N·Ts + λ0)/3⌉ the first output cycle that begins at or after the end of the sweep. The result is valid in cycle max(cE, cD + 10 + ⌊m/8⌋), where the second term is the end of the search over words 0 to ⌊m/8⌋. The first gap rule puts the last DE sample at least tstep + Drst + 3 ns, and the end of the last reset pulse at least tstep, before the end of the sweep. So cD < cE, a sweep with N ≤ 64 has its result at most 16 cycles after cE, and rf_listen_on is low by cE.
+
+The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that the result comes no earlier than the end of the sweep (result_after_sweep), that only the search holds it past cE (result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (result_near_sweep_end).
+
+The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) sweeps for 40,000 ns and has N = 20 and S = 39,935 + Dde ns for its last pair. With Dde up to 31 ns its result comes 40,000 to 40,002 ns after T0, depending on λ0. At the largest Dde that the gap rule allows (57 ns, with no reset pulse) the search sets the result cycle, which then comes at most 40,028 ns after T0.
 
 When handoff is set, led_acq_phase.valid rises with the result and stays high until the next listen start or a reset. phase_time is the start of the integration window of position f. The energy step that position f detects comes from arrivals between φ_f + Tw and φ_f + Tw + tstep after a pulse period boundary. A listen start clears led_acq_phase.valid, and with handoff clear it stays low.
 
@@ -245,7 +249,7 @@ ADE readout
 
 A request on ctl_led_rd (req high with a position index) is answered on led_ctl_rd exactly three cycles later with valid high. The answer has err set and data zero in these cases:
 
-- the request came while the unit was not idle (waiting for its start time, sweeping or searching),
+- the request came while the unit was not idle (waiting for its start time, sweeping, searching or waiting for the end of the sweep),
 - no sweep has completed since the last reset,
 - the last sweep that started was aborted, because it left the memory part-written.
 
@@ -254,7 +258,7 @@ Otherwise data is the count of the requested position in the last completed swee
 Abort and reset
 ---------------
 
-An abort in cycle a ends a waiting or running sweep. Every strobe and rf_listen_on are low from cycle a + 1, no ADE write follows and no result is reported. An abort while the unit is idle has no effect, so led_acq_phase survives the abort that the control unit issues when it ends an operation.
+An abort in cycle a ends a waiting or running sweep, including one whose search has ended but whose result waits for the end of the sweep. Every strobe and rf_listen_on are low from cycle a + 1, no ADE write follows and no result is reported. An abort while the unit is idle has no effect, so led_acq_phase survives the abort that the control unit issues when it ends an operation.
 
 A reset clears every control state, drops every strobe and rf_listen_on, clears led_acq_phase.valid and marks the ADE memory invalid. Read requests during reset are not answered. The RAM contents are not reset.
 
@@ -272,16 +276,22 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - Start, abort, or why no clear is needed
    * - state, lead_count
      - Operation state and lead
-     - Idle after an abort, a late start or the analysis. lead_count is loaded when the sweep fires
+     - Idle after an abort, a late start or the result. lead_count is loaded when the sweep fires
    * - valid_s1, valid_s2
      - Start decision in flight
      - Cleared by an abort, at the fire and at a late start
    * - gen_valid, next_ready, pair_valid
      - Pair generator and the current pair
      - Loaded at the fire and cleared by an abort
-   * - window, reset_left
-     - Nanosecond count and reset pulse
+   * - window
+     - Nanosecond count
+     - Zero outside the sweep and post states
+   * - reset_left
+     - Reset pulse
      - Zero outside the sweep state and at an abort
+   * - sweep_stop, sweep_over
+     - End of the sweep and its compare
+     - sweep_stop is loaded when the last pair leaves the generator. sweep_over is zero while the generator holds a pair, outside the sweep and post states and at an abort
    * - capture_valid
      - DE samples in the synchronizer stages
      - Cleared by an abort. At the end of a normal sweep the stages are empty before the analysis ends
@@ -299,7 +309,7 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - Reloaded by the last pair of the sweep before the search reads them
    * - ADE memory_valid, positions
      - ADE memory readable, and its position count
-     - Cleared and reloaded at the fire. An abort before the fire leaves the counts of the previous sweep readable
+     - Cleared at the fire, where positions is reloaded. memory_valid is set with the result, so an abort before the result leaves the memory unreadable, and an abort before the fire leaves the counts of the previous sweep readable
    * - Sweep constants, offset_sample, sweep_start, stage data
      - Edges and times of the sweep
      - No clear. They are loaded at the start, in the wait state or at the fire, before they are read
@@ -332,9 +342,6 @@ Latencies and constants
    * - ADE read response
      - 3 cycles
      - request to led_ctl_rd.valid
-   * - Last DE capture to result
-     - 10 + ⌊m/8⌋ cycles
-     - from cD, or cL + 1 if later
    * - Late decision to late pulse
      - 3 cycles
      - from the cycle e whose d(e) is judged

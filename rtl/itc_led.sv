@@ -246,6 +246,33 @@ module itc_led
     end
   end
 
+  // sweep end
+  logic sweep_timed;
+  logic [NS_W-1:0] sweep_stop;
+  logic sweep_over;
+
+  // window counts on after the strobes, until the result leaves
+  assign sweep_timed = state == STATE_SWEEP || state == STATE_POST;
+
+  // the last pair sits at position 0, so the sweep ends two pulse periods after its start
+  always_ff @(posedge clk) begin
+    if (take && next_turn && next_info.last_pass) begin
+      sweep_stop <= gen_start + NS_W'(step_turn) - NS_W'(NS_PER_CYCLE);
+    end
+  end
+
+  // compared one window early, so sweep_over rises with the first window that starts at or after
+  // the end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_over <= 1'b0;
+    end else if (!sweep_timed || gen_valid || command_abort) begin
+      sweep_over <= 1'b0;
+    end else begin
+      sweep_over <= window >= sweep_stop;
+    end
+  end
+
   // control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,7 +308,7 @@ module itc_led
           end
         end
         STATE_POST: begin
-          if (analysis_done) begin
+          if (analysis_done && sweep_over) begin
             state <= STATE_IDLE;
           end
         end
@@ -397,7 +424,7 @@ module itc_led
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window <= '0;
-    end else if (state != STATE_SWEEP) begin
+    end else if (!sweep_timed) begin
       window <= '0;
     end else begin
       window <= window + NS_W'(NS_PER_CYCLE);
@@ -506,6 +533,7 @@ module itc_led
       .sweep_fire   (fire),
       .sweep_abort  (command_abort && state != STATE_IDLE),
       .sweep_busy   (state != STATE_IDLE),
+      .sweep_commit (sweep_end),
       .tstep_ns     (ctl_led_cfg.tstep_ns),
       .last_index   (ctl_led_cfg.last_index),
       .sb_window    (ctl_led_cfg.sb_window),
@@ -536,7 +564,7 @@ module itc_led
     end
   end
 
-  assign sweep_end = state == STATE_POST && analysis_done && !command_abort;
+  assign sweep_end = state == STATE_POST && analysis_done && sweep_over && !command_abort;
 
   // result and hand-off
   always_ff @(posedge clk or negedge rst_n) begin

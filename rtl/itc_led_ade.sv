@@ -9,6 +9,7 @@ module itc_led_ade
     input logic sweep_fire,
     input logic sweep_abort,
     input logic sweep_busy,
+    input logic sweep_commit,
 
     input logic [LED_TSTEP_W-1:0] tstep_ns,
     input logic [  LED_IDX_W-1:0] last_index,
@@ -135,13 +136,14 @@ module itc_led_ade
 
   assign ram_counts = counts_t'(ram_rdata[COUNTS_W-1:0]);
 
-  // memory holds a completed sweep
+  // memory holds a completed sweep once its result is out, so an abort after the search still
+  // leaves it unreadable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       memory_valid <= 1'b0;
     end else if (sweep_fire) begin
       memory_valid <= 1'b0;
-    end else if (done) begin
+    end else if (sweep_commit) begin
       memory_valid <= 1'b1;
     end
   end

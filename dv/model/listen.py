@@ -18,7 +18,7 @@ ADE_WORDS = 128
 START_LEAD_CYCLES = 8
 SYNC_CYCLES = 2
 READ_LATENCY = 3
-RESULT_CYCLES = 24
+SEARCH_CYCLES = 10
 CAPTURE_NS = 3
 LATE_CYCLES = 3
 
@@ -144,6 +144,18 @@ def listen_on_cycles(cfg: LedConfig, start_lane: int) -> tuple[int, int]:
 def capture_cycle(sample_ns: int, start_lane: int) -> int:
     """Output cycle, from the cycle holding T0, whose closing edge captures the DE bit."""
     return (sample_ns + start_lane) // LANES
+
+
+def result_cycle(cfg: LedConfig, max_index: int, start_lane: int) -> int:
+    """Output cycle, from the cycle holding T0, with the result valid.
+
+    The result waits for the first cycle that begins at or after T0 + 2 PG N Ts, and
+    for the search, which ends 10 + m // 8 cycles after the last DE capture.
+    """
+    last = pair_edges(cfg, cfg.pairs - 1, start_lane)
+    searched = capture_cycle(last.sample, start_lane) + SEARCH_CYCLES + max_index // ADE_WORD_COUNTS
+    swept = -(-(cfg.sweep_ns + start_lane) // LANES)
+    return max(swept, searched)
 
 
 def expected_masks(cfg: LedConfig, start_time: int, start_lane: int) -> dict[int, dict[str, int]]:
@@ -349,9 +361,12 @@ class ItcLed:
 
     @staticmethod
     def result_cycle_bound(cfg: LedConfig, max_index: int) -> int:
-        """Cycles from the last DE capture to the result, at most."""
-        words = max_index // ADE_WORD_COUNTS + 1
-        return RESULT_CYCLES + max(0, words - ADE_WORD_COUNTS)
+        """Cycles from the last DE capture to the result, at most over the start lanes."""
+        spans = []
+        for lane in range(LANES):
+            last = pair_edges(cfg, cfg.pairs - 1, lane)
+            spans.append(result_cycle(cfg, max_index, lane) - capture_cycle(last.sample, lane))
+        return max(spans)
 
 
 __all__ = [
@@ -372,6 +387,7 @@ __all__ = [
     "nominal_timed_start",
     "pair_edges",
     "position_of_pair",
+    "result_cycle",
     "schedule",
     "searchback",
     "searchback_streaming",

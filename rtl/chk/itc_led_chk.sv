@@ -33,6 +33,7 @@ module itc_led_chk
 
     input logic start_accept,
     input logic fire,
+    input logic [LANE_W-1:0] start_lane,
     input logic de_valid,
     input logic ade_done
 );
@@ -41,6 +42,11 @@ module itc_led_chk
   localparam int unsigned CAPTURE_STAGES = 3;
   localparam int unsigned OPERATION_W = 8;
   localparam int unsigned CAPTURE_NS = 3;
+  // the output cycle holding T0 comes five cycles after the fire
+  localparam int FIRE_TO_START = 5;
+  localparam int CYCLE_NS = LANES;
+  localparam int END_CYCLES = 64;
+  localparam int SHORT_POSITIONS = 64;
 
   logic active;
   logic released;
@@ -53,6 +59,14 @@ module itc_led_chk
   logic [OPERATION_W-1:0] operation;
   logic [OPERATION_W-1:0] fired_operation;
   logic [OPERATION_W-1:0] capture_operation[CAPTURE_STAGES];
+
+  // result timing
+  int sweep_cycle;
+  int sweep_end_ns;
+  logic sweep_short;
+  int result_ns;
+  int result_limit_ns;
+  logic [1:0] done_history;
 
   // checks run from the first edge after reset release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,6 +99,34 @@ module itc_led_chk
     capture_operation[0] <= operation;
     for (int stage = 1; stage < CAPTURE_STAGES; stage++) begin
       capture_operation[stage] <= capture_operation[stage-1];
+    end
+  end
+
+  // sweep end in nanoseconds from lane 0 of the cycle holding T0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_cycle  <= 0;
+      sweep_end_ns <= 0;
+      sweep_short  <= 1'b0;
+    end else if (fire) begin
+      sweep_cycle <= 1;
+      sweep_end_ns <= 2 * int'(ctl_led_cfg.pg) * (int'(ctl_led_cfg.last_index) + 1)
+                      * int'(ctl_led_cfg.ts_ns) + int'(start_lane);
+      sweep_short <= int'(ctl_led_cfg.last_index) < SHORT_POSITIONS;
+    end else begin
+      sweep_cycle <= sweep_cycle + 1;
+    end
+  end
+
+  assign result_ns = CYCLE_NS * (sweep_cycle - FIRE_TO_START);
+  assign result_limit_ns = sweep_end_ns + CYCLE_NS * END_CYCLES;
+
+  // the result follows the search by two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_history <= '0;
+    end else begin
+      done_history <= {done_history[0], ade_done};
     end
   end
 
@@ -138,6 +180,19 @@ module itc_led_chk
 
   reset_done_before_sample :
   assert property (@(posedge clk) disable iff (!active) sample_hit |-> reset_clear);
+
+  // the result waits for the sweep end, and only the search holds it longer
+  result_after_sweep :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_result.valid |-> result_ns >= sweep_end_ns);
+
+  result_not_held :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_result.valid && !done_history[1] |-> result_ns - CYCLE_NS < sweep_end_ns);
+
+  result_near_sweep_end :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_result.valid && sweep_short |-> result_ns <= result_limit_ns);
 
   result_pulse :
   assert property (@(posedge clk) disable iff (!active) led_ctl_result.valid |=> !led_ctl_result.valid);
@@ -206,6 +261,7 @@ bind itc_led itc_led_chk u_led_chk (
     .ram_readout     (u_ade.readout_s1 && !u_ade.error_s1),
     .start_accept    (start_accept),
     .fire            (fire),
+    .start_lane      (start_lane),
     .de_valid        (capture_valid[CAPTURE_DELAY-1]),
     .ade_done        (u_ade.done)
 );
