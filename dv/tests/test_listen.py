@@ -967,16 +967,10 @@ async def window_against_reflection(dut):
     assert not failures, "; ".join(failures)
 
 
-EXPECTED_FAILURES = {
-    "target_one_decision_time": "the result commits before the sweep end",
-}
-
-
 def run_case(name):
     run("test_listen", testcase=name)
 
 
-@pytest.mark.xfail(reason=EXPECTED_FAILURES["target_one_decision_time"], strict=False)
 def test_target_one_decision_time():
     run_case("target_one_decision_time")
 

@@ -67,7 +67,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 
 | Item | Requirement | Measured | Target |
 |---|---|---|---|
-| Listen decision time, PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns | 40 µs after the sweep start plus at most 64 cycles | 39,969 ns | make test (test_listen.py, target_one_decision_time) |
+| Listen decision time, PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns | 40 µs after the sweep start plus at most 64 cycles | 40,002 ns, in the first cycle after the sweep end | make test (test_listen.py, target_one_decision_time) |
 | Listen sweep length at PG 1, 2, 7 and 63 | every pair exactly once, every edge inside 2·PG·N·Ts | met at every PG | make test (test_listen.py, odd_and_full_gain_sweeps) |
 | Listen statistics, Tw 80 ns, Ts 200 ns, tstep 5 ns, 2,000 sweeps at PG 8 and 12, x from 0.5 to 2.5 | chi-square at 1% against eq. 11, max-detection rate within 0.03 of eq. 15 | all 10 settings pass | make test (test_listen_stats.py, model) |
 | Acquisition at the SNR of Pd 0.8, Pfa 1e-6, receiver listening before the preamble, settings of doc/acq.rst per code length | 99% of 500 within 8 symbols, at most 10 false alarms in 1e7 noise lags | 500 of 500 at L = 127, 16, 9 and 8 (at most 7 symbols); 0 false alarms in 1.02e7 lags at L = 127 and in 1.00e7 at L = 16, 9 and 8 | make test (test_acq_opening.py, model) |
@@ -103,7 +103,7 @@ The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of thi
 | Unit | Netlist | Top-level case | Result | CPU time | Target |
 |---|---|---|---|---|---|
 | itc_tx | synthesized (make synth UNIT=itc_tx) | test_tx.py frame_across_timebase_wrap | passed | 383 s | make gate-top UNIT=itc_tx |
-| itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 432 s | make gate-top UNIT=itc_led |
+| itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 203 s | make gate-top UNIT=itc_led |
 | itc_rxin | synthesized (make synth UNIT=itc_rxin) | test_rx.py single_path | passed | 721 s | make gate-top UNIT=itc_rxin |
 | itc_sts | synthesized (make synth UNIT=itc_sts) | test_sts.py commit_order_and_end | passed | 633 s | make gate-top UNIT=itc_sts |
 | itc_ctl | synthesized (make synth UNIT=itc_ctl) | test_regs.py read_write_strobes, test_rx.py single_path | passed, after the start-up fix of the checkers (known issue 24); it failed at power-on before | 424 s wall-clock | make gate-top UNIT=itc_ctl |
@@ -127,7 +127,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_ctl | 37,943 | +765 ps |
 | itc_rxin | 20,622 | +661 ps |
 | itc_sts | 19,653 | +997 ps |
-| itc_led | 8,611 | +1,084 ps |
+| itc_led | 9,088 (8,611 before the result waited for the sweep end) | +1,126 ps |
 | itc_tx | 6,994 | +689 ps |
 
 Cells and worst setup slack of the sub-modules of itc_acq and itc_trk at the slow corner, before placement, each from `make synth UNIT=<sub-module>` with its own port budget (below the layout table). A sub-module takes the file set of its unit, and every parameter keeps the value of its instance. Before placement the clock of a sub-module is ideal while the virtual clock of its ports already has its full latency, so a path from an input port is pessimistic there by up to 200 ps:
@@ -178,7 +178,7 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | Unit | Netlist | Cells | Compile | Run | Memory | Result |
 |---|---|---|---|---|---|---|
 | itc_tx | synthesized | 6,994 | 1 s | 1 s | 93 MB | every control output known |
-| itc_led | synthesized | 8,611 | 2 s | 2 s | 112 MB | every control output known |
+| itc_led | synthesized | 9,088 | 1 s | 1 s | 116 MB | every control output known |
 | itc_rxin | synthesized | 20,622 | 10 s | 8 s | 230 MB | every control output known |
 | itc_sts | synthesized | 19,653 | 9 s | 8 s | 215 MB | every control output known |
 | itc_ctl | synthesized | 37,943 | 24 s | 24 s | 546 MB | every control output known |
@@ -221,4 +221,3 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
 24. The bound checkers could fire on the random start-up state. A synchronized reset that is already low at time 0 never falls, so the flops it resets, the enables of the checkers among them, keep their random start values until the first clock edge, and the assertions of that edge were evaluated on them (a_peak_range of itc_trk with the Verilator seed 1 on the RTL alone, and then a_ready_low_in_reset of itc_ctl, which checks the reset itself). The testbench now turns the assertions on at the falling clock edge after the first rising edge, which the harness places inside the reset, and the itc_trk, itc_sts, itc_tx and itc_led checkers also hold their checks while their reset is low. On the RTL, test_smoke.py passes with the seeds 1 to 8 and 20261220, and test_rx.py single_path with the seeds 1 and 2. test_startup_seeds.py runs the start-up with the seeds 1 to 4 in make test, in about 10 s of process time on the shared testbench build. With the netlist of make synth UNIT=itc_ctl in place, make gate-top UNIT=itc_ctl passes its two cases with the default seed, and test_startup_seeds.py and test_smoke.py pass in the same build. The other netlist builds were not run again with other seeds.
-25. The listen decision of the first listen target comes at 39,969 ns, 31 ns before 40 µs (test_listen.py target_one_decision_time). The listen specification reads the target as an upper bound of 40 µs plus 64 cycles, because the last DE bit of the sweep is sampled near 39.94 µs, and the test checks only that bound. Read as a window that opens at 40 µs, the target is missed by 31 ns.
