@@ -89,8 +89,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF; the 1,024-symbol packet with a 127-chip code on 4 of 4 instances; the 20 sweeps of test_listen.py twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, every one bit-exact with the model in STATUS, the result groups, CIR0, CIR1 and RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 71 of the 84 last receives committed a timestamp. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, whose draws restart receives inside the gain settle of an aborted one, 300 of 300 operations are bit-exact since the settle fix (design review, X1), against 294 of 300 before it | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +812 ps setup on the data paths (clk path group), 479,860 cells (69,469 µm²), mapped module by module. Not counted: the reset recovery paths (−1,334 ps, asynchronous path group), whose reset net is not buffered before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. Run on the RTL before the output labels of itc_trk and the output stages of itc_acq were given a reset | make synth |
-| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, from the RTL before that reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +872 ps setup on the data paths (clk path group) at the slow corner, worst at record_sym[15] of itc_trk from the receive command of itc_ctl through the early-slip decision (37 cell levels), and +1,644 ps at the fast corner. 485,923 cells (69,889 µm²) from Yosys, mapped module by module, of which the floorplan keeps 478,181. Not counted: the reset recovery paths (−1,682 ps, asynchronous path group), whose reset net drives 13,039 endpoints from one unbuffered inverter before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. The hold at flop data pins is +11 ps. Run on the RTL before the listen result waited for the sweep end, which adds about 480 cells to itc_led | make synth |
+| Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, with the inputs at zero and with them unknown in reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met. The sub-modules itc_acq_stat_gated, itc_trk_delay and itc_trk_frame route cleanly but miss setup or hold at their flop-driven output ports by up to 108 ps, from the port budget of the sub-modules (known issue 10). The other sub-modules of itc_acq and itc_trk and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no layout in this state of the design (layout table below) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout, after clock-tree synthesis and again after routing: gated registers +468 ps setup and +24 ps hold at WC, +1,233 ps and +16 ps at BC; the gate's enable +2,133 ps and +146 ps at WC, +2,206 ps and +102 ps at BC. The 437 gated registers sit at an insertion delay of 191 to 218 ps (WC) and 103 to 119 ps (BC), against 179 to 196 ps and 98 to 111 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL and its cells built from the Liberty functions | make synth UNIT=itc_tx, make gate |
@@ -188,8 +188,8 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | itc_dem | synthesized | 49,841 | 7 s | 8 s | 589 MB | every control output known |
 | itc_trk | synthesized | 74,152 | 13 s | 9 s | 790 MB | every control output known |
 | itc_acq | synthesized | 99,100 | 11 s | 10 s | 1.2 GB | every control output known |
-| itc_top (whole block) | synthesized, mapped module by module | 479,860 | 90 s | 78 s | 5.1 GB | every control output known |
-| itc_top, inputs unknown in reset | synthesized | 479,860 | 88 s | 82 s | 5.1 GB | every control output known |
+| itc_top (whole block) | synthesized, mapped module by module | 485,923 | 40 s | 33 s | 5.3 GB | every control output known |
+| itc_top, inputs unknown in reset | synthesized | 485,923 | 38 s | 32 s | 5.3 GB | every control output known |
 | itc_tx | routed | — | 2 s | 1 s | 94 MB | every control output known |
 | itc_sts | routed, before the change of X5 | — | 2 s | 2 s | 205 MB | every control output known |
 
