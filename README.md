@@ -168,7 +168,7 @@ The layouts of each unit in this state of the design:
 - itc_sts was laid out whole from its RTL before a receive start cancelled its consistency check (design review, X5), a change to three valid terms that has not been laid out again.
 - itc_tx was laid out whole in this state of the design and met every target. itc_ctl (37,943 cells), itc_cir (41,087), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started, because a layout of about 20,000 cells took two and a half hours on three cores of the shared machine.
 
-A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Its ports are timed against a virtual clock whose source latency spans 80 to 200 ps, the insertion delay of a unit's clock tree, so a neighbour's flop launches and captures about as late as the sub-module's own. Each port carries the time at which its signal crosses the boundary, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
+A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Each port carries the time at which its signal crosses the boundary, counted from the clock edge at the end of the tree that the neighbours' flops share with the sub-module's own, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. The ports are timed against the real clock, whose edge is ideal at a port, so an input delay adds the insertion delay of a unit's tree (200 ps for setup, 80 ps for hold), an output delay for setup gives up 200 ps, and the hold delay of an output is 0, as at a unit port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
 
 - itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, start and abort through the operation state into the enables of itc_acq_line, itc_acq_seq and itc_acq_stat, and the lane flags of each window, gated by valid in itc_acq_line, into the tap and symbol numbers of itc_acq.
 - itc_trk: the sample window into the first stage of each itc_trk_farrow, the lead of a frame from itc_trk_frame through the early-slip decision of itc_trk_delay and back into the framing, the framing flags into itc_trk_delay and the stream registers of itc_trk, the rate, seed flag and lane phases of itc_trk_delay into the registers of itc_trk, the event valid into itc_trk_dll and itc_trk_carrier, the prompt product into itc_trk_cordic, and start and abort through the framing run into every sub-module.
