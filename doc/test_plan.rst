@@ -51,6 +51,8 @@ Tests in place
      - dv/tests/test_tx.py
    * - Listen
      - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, late timed starts, sweeps at PG 1, 2, 7 and 63, hand-off to acquisition, a hand-off window against a stronger reflection, the smallest DE sample delay of each comparator model in the listen specification (2, 3 and 5 ns) and one below it, where the block must capture the value held before
+
+       The wait between the end of the search and the result is covered by these cases: the exact result cycle at start lanes 0, 1 and 2, set by the sweep end or by the search, and at N = 64 with m = 63 against the 16-cycle limit (result_cycle_exact), aborts in the wait and one in the result cycle (abort_in_result_wait), ADE window reads in the wait (ade_read_in_result_wait), a reset in the wait with an access in the first cycle out of reset (reset_in_result_wait), and receives written in the result cycle of a hand-off sweep, after an abort in the wait and one cycle before the result (receive_right_after_result)
      - dv/tests/test_listen.py
    * - Long listen sweep
      - Ts 1,000 ns, tstep 11 ns, PG 6 (1.09 ms) from a timed start, across the timebase wrap, every strobe mask against the model and every pair on its own nanosecond

@@ -5,7 +5,9 @@ import numpy as np
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from itc_env import REGISTERS, Testbench, run, status_mask, time_add, time_difference
+from itc_env import (REGISTERS, Testbench, drive_write_setup, field_value, release_write, run, status_mask, time_add,
+                     time_difference)
+from itc_env.regmap import OPERATIONS
 from model import channel, de_gen, listen
 from model.receive import ListenPhase, ReceiveChain, RxConfig, msequence, port_stream_from_reception
 from model.itc_model import ADE_WINDOW, ItcTop, status_bits
@@ -811,9 +813,9 @@ async def hand_phases(tb, listeners, found, handoff):
 class Preamble:
     """Preamble and pattern whose first path arrives HANDOFF_OFFSET units after a handed phase."""
 
-    def __init__(self, tb, phase, link):
+    def __init__(self, tb, phase, link, player_time=None):
         period = UNITS_PER_NS * HANDOFF_PERIOD_NS
-        self.player_time = time_add(tb.time, 200 * TB_STEP)
+        self.player_time = time_add(tb.time, 200 * TB_STEP) if player_time is None else player_time
         self.start_time = time_add(self.player_time, RECEIVE_LEAD_CYCLES * TB_STEP)
         arrival = time_add(self.start_time, 4 * period)
         self.arrival = time_add(arrival, (time_difference(phase, arrival) + HANDOFF_OFFSET) % period)
@@ -967,6 +969,415 @@ async def window_against_reflection(dut):
     assert not failures, "; ".join(failures)
 
 
+ABORT_WORD = field_value(REGISTERS["CMD"], OP=OP_ABORT)
+RECEIVE_WORD = field_value(REGISTERS["CMD"], OP=OPERATIONS["RECEIVE"])
+# a window read that nobody answers completes after 64 wait states
+WINDOW_TIMEOUT_WAITS = 64
+# start time offsets within a cycle that give start lanes 0, 1 and 2
+LANE_OFFSETS = (0, 1, 65)
+# the search adds at most 16 cycles to the sweep end when N <= 64
+SEARCH_LIMIT_CYCLES = 16
+SWEEP_END_LIMIT_CYCLES = 64
+
+
+def cycle_time(timing, cycle):
+    """tb_time of an output cycle counted from the one holding T0."""
+    return time_add(timing.start_time, TB_STEP * cycle - UNITS_PER_NS * timing.start_lane)
+
+
+def sweep_end_cycle(config, timing):
+    return -(-(config.sweep_ns + timing.start_lane) // LANES)
+
+
+def wait_cycles(config, timing, max_index):
+    """(search end, result) output cycles of one sweep."""
+    last = listen.pair_edges(config, config.pairs - 1, timing.start_lane)
+    searched = (listen.capture_cycle(last.sample, timing.start_lane) + listen.SEARCH_CYCLES
+                + max_index // listen.ADE_WORD_COUNTS)
+    return searched, listen.result_cycle(config, max_index, timing.start_lane)
+
+
+def max_index_of(config, bits):
+    return listen.maximum(listen.accumulate(config, bits))[1]
+
+
+def check_result_cycle(listener, config, timing, outcome, irq_time):
+    """The commit cycle against the model, the sweep end and the bounds for N <= 64."""
+    name = listener.name
+    wanted = listen.result_cycle(config, outcome.result.max_index, timing.start_lane)
+    seen = time_difference(irq_time, cycle_time(timing, 0)) // TB_STEP - RESULT_SLACK_CYCLES
+    assert seen == wanted, f"{name}: result in output cycle {seen} at lane {timing.start_lane}, model {wanted}"
+    sweep_end = time_add(timing.start_time, UNITS_PER_NS * config.sweep_ns)
+    after_end = time_difference(cycle_time(timing, seen), sweep_end)
+    assert after_end >= 0, f"{name}: result cycle begins {-after_end} units before the sweep end"
+    if config.positions <= 64:
+        assert seen - sweep_end_cycle(config, timing) <= SEARCH_LIMIT_CYCLES, (
+            f"{name}: result {seen - sweep_end_cycle(config, timing)} cycles after the first cycle past the sweep end")
+        assert after_end < SWEEP_END_LIMIT_CYCLES * TB_STEP, f"{name}: result {after_end} units after the sweep end"
+    return seen
+
+
+async def reach(tb, time):
+    """Return in the middle of the cycle with tb_time == time."""
+    ahead = time_difference(time, tb.time) // TB_STEP
+    assert ahead >= 1, f"the cycle at {time:#x} has passed"
+    if ahead > 8:
+        await tb.cycles(ahead - 4)
+    while tb.time != time:
+        await FallingEdge(tb.clk)
+        assert time_difference(time, tb.time) >= 0, f"the cycle at {time:#x} was skipped"
+
+
+async def pin_access(listener, address, setup_time, value=None):
+    """One transfer on the pins with its setup phase in the cycle at setup_time; a write when value is given.
+
+    Returns (tb_time of the cycle with PREADY, wait states, read data, PSLVERR).
+    """
+    tb = listener.tb
+    handle = listener.antenna.handle
+    await reach(tb, setup_time)
+    assert listener.antenna.apb.idle, f"{listener.name}: the APB master is busy"
+    drive_write_setup(handle, address, 0 if value is None else value)
+    handle.apb_pwrite.value = int(value is not None)
+    await FallingEdge(tb.clk)
+    handle.apb_penable.value = 1
+    for waits in range(WINDOW_TIMEOUT_WAITS + 8):
+        await RisingEdge(tb.clk)
+        if int(handle.apb_pready.value):
+            answer = (tb.time, waits, int(handle.apb_prdata.value), int(handle.apb_pslverr.value))
+            release_write(handle)
+            return answer
+    release_write(handle)
+    raise AssertionError(f"{listener.name}: no PREADY for the access at {address:#06x}")
+
+
+async def start_now(listener, config, bits, irq_events=IRQ_EVENTS):
+    """An immediate listen start with IRQ_EN set to irq_events; returns its timing."""
+    listener.set_comparator(CHANGE_LAST_MINUS)
+    await listener.configure(config)
+    await listener.write(REGISTERS["IRQ_EN"].address, irq_events)
+    await listener.prepare(bits)
+    command_time = await listener.command(OP_LISTEN)
+    assert listener.model.start_listen(), f"{listener.name}: the model refused {config}"
+    return start_timing(0, command_time)
+
+
+async def check_no_result(listener, config, before):
+    """No group, a PSLVERR on every ADE location and the strobes of the full schedule."""
+    name = listener.name
+    for register, value in before.items():
+        assert await listener.read(register) == value, f"{name}: {register} changed without a result"
+    assert await listener.antenna.read_time("LED_START_LO") == before["LED_START_LO"], f"{name}: LED_START moved"
+    for index in range(config.positions + 8):
+        expected, error = listener.model.read(ADE_WINDOW[0] + 4 * index)
+        assert error, f"{name}: the model reads ADE position {index} without an error"
+        data = await listener.antenna.read_address(ADE_WINDOW[0] + 4 * index, error_expected=True)
+        assert data == expected, f"{name}: ADE position {index} reads {data} with PSLVERR"
+
+
+async def group_before(listener):
+    values = {register: await listener.read(register) for register in ("LED_INFO", "LED_RESULT")}
+    values["LED_START_LO"] = await listener.antenna.read_time("LED_START_LO")
+    return values
+
+
+WAIT_CONFIG = cfg(100, 5, 10, 2, window=2, handoff=True)
+
+
+@cocotb.test()
+async def result_cycle_exact(dut):
+    """The commit cycle against the model at every start lane, set by the sweep end or by the search."""
+    tb, listeners = await setup(dut)
+    # the sweep end sets the result of short_search, the search that of long_search and widest (N = 64, m = 63)
+    short_search = cfg(60, 4, 10, 2, window=2)
+    long_search = cfg(40, 2, 20, 2, de_delay=10, window=2)
+    widest = cfg(64, 1, 20, 2, de_delay=38, reset=1, window=3)
+    rounds = [
+        [(short_search, 0, de_gen.random_bits(short_search.pairs, seed=1200)),
+         (short_search, 1, de_gen.random_bits(short_search.pairs, seed=1201)),
+         (short_search, 2, handoff_bits(short_search, 14)),
+         (long_search, None, handoff_bits(long_search, 17))],
+        [(widest, 0, handoff_bits(widest, 63)),
+         (widest, 1, handoff_bits(widest, 63)),
+         (widest, 2, handoff_bits(widest, 63)),
+         (long_search, 2, de_gen.random_bits(long_search.pairs, seed=1210))],
+    ]
+    for configs in rounds:
+        jobs = []
+        for listener, (config, lane, bits) in zip(listeners, configs):
+            if lane is None:
+                jobs.append(run_sweep(listener, config, bits))
+            else:
+                start_time = time_add(tb.time, 600 * TB_STEP + LANE_OFFSETS[lane])
+                jobs.append(run_sweep(listener, config, bits, when=1, start_time=start_time))
+        outcomes = await all_of(*jobs)
+        for listener, (config, lane, bits), (timing, outcome, irq_time) in zip(listeners, configs, outcomes):
+            assert lane is None or timing.start_lane == lane, f"{listener.name}: start lane {timing.start_lane}"
+            searched, result = wait_cycles(config, timing, outcome.result.max_index)
+            swept = sweep_end_cycle(config, timing)
+            if config is short_search:
+                assert searched < swept == result, f"{listener.name}: the search does not end before the sweep"
+            else:
+                assert searched == result > swept, f"{listener.name}: the search does not end after the sweep"
+            seen = check_result_cycle(listener, config, timing, outcome, irq_time)
+            dut._log.info(f"{listener.name}: lane {timing.start_lane}, N {config.positions}, m "
+                          f"{outcome.result.max_index}: result in cycle {seen}, {seen - swept} after the sweep end")
+
+
+@cocotb.test()
+async def abort_in_result_wait(dut):
+    """Aborts after the search and before the result commit nothing, then a normal sweep is exact."""
+    tb, listeners = await setup(dut)
+    config = WAIT_CONFIG
+    # CMD access cycle a from the search end and the result cycle. The control unit ends the listen in a + 1
+    # and the listen unit takes the abort in a + 2. The last one ends the listen in the result cycle itself,
+    # so the group commits and ABORTED is set as well.
+    placements = [
+        lambda searched, result: searched - 1,
+        lambda searched, result: (searched + result) // 2 - 2,
+        lambda searched, result: result - 3,
+        lambda searched, result: result - 1,
+    ]
+
+    async def aborted(listener, index, place):
+        name = listener.name
+        await run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=1300 + index))
+        before = await group_before(listener)
+        bits = de_gen.random_bits(config.pairs, seed=1310 + index)
+        timing = await start_now(listener, config, bits, irq_events=status_mask("LISTEN_DONE"))
+        searched, result = wait_cycles(config, timing, max_index_of(config, bits))
+        assert result - searched >= 12, f"{name}: a wait of {result - searched} cycles is too short"
+        abort_cycle = place(searched, result)
+        ready, _, _, error = await pin_access(listener, CMD, cycle_time(timing, abort_cycle - 1), ABORT_WORD)
+        assert ready == cycle_time(timing, abort_cycle) and not error, f"{name}: abort not written in its cycle"
+        await tb.cycles(result - abort_cycle + 40)
+
+        collided = abort_cycle + 1 == result
+        if collided:
+            listener.model.finish_listen(bits, timing)
+            listener.model.ctl.set_status("ABORTED")
+        else:
+            listener.model.abort()
+        check_strobes(name, config, timing, await listener.antenna.strobes())
+        times, data = await check_listen_on(listener, config, timing)
+        irq_rises, _ = event_edges(times, data, 3)
+        if collided:
+            assert irq_rises == [cycle_time(timing, result + RESULT_SLACK_CYCLES)], (
+                f"{name}: irq rose at {irq_rises} for an abort in the result cycle")
+            await check_result(listener, config, timing)
+        else:
+            assert not irq_rises, f"{name}: irq rose for a sweep aborted in cycle {abort_cycle - result} of the result"
+            status = await listener.read("STATUS")
+            expected, _ = listener.model.read(REGISTERS["STATUS"].address)
+            assert status == expected, f"{name}: STATUS {status:#x} after the abort, model {expected:#x}"
+            await check_no_result(listener, config, before)
+        dut._log.info(f"{name}: abort taken by the listen unit {abort_cycle + 2 - searched} cycles after the "
+                      f"search end, listen ended {result - abort_cycle - 1} cycles before the result")
+
+        timing, outcome, irq_time = await run_sweep(listener, config,
+                                                    de_gen.random_bits(config.pairs, seed=1320 + index))
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+
+    await all_of(*[aborted(listener, index, place)
+                   for index, (listener, place) in enumerate(zip(listeners, placements))])
+
+
+@cocotb.test()
+async def ade_read_in_result_wait(dut):
+    """ADE window reads between the search end and the result complete with PSLVERR and zero data."""
+    tb, listeners = await setup(dut)
+    config = WAIT_CONFIG
+    # setup cycle of the read from the search end and the result cycle; the last one reads above N
+    placements = [
+        (lambda searched, result: searched, 0),
+        (lambda searched, result: (searched + result) // 2, 7),
+        (lambda searched, result: result - 6, 19),
+        (lambda searched, result: (searched + result) // 2, config.positions + 2),
+    ]
+
+    async def read_in_wait(listener, index, place, position):
+        name = listener.name
+        await run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=1400 + index))
+        bits = de_gen.random_bits(config.pairs, seed=1410 + index)
+        access = Access(tb, listener.antenna, CMD)
+        sweep = cocotb.start_soon(run_sweep(listener, config, bits))
+        await access.task
+        timing = start_timing(0, access.time)
+        searched, result = wait_cycles(config, timing, max_index_of(config, bits))
+        setup_cycle = place(searched, result)
+        ready, waits, data, error = await pin_access(listener, ADE_WINDOW[0] + 4 * position,
+                                                     cycle_time(timing, setup_cycle))
+        assert error and data == 0, f"{name}: ADE read in the wait returned {data:#x}, PSLVERR {error}"
+        assert waits < WINDOW_TIMEOUT_WAITS, f"{name}: the listen unit did not answer the ADE read"
+        dut._log.info(f"{name}: ADE read set up {setup_cycle - searched} cycles after the search end, "
+                      f"answered after {waits} wait states, {result - setup_cycle} cycles before the result")
+        timing, outcome, irq_time = await sweep
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+
+    await all_of(*[read_in_wait(listener, index, place, position)
+                   for index, (listener, (place, position)) in enumerate(zip(listeners, placements))])
+
+
+@cocotb.test()
+async def reset_in_result_wait(dut):
+    """A reset between the search end and the result leaves no result, and the first access after it is normal."""
+    tb, listeners = await setup(dut)
+    config = WAIT_CONFIG
+
+    async def interrupted(listener, index, first_register):
+        name = listener.name
+        handle = listener.antenna.handle
+        bits = de_gen.random_bits(config.pairs, seed=1500 + index)
+        timing = await start_now(listener, config, bits)
+        searched, result = wait_cycles(config, timing, max_index_of(config, bits))
+        reset_cycle = (searched + result) // 2 if first_register else searched + 1
+        await reach(tb, cycle_time(timing, reset_cycle))
+        handle.rst_n.value = 0
+        await ClockCycles(tb.clk, 3)
+        await FallingEdge(tb.clk)
+        handle.rst_n.value = 1
+        release = tb.time
+        listener.model.reset()
+
+        # the logic leaves reset at the second edge after the release, so the setup phase is in its first cycle
+        if first_register:
+            address = REGISTERS["STATUS"].address
+            ready, waits, data, error = await pin_access(listener, address, time_add(release, 2 * TB_STEP))
+            assert (ready, waits, data, error) == (time_add(release, 3 * TB_STEP), 0, 0, 0), (
+                f"{name}: STATUS read after reset gave PREADY {time_difference(ready, release) // TB_STEP} cycles "
+                f"after the release, {waits} wait states, data {data:#x}, PSLVERR {error}")
+        else:
+            ready, waits, data, error = await pin_access(listener, ADE_WINDOW[0], time_add(release, 2 * TB_STEP))
+            assert error and data == 0, f"{name}: ADE read after reset returned {data:#x}, PSLVERR {error}"
+            assert waits < WINDOW_TIMEOUT_WAITS, f"{name}: the listen unit did not answer the ADE read after reset"
+        await listener.write(REGISTERS["IRQ_EN"].address, IRQ_EVENTS)
+        await tb.cycles(max(1, time_difference(cycle_time(timing, result + 40), tb.time) // TB_STEP))
+
+        check_strobes(name, config, timing, await listener.antenna.strobes())
+        times, data = await check_listen_on(listener, config, timing)
+        assert not event_edges(times, data, 3)[0], f"{name}: irq rose after a reset in the result wait"
+        for register in ("STATUS", "LED_INFO", "LED_RESULT", "STATE"):
+            value = await listener.read(register)
+            expected, _ = listener.model.read(REGISTERS[register].address)
+            assert value == expected, f"{name}: {register} {value:#x} after the reset, model {expected:#x}"
+        await check_no_result(listener, config, {"LED_INFO": 0, "LED_RESULT": 0, "LED_START_LO": 0})
+        dut._log.info(f"{name}: reset {reset_cycle - searched} cycles after the search end, "
+                      f"{result - reset_cycle} before the result")
+
+        timing, outcome, irq_time = await run_sweep(listener, config,
+                                                    de_gen.random_bits(config.pairs, seed=1510 + index))
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+        assert (await listener.read("LED_INFO")) & 0xFFFF == 1, f"{name}: the first sweep after reset is not frame 1"
+
+    async def undisturbed(listener, index):
+        timing, outcome, irq_time = await run_sweep(listener, config,
+                                                    de_gen.random_bits(config.pairs, seed=1520 + index))
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+
+    await all_of(undisturbed(listeners[0], 0), interrupted(listeners[1], 1, True),
+                 interrupted(listeners[2], 2, False), undisturbed(listeners[3], 3))
+
+
+@cocotb.test()
+async def receive_right_after_result(dut):
+    """A receive written in the result cycle of a hand-off sweep uses the phase, and one after an abort in the
+    wait does not; a receive written one cycle earlier is refused."""
+    tb, listeners = await setup(dut)
+    # antennas 0 and 3 find the phase of the arrivals, antennas 1 and 2 one 112 ns away. Antenna 1 aborts
+    # its sweep in the wait, and antenna 3 writes its receive one cycle before the result.
+    found = [3, 10, 10, 3]
+    configs = [cfg(HANDOFF_PERIOD_NS, HANDOFF_TSTEP_NS, 30, 2, window=0, handoff=True) for _ in found]
+    bits = [handoff_bits(config, index) for config, index in zip(configs, found)]
+    for listener, config, sweep_bits in zip(listeners, configs, bits):
+        listener.set_comparator(CHANGE_LAST_MINUS)
+        await listener.configure(config)
+        await listener.prepare(sweep_bits)
+    await all_of(*[listener.command(OP_LISTEN, when=2) for listener in listeners])
+    for listener in listeners:
+        assert listener.model.start_listen()
+    await ClockCycles(tb.clk, 20)
+    sync_time = time_add(tb.time, 40 * TB_STEP)
+    tb.timebase.sync_pulse(sync_time)
+    await tb.timebase.wait_jump()
+    timing = listen.immediate_start(sync_time)
+
+    waits = [wait_cycles(config, timing, max_index_of(config, sweep_bits))
+             for config, sweep_bits in zip(configs, bits)]
+    result = waits[0][1]
+    assert all(cycles[1] == result for cycles in waits), f"result cycles {waits} differ"
+    phases = [time_add(timing.start_time, UNITS_PER_NS * index * HANDOFF_TSTEP_NS) for index in found]
+
+    # the receive takes the samples of cycle a + 2 first, which the model calls row 16
+    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=45)
+    preamble = Preamble(tb, phases[0], link, player_time=cycle_time(timing, result - RECEIVE_LEAD_CYCLES + 2))
+    receive_config = handoff_config(True)
+    for listener in listeners:
+        index = listener.antenna.index
+        listener.antenna.arm_adc(preamble.reception.i[index], preamble.reception.q[index], preamble.player_time,
+                                 preamble.reception.valid)
+
+    async def receive(listener, write_cycle, abort_cycle=None):
+        antenna = listener.antenna
+        for address, value in receive_config.registers().items():
+            await antenna.write_address(address, value)
+        await antenna.write("IRQ_EN", 0)
+        await antenna.write("STATUS", 0xFFFFFFFF)
+        if abort_cycle is not None:
+            ready, _, _, error = await pin_access(listener, CMD, cycle_time(timing, abort_cycle - 1), ABORT_WORD)
+            assert ready == cycle_time(timing, abort_cycle) and not error
+        ready, _, _, error = await pin_access(listener, CMD, cycle_time(timing, write_cycle - 1), RECEIVE_WORD)
+        assert ready == cycle_time(timing, write_cycle) and not error, f"{listener.name}: receive not written in time"
+
+    searched = waits[1][0]
+    await all_of(receive(listeners[0], result), receive(listeners[1], result, (searched + result) // 2),
+                 receive(listeners[2], result), receive(listeners[3], result - 1))
+    await ClockCycles(tb.clk, time_difference(preamble.player_time, tb.time) // TB_STEP + preamble.cycles + 100)
+
+    failures = []
+    handed = [True, False, True, None]
+    wanted = ["RX_TS", "RX_TS", "PRE_TIMEOUT", None]
+    for listener, sweep_bits, phase, flag, name in zip(listeners, bits, phases, handed, wanted):
+        index = listener.antenna.index
+        status = await listener.read("STATUS")
+        if flag is None:
+            listener.model.finish_listen(sweep_bits, timing)
+            expected = status_mask("LISTEN_DONE", "OP_END", "BUSY")
+            times, data = await listener.antenna.event_recorder.read()
+            if event_edges(times, data, 0)[0]:
+                failures.append(f"{listener.name}: rf_rx_on rose for a receive written before the result")
+        else:
+            model = handoff_model(receive_config, preamble, index, phase, flag)
+            ending = ("LISTEN_DONE", "OP_END") if flag else ("ABORTED", "OP_END")
+            expected = status_mask(*sorted(set(model.events) | set(ending)))
+            if name not in model.events:
+                failures.append(f"{listener.name}: the model gives {model.events}, the spec {name}")
+            if model.group is not None:
+                timestamp = await listener.antenna.read_time("RX_TS_LO")
+                if timestamp != model.timestamp:
+                    failures.append(f"{listener.name}: RX_TS {timestamp:#x}, model {model.timestamp:#x}")
+            if flag:
+                listener.model.finish_listen(sweep_bits, timing)
+        if status != expected:
+            failures.append(f"{listener.name}: STATUS {status:#x}, expected {expected:#x}")
+        if flag is not False:
+            for register in ("LED_INFO", "LED_RESULT"):
+                value = await listener.read(register)
+                model_value, _ = listener.model.read(REGISTERS[register].address)
+                if value != model_value:
+                    failures.append(f"{listener.name}: {register} {value:#x}, model {model_value:#x}")
+    assert not failures, "; ".join(failures)
+
+
+WAIT_TESTS = [
+    "result_cycle_exact",
+    "abort_in_result_wait",
+    "ade_read_in_result_wait",
+    "reset_in_result_wait",
+    "receive_right_after_result",
+]
+EXPECTED_FAILURES: dict[str, str] = {}
+
+
 def run_case(name):
     run("test_listen", testcase=name)
 
@@ -1021,3 +1432,12 @@ def test_handoff_to_acquisition():
 
 def test_window_against_reflection():
     run_case("window_against_reflection")
+
+
+@pytest.mark.parametrize(
+    "case",
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
+     if case in EXPECTED_FAILURES else case for case in WAIT_TESTS],
+)
+def test_result_wait(case):
+    run_case(case)
