@@ -206,7 +206,7 @@ EXPECTED_FAILURES: dict[str, str] = {}
 
 @pytest.mark.parametrize(
     "case",
-    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=False))
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
      if case in EXPECTED_FAILURES else case for case in RESTART_TESTS],
 )
 def test_sfd_restart(case):
