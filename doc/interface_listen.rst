@@ -35,7 +35,7 @@ A comparator whose output changes at the clock edge after the first cycle withou
 Results and interrupt
 ~~~~~~~~~~~~~~~~~~~~~
 
-When the sweep ends, the block finds the maximum count, searches back from it over the positions whose count is at least the maximum minus one, allowing gaps shorter than the LED_CFG2 window, and reports the first position of that cluster. The listen group (LED_INFO, LED_RESULT, LED_START) commits, STATUS.LISTEN_DONE and STATUS.OP_END are set and irq follows IRQ_EN. This happens at the end of the first cycle that begins at or after T0 + 2·PG·N·Ts, never earlier, or of a later cycle while the search still runs. With N ≤ 64 the search adds at most 16 cycles. With PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns and a DE sample delay of at most 31 ns that cycle begins 40,000 to 40,002 ns after T0.
+When the sweep ends, the block finds the maximum count, searches back from it over the positions whose count is at least the maximum minus one, allowing gaps shorter than the LED_CFG2 window, and reports the first position of that cluster. The listen group (LED_INFO, LED_RESULT, LED_START) commits, STATUS.LISTEN_DONE and STATUS.OP_END are set and irq follows IRQ_EN. This happens at the end of cycle r, counted in clock cycles from cycle 0, the cycle whose tb_time holds T0 (tb_time = T0 − 64·λ0 with λ0 = 0, 1 or 2). With all times in nanoseconds, r = ⌈(2·PG·N·Ts + λ0)/3⌉, the first cycle that begins at or after the end of the sweep, or a later cycle while the search still runs. With N ≤ 64 the search adds at most 16 cycles. The sweep counts cycles, not the timebase. Cycle r without the search is therefore the first cycle whose tb_time is at or after T0 + 64·2·PG·N·Ts (modulo 2^40) only when no tb_sync steps the timebase during the sweep. With PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns and a DE sample delay of at most 31 ns, r = 13,334 and cycle r begins 40,000 to 40,002 ns after T0.
 
 .. list-table::
    :header-rows: 1
@@ -50,9 +50,26 @@ When the sweep ends, the block finds the maximum count, searches back from it ov
    * - ADE window
      - Count of position i at 0x1000 + 4·i after a completed sweep, zero at and above N
 
-An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running (until its group commits), after a reset until a sweep completes, and after a sweep that was aborted. An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result.
+An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running, after a reset until a sweep completes, and after a sweep that was aborted. The listen unit judges a read in the cycle after its setup phase. A read whose setup phase is in cycle r or later returns the counts of the sweep that committed in cycle r. A read whose setup phase is in cycle r − 1 or earlier completes with PSLVERR, even though its PREADY comes after cycle r.
+
+An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result. A TB_JUMP ends the listen in the same way. Whether such an end or the result wins is set by the cycle in which the control unit sees the end, which for a CMD write with PREADY in cycle a is cycle a + 1, and for TB_JUMP the cycle j of the timebase step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - End seen in cycle
+     - Outcome
+   * - r − 1 or earlier
+     - The listen ends without a result. ABORTED (or TB_JUMP) and OP_END are set, LISTEN_DONE is not, the listen group keeps its earlier content, nothing is handed to acquisition and every ADE window read completes with PSLVERR until the next sweep commits
+   * - r
+     - The group commits as above, with LISTEN_DONE and OP_END. ABORTED (or TB_JUMP) is set as well
+   * - r + 1 or later
+     - The listen has ended. An abort has no effect, and a TB_JUMP only sets its STATUS bit
+
+A CMD OP 4 write with PREADY in cycle r − 2 and a TB_JUMP in cycle r − 1 thus both cancel the result, and a CMD OP 4 write with PREADY in cycle r − 1 leaves it committed.
 
 Listen then receive
 ~~~~~~~~~~~~~~~~~~~
 
-With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts are handed to acquisition when the sweep ends. They stay valid until the next listen start, and a receive with the ACQ_CFG1 listen window enabled uses them to limit detections to a window around the predicted phase.
+With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts are handed to acquisition when the listen group commits. They stay valid until the next listen start, and a receive with the ACQ_CFG1 listen window enabled uses them to limit detections to a window around the predicted phase.

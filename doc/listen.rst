@@ -231,13 +231,15 @@ Result
 
 led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. led_ctl_result.late is high for one cycle for a late start and is never high together with valid. A late start leaves the other fields, the ADE memory and its readout as they were.
 
+Let r be the cycle in which led_ctl_result.valid is high. The result takes effect at the end of cycle r, unless ctl_led_cmd.abort is high in cycle r. From cycle r + 1 the ADE memory is readable and, with handoff set, led_acq_phase.valid is high. An abort in cycle r cancels the result. The memory stays unreadable and led_acq_phase.valid stays low, and only the report pulse and the result fields remain. The control unit sends an abort in cycle r exactly when it ended the listen in cycle r − 1, and it then drops the report, so every result that it does not take is cancelled here. An abort in cycle r − 1 or earlier suppresses the report itself, and an abort in cycle r + 1 or later has no effect.
+
 The result never comes before the end of the sweep at T0 + 2·PG·N·Ts. Output cycles are counted from the one holding T0. Let cD be the output cycle whose ending edge captures the last DE bit, and cE = ⌈(2·PG·N·Ts + λ0)/3⌉ the first output cycle that begins at or after the end of the sweep. The result is valid in cycle max(cE, cD + 10 + ⌊m/8⌋), where the second term is the end of the search over words 0 to ⌊m/8⌋. The first gap rule puts the last DE sample at least tstep + Drst + 3 ns, and the end of the last reset pulse at least tstep, before the end of the sweep. So cD < cE, a sweep with N ≤ 64 has its result at most 16 cycles after cE, and rf_listen_on is low by cE.
 
-The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that the result comes no earlier than the end of the sweep (result_after_sweep), that only the search holds it past cE (result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (result_near_sweep_end).
+The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that the result comes no earlier than the end of the sweep (result_after_sweep), that only the search holds it past cE (result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (result_near_sweep_end). It also asserts that a result takes effect in the cycle after its report exactly when no abort came in the report cycle, and that the memory and the hand-off become valid in no other way (result_cancelled, result_taken, memory_only_from_result, handoff_only_from_result).
 
 The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) sweeps for 40,000 ns and has N = 20 and S = 39,935 + Dde ns for its last pair. With Dde up to 31 ns its result comes 40,000 to 40,002 ns after T0, depending on λ0. At the largest Dde that the gap rule allows (57 ns, with no reset pulse) the search sets the result cycle, which then comes at most 40,028 ns after T0.
 
-When handoff is set, led_acq_phase.valid rises with the result and stays high until the next listen start or a reset. phase_time is the start of the integration window of position f. The energy step that position f detects comes from arrivals between φ_f + Tw and φ_f + Tw + tstep after a pulse period boundary. A listen start clears led_acq_phase.valid, and with handoff clear it stays low.
+When handoff is set, led_acq_phase.valid rises in the cycle after the result and stays high until the next listen start or a reset. phase_time is the start of the integration window of position f. The energy step that position f detects comes from arrivals between φ_f + Tw and φ_f + Tw + tstep after a pulse period boundary. A listen start clears led_acq_phase.valid, and with handoff clear it stays low.
 
 Strobe enable
 -------------
@@ -247,18 +249,18 @@ rf_listen_on is high in every output cycle from the one holding T0 to the one ho
 ADE readout
 -----------
 
-A request on ctl_led_rd (req high with a position index) is answered on led_ctl_rd exactly three cycles later with valid high. The answer has err set and data zero in these cases:
+A request on ctl_led_rd (req high with a position index) is judged in its own cycle and answered on led_ctl_rd exactly three cycles later with valid high. The answer has err set and data zero in these cases:
 
 - the request came while the unit was not idle (waiting for its start time, sweeping, searching or waiting for the end of the sweep),
 - no sweep has completed since the last reset,
-- the last sweep that started was aborted, because it left the memory part-written.
+- the last sweep that started was aborted, because it left the memory part-written, or its result was cancelled.
 
-Otherwise data is the count of the requested position in the last completed sweep, and zero for positions at or above that sweep's N. An abort while waiting for the start time leaves the counts of the previous sweep readable.
+Otherwise data is the count of the requested position in the last completed sweep, and zero for positions at or above that sweep's N. So a request in the result cycle r or earlier has err set, and a request from cycle r + 1 on returns the new counts. An abort while waiting for the start time leaves the counts of the previous sweep readable. The checker asserts both outcomes against the memory flag (read_refused_unless_valid, read_answered_when_valid).
 
 Abort and reset
 ---------------
 
-An abort in cycle a ends a waiting or running sweep, including one whose search has ended but whose result waits for the end of the sweep. Every strobe and rf_listen_on are low from cycle a + 1, no ADE write follows and no result is reported. An abort while the unit is idle has no effect, so led_acq_phase survives the abort that the control unit issues when it ends an operation.
+An abort in cycle a ends a waiting or running sweep, including one whose search has ended but whose result waits for the end of the sweep. Every strobe and rf_listen_on are low from cycle a + 1, no ADE write follows and no result is reported. An abort in the cycle of the result report cancels that result, as given under Result. Any other abort while the unit is idle has no effect.
 
 A reset clears every control state, drops every strobe and rf_listen_on, clears led_acq_phase.valid and marks the ADE memory invalid. Read requests during reset are not answered. The RAM contents are not reset.
 
@@ -309,19 +311,19 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - Reloaded by the last pair of the sweep before the search reads them
    * - ADE memory_valid, positions
      - ADE memory readable, and its position count
-     - Cleared at the fire, where positions is reloaded. memory_valid is set with the result, so an abort before the result leaves the memory unreadable, and an abort before the fire leaves the counts of the previous sweep readable
+     - Cleared at the fire, where positions is reloaded. memory_valid is set at the end of the report cycle unless an abort comes in that cycle, so an abort up to the report cycle leaves the memory unreadable, and an abort before the fire leaves the counts of the previous sweep readable
    * - Sweep constants, offset_sample, sweep_start, stage data
      - Edges and times of the sweep
      - No clear. They are loaded at the start, in the wait state or at the fire, before they are read
    * - result_valid, result_late
      - Result pulses
-     - One cycle each, never from an aborted sweep
+     - One cycle each, never from a sweep aborted before its report cycle
    * - Result fields, phase_time, phase_period
      - Result of the last complete sweep
      - Loaded at the end of each sweep and held for the control unit and acquisition
    * - phase_valid
      - Hand-off to acquisition
-     - Cleared by an accepted start and set at the end of a sweep with handoff, so an aborted sweep leaves no hand-off
+     - Cleared by an accepted start and set at the end of the report cycle with handoff unless an abort comes in that cycle, so an aborted sweep leaves no hand-off
 
 Latencies and constants
 -----------------------

@@ -526,6 +526,12 @@ module itc_led
     end
   end
 
+  // An abort in the cycle of the report comes from an end that the control unit took one cycle
+  // earlier, so it drops the report. The result takes effect only at the end of its report cycle.
+  logic result_commit;
+
+  assign result_commit = result_valid && !command_abort;
+
   // ade memory, maximum, searchback and readout
   itc_led_ade u_ade (
       .clk          (clk),
@@ -533,7 +539,7 @@ module itc_led
       .sweep_fire   (fire),
       .sweep_abort  (command_abort && state != STATE_IDLE),
       .sweep_busy   (state != STATE_IDLE),
-      .sweep_commit (sweep_end),
+      .sweep_commit (result_commit),
       .tstep_ns     (ctl_led_cfg.tstep_ns),
       .last_index   (ctl_led_cfg.last_index),
       .sb_window    (ctl_led_cfg.sb_window),
@@ -577,7 +583,7 @@ module itc_led
       result_late  <= start_late;
       if (start_accept) begin
         phase_valid <= 1'b0;
-      end else if (sweep_end) begin
+      end else if (result_commit) begin
         phase_valid <= ctl_led_cfg.handoff;
       end
     end

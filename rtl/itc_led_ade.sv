@@ -136,8 +136,8 @@ module itc_led_ade
 
   assign ram_counts = counts_t'(ram_rdata[COUNTS_W-1:0]);
 
-  // memory holds a completed sweep once its result is out, so an abort after the search still
-  // leaves it unreadable
+  // readable from the cycle after the result report, so an abort up to that report leaves it
+  // unreadable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       memory_valid <= 1'b0;

@@ -158,6 +158,20 @@ def result_cycle(cfg: LedConfig, max_index: int, start_lane: int) -> int:
     return max(swept, searched)
 
 
+def result_cancelled(abort_cycle: int, result_cycle: int) -> bool:
+    """Whether an abort reaching the unit in abort_cycle leaves no result of the sweep.
+
+    An abort before the report cycle suppresses the report, and one in the report cycle
+    cancels it. The control unit sends the abort one cycle after it sees the end.
+    """
+    return abort_cycle <= result_cycle
+
+
+def first_readable_request(result_cycle: int) -> int:
+    """First cycle in which an ADE read request returns the counts of a result that stands."""
+    return result_cycle + 1
+
+
 def expected_masks(cfg: LedConfig, start_time: int, start_lane: int) -> dict[int, dict[str, int]]:
     """Non-zero strobe masks keyed by the tb_time of their output cycle."""
     cycle_zero = time_add(start_time, -UNITS_PER_NS * start_lane)
@@ -329,6 +343,13 @@ class ItcLed:
         self.busy = False
         self.ade_valid = False
 
+    def cancel(self) -> None:
+        """An abort in the cycle of the result report: the counts and the hand-off never become valid."""
+        self.busy = False
+        self.ade_valid = False
+        self.phase_valid = False
+        self.phase = None
+
     def sweep(self, cfg: LedConfig, timing: StartTiming, bits) -> LedResult:
         ade = accumulate(cfg, bits)
         value, index = maximum(ade)
@@ -381,12 +402,14 @@ __all__ = [
     "config_errors",
     "edges_from_masks",
     "expected_masks",
+    "first_readable_request",
     "immediate_start",
     "listen_on_cycles",
     "maximum",
     "nominal_timed_start",
     "pair_edges",
     "position_of_pair",
+    "result_cancelled",
     "result_cycle",
     "schedule",
     "searchback",

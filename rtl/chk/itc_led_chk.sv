@@ -11,6 +11,7 @@ module itc_led_chk
     input led_rd_req_t ctl_led_rd,
     input led_rd_rsp_t led_ctl_rd,
     input led_result_t led_ctl_result,
+    input led_phase_t  led_acq_phase,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [LANES-1:0] led_int_plus,
@@ -30,6 +31,7 @@ module itc_led_chk
     input logic ram_update_write,
     input logic ram_search_read,
     input logic ram_readout,
+    input logic memory_valid,
 
     input logic start_accept,
     input logic fire,
@@ -67,6 +69,10 @@ module itc_led_chk
   int result_ns;
   int result_limit_ns;
   logic [1:0] done_history;
+
+  // result report and hand-off flag of the cycle before
+  logic report_kept;
+  logic handoff_before;
 
   // checks run from the first edge after reset release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,6 +133,14 @@ module itc_led_chk
       done_history <= '0;
     end else begin
       done_history <= {done_history[0], ade_done};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_before <= 1'b0;
+    end else begin
+      handoff_before <= ctl_led_cfg.handoff;
     end
   end
 
@@ -194,6 +208,25 @@ module itc_led_chk
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_result.valid && sweep_short |-> result_ns <= result_limit_ns);
 
+  // the result takes effect at the end of its report cycle, unless an abort arrives in that cycle
+  assign report_kept = led_ctl_result.valid && !ctl_led_cmd.abort;
+
+  result_cancelled :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_ctl_result.valid && ctl_led_cmd.abort |=> !memory_valid && !led_acq_phase.valid);
+
+  result_taken :
+  assert property (@(posedge clk) disable iff (!active)
+                   report_kept |=> memory_valid && led_acq_phase.valid == handoff_before);
+
+  memory_only_from_result :
+  assert property (@(posedge clk) disable iff (!active)
+                   !memory_valid && !report_kept |=> !memory_valid);
+
+  handoff_only_from_result :
+  assert property (@(posedge clk) disable iff (!active)
+                   !led_acq_phase.valid && !(report_kept && ctl_led_cfg.handoff) |=> !led_acq_phase.valid);
+
   result_pulse :
   assert property (@(posedge clk) disable iff (!active) led_ctl_result.valid |=> !led_ctl_result.valid);
 
@@ -224,6 +257,14 @@ module itc_led_chk
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_rd.req && !idle |-> ##READ_LATENCY led_ctl_rd.err);
 
+  read_refused_unless_valid :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_rd.req && !memory_valid |-> ##READ_LATENCY led_ctl_rd.err);
+
+  read_answered_when_valid :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_rd.req && idle && memory_valid |-> ##READ_LATENCY !led_ctl_rd.err);
+
   read_error_zero :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_rd.err |-> led_ctl_rd.valid && led_ctl_rd.data == '0);
@@ -244,6 +285,7 @@ bind itc_led itc_led_chk u_led_chk (
     .ctl_led_rd      (ctl_led_rd),
     .led_ctl_rd      (led_ctl_rd),
     .led_ctl_result  (led_ctl_result),
+    .led_acq_phase   (led_acq_phase),
     .led_int_plus    (led_int_plus),
     .led_int_minus   (led_int_minus),
     .led_dump        (led_dump),
@@ -259,6 +301,7 @@ bind itc_led itc_led_chk u_led_chk (
     .ram_update_write(u_ade.update_write),
     .ram_search_read (u_ade.search_read),
     .ram_readout     (u_ade.readout_s1 && !u_ade.error_s1),
+    .memory_valid    (u_ade.memory_valid),
     .start_accept    (start_accept),
     .fire            (fire),
     .start_lane      (start_lane),
