@@ -1368,12 +1368,322 @@ async def receive_right_after_result(dut):
     assert not failures, "; ".join(failures)
 
 
+LISTEN_WORD = field_value(REGISTERS["CMD"], OP=OP_LISTEN)
+NEAR_CONFIG = cfg(HANDOFF_PERIOD_NS, HANDOFF_TSTEP_NS, 30, 2, window=0, handoff=True)
+# every instance finds position 10, and the arrivals come just after position 3
+NEAR_FOUND = 10
+NEAR_ARRIVAL_INDEX = 3
+NEAR_RECEIVE_CYCLES = 16
+STATUS_READ_CYCLES = 10
+JUMP_UNITS = 1000 * TB_STEP
+
+
+def end_near_result(model, bits, timing, seen, result, event):
+    """The model after an abort or TB_JUMP that the control unit sees in cycle seen; True when the group commits.
+
+    The control unit passes the end to the listen unit in the next cycle, which cancels the result up to
+    its report cycle. An end seen in the result cycle itself leaves the result and sets its own bit.
+    """
+    if listen.result_cancelled(seen + 1, result):
+        if seen + 1 == result:
+            model.led.cancel()
+        else:
+            model.led.abort()
+        model._end(event)
+        return False
+    model.finish_listen(bits, timing)
+    if event == "TB_JUMP" or seen == result:
+        model.ctl.set_status(event)
+    return True
+
+
+async def check_ade_window(listener, config):
+    """Every ADE location up to N + 8 against the model, data and PSLVERR."""
+    for index in range(config.positions + 8):
+        expected, error = listener.model.read(ADE_WINDOW[0] + 4 * index)
+        data = await listener.antenna.read_address(ADE_WINDOW[0] + 4 * index, error_expected=error)
+        assert data == expected, f"{listener.name}: ADE position {index} reads {data}, model {expected}"
+
+
+async def compare_group(listener, timing, before, committed):
+    """LED_INFO, LED_RESULT and LED_START against the model, or unchanged without a commit."""
+    failures = []
+    for register in ("LED_INFO", "LED_RESULT"):
+        value = await listener.read(register)
+        expected = listener.model.read(REGISTERS[register].address)[0] if committed else before[register]
+        if value != expected:
+            failures.append(f"{listener.name}: {register} {value:#x}, expected {expected:#x}")
+    start = await listener.antenna.read_time("LED_START_LO")
+    expected = timing.start_time if committed else before["LED_START_LO"]
+    if start != expected:
+        failures.append(f"{listener.name}: LED_START {start:#x}, expected {expected:#x}")
+    return failures
+
+
+@cocotb.test()
+async def abort_near_result(dut):
+    """CMD aborts with PREADY in r - 3, r - 2, r - 1 and r, each followed by an ADE read, a receive with the
+    listen window and a normal sweep. Up to r - 2 the result is cancelled, in r - 1 it commits with ABORTED,
+    and in r the abort has no effect."""
+    tb, listeners = await setup(dut)
+    config = NEAR_CONFIG
+    offsets = [-3, -2, -1, 0]
+    await all_of(*[run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=1600 + index))
+                   for index, listener in enumerate(listeners)])
+    befores = [await group_before(listener) for listener in listeners]
+
+    bits = handoff_bits(config, NEAR_FOUND)
+    receive_config = handoff_config(True)
+    for listener in listeners:
+        listener.set_comparator(CHANGE_LAST_MINUS)
+        await listener.configure(config)
+        for address, value in receive_config.registers().items():
+            await listener.antenna.write_address(address, value)
+        await listener.write(REGISTERS["IRQ_EN"].address, status_mask("LISTEN_DONE"))
+        await listener.prepare(bits)
+    await all_of(*[listener.command(OP_LISTEN, when=2) for listener in listeners])
+    for listener in listeners:
+        assert listener.model.start_listen(), f"{listener.name}: the model refused {config}"
+    await ClockCycles(tb.clk, 20)
+    sync_time = time_add(tb.time, 40 * TB_STEP)
+    tb.timebase.sync_pulse(sync_time)
+    await tb.timebase.wait_jump()
+    timing = listen.immediate_start(sync_time)
+    searched, result = wait_cycles(config, timing, max_index_of(config, bits))
+    receive_cycle = result + NEAR_RECEIVE_CYCLES
+
+    # the receive takes the samples of cycle a + 2 first, which the model calls row 16
+    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=46)
+    arrival_phase = time_add(timing.start_time, UNITS_PER_NS * NEAR_ARRIVAL_INDEX * HANDOFF_TSTEP_NS)
+    preamble = Preamble(tb, arrival_phase, link,
+                        player_time=cycle_time(timing, receive_cycle - RECEIVE_LEAD_CYCLES + 2))
+    for listener in listeners:
+        index = listener.antenna.index
+        listener.antenna.arm_adc(preamble.reception.i[index], preamble.reception.q[index], preamble.player_time,
+                                 preamble.reception.valid)
+
+    async def abort_then_receive(listener, offset):
+        name = listener.name
+        abort_cycle = result + offset
+        ready, _, _, error = await pin_access(listener, CMD, cycle_time(timing, abort_cycle - 1), ABORT_WORD)
+        assert ready == cycle_time(timing, abort_cycle) and not error, f"{name}: abort not written in its cycle"
+        read = await pin_access(listener, ADE_WINDOW[0] + 4 * NEAR_FOUND, cycle_time(timing, result + 1))
+        status_setup = cycle_time(timing, result + STATUS_READ_CYCLES)
+        status = await pin_access(listener, REGISTERS["STATUS"].address, status_setup)
+        assert time_difference(status[0], cycle_time(timing, receive_cycle - 1)) < 0, f"{name}: reads too slow"
+        ready, _, _, error = await pin_access(listener, CMD, cycle_time(timing, receive_cycle - 1), RECEIVE_WORD)
+        assert ready == cycle_time(timing, receive_cycle) and not error, f"{name}: receive not written in its cycle"
+        return read, status[2]
+
+    reads = await all_of(*[abort_then_receive(listener, offset) for listener, offset in zip(listeners, offsets)])
+    await ClockCycles(tb.clk, time_difference(preamble.player_time, tb.time) // TB_STEP + preamble.cycles + 100)
+
+    failures = []
+    committed_flags = []
+    phase = time_add(timing.start_time, UNITS_PER_NS * NEAR_FOUND * HANDOFF_TSTEP_NS)
+    for listener, offset, before, (read, listen_seen) in zip(listeners, offsets, befores, reads):
+        name = listener.name
+        index = listener.antenna.index
+        seen = result + offset + 1
+        committed = end_near_result(listener.model, bits, timing, seen, result, "ABORTED")
+        assert committed == (seen >= result), (
+            f"{name}: the model commits {committed} for an end seen in r{offset + 1:+d}")
+        committed_flags.append(committed)
+        listen_status = listener.model.read(REGISTERS["STATUS"].address)[0]
+        if listen_seen != listen_status:
+            failures.append(f"{name}: STATUS {listen_seen:#x} before the receive, model {listen_status:#x}")
+
+        check_strobes(name, config, timing, await listener.antenna.strobes())
+        times, data = await check_listen_on(listener, config, timing)
+        irq_rises, _ = event_edges(times, data, 3)
+        wanted_irq = [cycle_time(timing, result + RESULT_SLACK_CYCLES)] if committed else []
+        if irq_rises != wanted_irq:
+            rises = [time_difference(time, cycle_time(timing, result)) // TB_STEP for time in irq_rises]
+            wanted_rises = [RESULT_SLACK_CYCLES] if committed else []
+            failures.append(f"{name}: irq rose {rises} cycles from r, expected {wanted_rises}")
+
+        _, waits, value, error = read
+        expected, expected_error = listener.model.read(ADE_WINDOW[0] + 4 * NEAR_FOUND)
+        if (value, bool(error)) != (expected, expected_error):
+            failures.append(f"{name}: ADE read set up in r + 1 gave {value} PSLVERR {error}, "
+                            f"expected {expected} PSLVERR {int(expected_error)}")
+
+        # a hand-off of position 10 keeps acquisition away from the arrivals
+        model = handoff_model(receive_config, preamble, index, phase, committed)
+        wanted = "PRE_TIMEOUT" if committed else "RX_TS"
+        if wanted not in model.events:
+            failures.append(f"{name}: the model gives {model.events}, the spec {wanted}")
+        status = await listener.read("STATUS")
+        dut._log.info(f"{name}: abort with PREADY in r{offset:+d}, seen in r{offset + 1:+d}, "
+                      f"{'commit' if committed else 'no result'} expected, STATUS {listen_seen:#x} before the "
+                      f"receive and {status:#x} after it, receive model {model.events}")
+        expected = listen_status | status_mask(*model.events)
+        if status != expected:
+            failures.append(f"{name}: STATUS {status:#x} after the receive, expected {expected:#x}")
+        if model.group is not None:
+            timestamp = await listener.antenna.read_time("RX_TS_LO")
+            if timestamp != model.timestamp:
+                failures.append(f"{name}: RX_TS {timestamp:#x}, model {model.timestamp:#x}")
+        failures += await compare_group(listener, timing, before, committed)
+    assert not failures, "; ".join(failures)
+
+    for listener, before, committed in zip(listeners, befores, committed_flags):
+        if committed:
+            await check_ade_window(listener, config)
+        else:
+            await check_no_result(listener, config, before)
+
+    # the receive took a frame number, then a normal sweep
+    async def next_sweep(listener, index):
+        listener.model.ctl.frame = (listener.model.ctl.frame + 1) & 0xFFFF
+        timing, outcome, irq_time = await run_sweep(listener, config,
+                                                    de_gen.random_bits(config.pairs, seed=1620 + index))
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+
+    await all_of(*[next_sweep(listener, index) for index, listener in enumerate(listeners)])
+
+
+@cocotb.test()
+async def tb_jump_near_result(dut):
+    """One timebase step without tb_sync, in r + 1, r, r - 1 and r - 2 of the four instances. In r - 1 or
+    earlier it cancels the result, in r the group commits with TB_JUMP, and later it only sets TB_JUMP."""
+    tb, listeners = await setup(dut)
+    config = WAIT_CONFIG
+    # step cycle j - r of each instance
+    offsets = [1, -1, 0, -2]
+    await all_of(*[run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=1700 + index))
+                   for index, listener in enumerate(listeners)])
+    befores = [await group_before(listener) for listener in listeners]
+
+    bits = [de_gen.random_bits(config.pairs, seed=1710 + index) for index in range(len(listeners))]
+    for listener, sweep_bits in zip(listeners, bits):
+        listener.set_comparator(CHANGE_LAST_MINUS)
+        await listener.configure(config)
+        await listener.write(REGISTERS["IRQ_EN"].address, status_mask("LISTEN_DONE"))
+        await listener.prepare(sweep_bits)
+
+    # immediate starts one cycle apart, so one step lands at its own offset from each result
+    base = time_add(tb.time, 20 * TB_STEP)
+    latest = max(offsets)
+    readies = await all_of(*[pin_access(listener, CMD, time_add(base, TB_STEP * (latest - offset - 1)), LISTEN_WORD)
+                             for listener, offset in zip(listeners, offsets)])
+    timings = []
+    results = []
+    for listener, offset, sweep_bits, (ready, _, _, error) in zip(listeners, offsets, bits, readies):
+        assert ready == time_add(base, TB_STEP * (latest - offset)) and not error, f"{listener.name}: start not written"
+        assert listener.model.start_listen(), f"{listener.name}: the model refused {config}"
+        timing = start_timing(0, ready)
+        timings.append(timing)
+        results.append(wait_cycles(config, timing, max_index_of(config, sweep_bits))[1])
+    jump_at = cycle_time(timings[0], results[0] + offsets[0])
+    for timing, result, offset in zip(timings, results, offsets):
+        assert cycle_time(timing, result + offset) == jump_at, "the step does not land at every offset"
+        assert listen.listen_on_cycles(config, timing.start_lane)[1] < result + offset, "strobes after the step"
+    tb.timebase.jump(time_add(jump_at, JUMP_UNITS), at=jump_at, sync=False)
+    await tb.timebase.wait_jump()
+    await tb.cycles(60)
+
+    def seen_time(timing, cycle, jump_cycle):
+        time = cycle_time(timing, cycle)
+        return time_add(time, JUMP_UNITS) if cycle >= jump_cycle else time
+
+    failures = []
+    committed_flags = []
+    for listener, offset, sweep_bits, timing, result in zip(listeners, offsets, bits, timings, results):
+        name = listener.name
+        jump_cycle = result + offset
+        committed = end_near_result(listener.model, sweep_bits, timing, jump_cycle, result, "TB_JUMP")
+        assert committed == (jump_cycle >= result), f"{name}: the model commits {committed} for a step in r{offset:+d}"
+        committed_flags.append(committed)
+        dut._log.info(f"{name}: timebase step in r{offset:+d}, {'commit' if committed else 'no result'} expected")
+
+        check_strobes(name, config, timing, await listener.antenna.strobes())
+        times, data = await check_listen_on(listener, config, timing)
+        irq_rises, _ = event_edges(times, data, 3)
+        wanted_irq = [seen_time(timing, result + RESULT_SLACK_CYCLES, jump_cycle)] if committed else []
+        if irq_rises != wanted_irq:
+            failures.append(f"{name}: irq rose at {[hex(time) for time in irq_rises]}, "
+                            f"expected {[hex(time) for time in wanted_irq]}")
+        status = await listener.read("STATUS")
+        expected = listener.model.read(REGISTERS["STATUS"].address)[0]
+        if status != expected:
+            failures.append(f"{name}: STATUS {status:#x}, model {expected:#x}")
+        failures += await compare_group(listener, timing, befores[listener.antenna.index], committed)
+    assert not failures, "; ".join(failures)
+
+    for listener, before, committed in zip(listeners, befores, committed_flags):
+        if committed:
+            await check_ade_window(listener, config)
+        else:
+            await check_no_result(listener, config, before)
+
+    async def next_sweep(listener, index):
+        timing, outcome, irq_time = await run_sweep(listener, config,
+                                                    de_gen.random_bits(config.pairs, seed=1720 + index))
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+
+    await all_of(*[next_sweep(listener, index) for index, listener in enumerate(listeners)])
+
+
+@cocotb.test()
+async def ade_read_at_commit(dut):
+    """ADE reads with their setup phase in r - 2, r - 1, r and r + 1. Up to r - 1 they complete with PSLVERR,
+    also when PREADY comes after r, and from r on they return the new count."""
+    tb, listeners = await setup(dut)
+    config = WAIT_CONFIG
+    offsets = [-2, -1, 0, 1]
+
+    async def read_at(listener, index, offset):
+        name = listener.name
+        await run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=1800 + index))
+        bits = de_gen.random_bits(config.pairs, seed=1810 + index)
+        timing = await start_now(listener, config, bits, irq_events=status_mask("LISTEN_DONE"))
+        max_index = max_index_of(config, bits)
+        _, result = wait_cycles(config, timing, max_index)
+        setup_cycle = result + offset
+        ready, waits, data, error = await pin_access(listener, ADE_WINDOW[0] + 4 * max_index,
+                                                     cycle_time(timing, setup_cycle))
+        await tb.cycles(40)
+
+        outcome = listener.model.finish_listen(bits, timing)
+        readable = setup_cycle + 1 >= listen.first_readable_request(result)
+        expected, expected_error = listener.model.read(ADE_WINDOW[0] + 4 * max_index) if readable else (0, True)
+        assert readable or expected_error
+        ready_cycle = time_difference(ready, cycle_time(timing, result)) // TB_STEP
+        dut._log.info(f"{name}: ADE read of position {max_index} set up in r{offset:+d}, PREADY in "
+                      f"r{ready_cycle:+d} after {waits} wait states, data {data} PSLVERR {error}")
+        failures = []
+        if (data, bool(error)) != (expected, expected_error):
+            failures.append(f"{name}: ADE read set up in r{offset:+d} gave {data} PSLVERR {error}, "
+                            f"expected {expected} PSLVERR {int(expected_error)}")
+        if offset == -1 and ready_cycle <= 0:
+            failures.append(f"{name}: the read set up in r - 1 had PREADY in r{ready_cycle:+d}, not after r")
+        if waits >= WINDOW_TIMEOUT_WAITS:
+            failures.append(f"{name}: the listen unit did not answer the ADE read")
+        assert not failures, "; ".join(failures)
+
+        check_strobes(name, config, timing, await listener.antenna.strobes())
+        times, data = await check_listen_on(listener, config, timing)
+        irq_rises, _ = event_edges(times, data, 3)
+        assert len(irq_rises) == 1, f"{name}: irq rose {len(irq_rises)} times"
+        check_result_cycle(listener, config, timing, outcome, irq_rises[0])
+        await check_result(listener, config, timing)
+
+    await all_of(*[read_at(listener, index, offset)
+                   for index, (listener, offset) in enumerate(zip(listeners, offsets))])
+
+
 WAIT_TESTS = [
     "result_cycle_exact",
     "abort_in_result_wait",
     "ade_read_in_result_wait",
     "reset_in_result_wait",
     "receive_right_after_result",
+]
+NEAR_RESULT_TESTS = [
+    "abort_near_result",
+    "tb_jump_near_result",
+    "ade_read_at_commit",
 ]
 EXPECTED_FAILURES: dict[str, str] = {}
 
@@ -1440,4 +1750,13 @@ def test_window_against_reflection():
      if case in EXPECTED_FAILURES else case for case in WAIT_TESTS],
 )
 def test_result_wait(case):
+    run_case(case)
+
+
+@pytest.mark.parametrize(
+    "case",
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
+     if case in EXPECTED_FAILURES else case for case in NEAR_RESULT_TESTS],
+)
+def test_end_near_result(case):
     run_case(case)
