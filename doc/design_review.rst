@@ -618,6 +618,36 @@ A symbol with an early slip has no lane for tap (p − 1) mod N, so that tap of 
      - The interface and architecture specifications count the 400 cycles from acc_done, which follows the last owed lane.
      - first-path latency from acc_done in every dv/unit/cir case, including owed_taps_l8 and owed_taps_l16
 
+Review of the listen result at the sweep end
+--------------------------------------------
+
+The listen result used to commit a few cycles after the last DE bit, 31 ns before the end of the sweep for the first listen target, so the target read as a window from 40 µs was missed. The result, the hand-off and the readable ADE memory now wait for the first cycle at or after the sweep end. The changed plan went to a reader who had no part in it and was given only the requirements and the listen and control specifications. The reader recomputed the first listen target (result cycle 13,334, 40,000 to 40,002 ns for a DE sample delay up to 31 ns, at most 40,028 ns at the largest delay the gap rules allow) and the bound of 16 cycles after the sweep end for N ≤ 64, and worked extreme settings, the three kinds of start and an abort, a reset, a window read, a register write, a refused start and a timebase jump in the wait without a fault. The faults found are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - First listen target with the hand-off set, abort written with PREADY in cycle r − 2 of the result cycle r. The control unit ends the listen in r − 1 and drops the report, but the abort reaches the listen unit in r, when it is already idle, so the hand-off stays valid and the ADE window returns the counts of a sweep that committed no result. A timebase jump in r − 1 hands a phase on the old timebase to the next receive.
+     - medium
+     - The result takes effect only at the end of its report cycle, and an abort in that cycle cancels it. The hand-off and the readable memory follow from cycle r + 1. The interface specification gives the outcome of an end seen in r − 1 or earlier, in r and in r + 1 or later.
+     - test_listen.py end_near_result cases abort_near_result and tb_jump_near_result (make test), itc_led_chk result_cancelled and handoff_only_from_result
+   * - E2
+     - The commit was stated as T0 + 2·PG·N·Ts, which adds nanoseconds to a timebase value in 1/64 ns, and a tb_sync step during the sweep moves that time while the unit counts cycles.
+     - low
+     - The interface specification gives the commit as a cycle count from the cycle whose tb_time holds T0, and the timebase form only for a sweep without a tb_sync step.
+     - test_listen.py result_wait case result_cycle_exact (make test)
+   * - E3
+     - The outcome of an ADE window read set up next to the commit was not fixed, although the listen runs through the commit cycle.
+     - low
+     - A read set up in cycle r or later returns the new counts, and one set up earlier completes with PSLVERR.
+     - test_listen.py end_near_result case ade_read_at_commit (make test), itc_led_chk read_refused_unless_valid
+
 Findings while building
 -----------------------
 
