@@ -266,7 +266,7 @@ Collisions
    * - APB read of a CIR bank while the receive pipeline owns it
      - PSLVERR with zero data. The pipeline is not disturbed
    * - APB read of the ADE window while a sweep runs
-     - PSLVERR with zero data. The sweep is not disturbed
+     - PSLVERR with zero data. The sweep is not disturbed. A read set up in the commit cycle of the sweep's result or later returns the new counts (listen interface)
    * - Start while an operation runs or waits
      - Refused with BUSY. The running operation, its active configuration and the frame counter are unchanged
    * - Start judged in the same cycle as the end of the running operation (error, timeout, completion)
