@@ -221,4 +221,4 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 22. make test runs the cases of its short files in groups of up to six in one pytest process, so state that one case leaves in Python could reach the next case of its group. The long files, the model statistics and every top-level file with long cases run one case per process. A new long file has to be added to SLOW_TESTS in the Makefile to run that way.
 23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because the model accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short. No top-level latency case has owed symbols.
 24. The bound checkers could fire on the random start-up state. A synchronized reset that is already low at time 0 never falls, so the flops it resets, the enables of the checkers among them, keep their random start values until the first clock edge, and the assertions of that edge were evaluated on them (a_peak_range of itc_trk with the Verilator seed 1 on the RTL alone, and then a_ready_low_in_reset of itc_ctl, which checks the reset itself). The testbench now turns the assertions on at the falling clock edge after the first rising edge, which the harness places inside the reset, and the itc_trk, itc_sts, itc_tx and itc_led checkers also hold their checks while their reset is low. On the RTL, test_smoke.py passes with the seeds 1 to 8 and 20261220, and test_rx.py single_path with the seeds 1 and 2. test_startup_seeds.py runs the start-up with the seeds 1 to 4 in make test, in about 10 s of process time on the shared testbench build. With the netlist of make synth UNIT=itc_ctl in place, make gate-top UNIT=itc_ctl passes its two cases with the default seed, and test_startup_seeds.py and test_smoke.py pass in the same build. The other netlist builds were not run again with other seeds.
-25. A timebase jump without tb_sync after a listen result has committed leaves the hand-off of that result valid, with its phase on the old timebase, until the next listen start. A receive started with the listen window then looks for the preamble around a phase that no longer lines up and ends by its preamble timeout. The listen specification does not say what a jump does to a committed hand-off, and the control unit does not tell the idle listen unit of the jump. Firmware that sees TB_JUMP is expected to listen again before a receive with the window.
+25. A timebase jump without tb_sync after a listen result has committed leaves the hand-off of that result valid, with its phase on the old timebase, until the next listen start. A receive started with the listen window then ignores detections outside a window around a phase that no longer lines up, as the acquisition specification states for the window, so it is expected to end by a timeout. The listen specification does not say what a jump does to a committed hand-off, and the control unit does not tell the idle listen unit of the jump. This was found by reading the RTL, and no test runs it. Firmware that sees TB_JUMP has to listen again before a receive with the window.
