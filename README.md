@@ -103,7 +103,7 @@ The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of thi
 | Unit | Netlist | Top-level case | Result | CPU time | Target |
 |---|---|---|---|---|---|
 | itc_tx | synthesized (make synth UNIT=itc_tx) | test_tx.py frame_across_timebase_wrap | passed | 383 s | make gate-top UNIT=itc_tx |
-| itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 203 s | make gate-top UNIT=itc_led |
+| itc_led | synthesized (make synth UNIT=itc_led) | test_listen.py target_one_decision_time | passed | 227 s | make gate-top UNIT=itc_led |
 | itc_rxin | synthesized (make synth UNIT=itc_rxin) | test_rx.py single_path | passed | 721 s | make gate-top UNIT=itc_rxin |
 | itc_sts | synthesized (make synth UNIT=itc_sts) | test_sts.py commit_order_and_end | passed | 633 s | make gate-top UNIT=itc_sts |
 | itc_ctl | synthesized (make synth UNIT=itc_ctl) | test_regs.py read_write_strobes, test_rx.py single_path | passed, after the start-up fix of the checkers (known issue 24); it failed at power-on before | 424 s wall-clock | make gate-top UNIT=itc_ctl |
@@ -127,7 +127,7 @@ Cells and worst setup slack of each unit after synthesis at the slow corner, bef
 | itc_ctl | 37,943 | +765 ps |
 | itc_rxin | 20,622 | +661 ps |
 | itc_sts | 19,653 | +997 ps |
-| itc_led | 9,088 (8,611 before the result waited for the sweep end) | +1,126 ps |
+| itc_led | 8,894 (8,611 before the result waited for the sweep end) | +1,167 ps |
 | itc_tx | 6,994 | +689 ps |
 
 Cells and worst setup slack of the sub-modules of itc_acq and itc_trk at the slow corner, before placement, each from `make synth UNIT=<sub-module>` with its own port budget (below the layout table). A sub-module takes the file set of its unit, and every parameter keeps the value of its instance. Before placement the clock of a sub-module is ideal while the virtual clock of its ports already has its full latency, so a path from an input port is pessimistic there by up to 200 ps:
@@ -178,7 +178,7 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | Unit | Netlist | Cells | Compile | Run | Memory | Result |
 |---|---|---|---|---|---|---|
 | itc_tx | synthesized | 6,994 | 1 s | 1 s | 93 MB | every control output known |
-| itc_led | synthesized | 9,088 | 1 s | 1 s | 116 MB | every control output known |
+| itc_led | synthesized | 8,894 | 1 s | 1 s | 115 MB | every control output known |
 | itc_rxin | synthesized | 20,622 | 10 s | 8 s | 230 MB | every control output known |
 | itc_sts | synthesized | 19,653 | 9 s | 8 s | 215 MB | every control output known |
 | itc_ctl | synthesized | 37,943 | 24 s | 24 s | 546 MB | every control output known |
