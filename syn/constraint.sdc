@@ -32,24 +32,26 @@ if {[llength $async_inputs] > 0} {
 
 # sub-module ports
 #
-# Each port of a sub-module gets the time, after the clock edge, at which its signal crosses
-# the sub-module boundary. An input takes it as its input delay and an output the rest of the
-# period as its output delay, so the two sides of a net share one period. A side with a flop
-# at the port takes 250 ps (clock-to-q or setup at the slow corner, about 90 ps, and the wire).
-# Where both sides have logic, the period is split in proportion to the logic depth of each
-# side in the elaborated RTL, and only the unit and whole-block synthesis time the full path.
-# A unit port keeps the unit budget, plus 100 ps for every level of glue before the sub-module.
+# Each port of a sub-module gets the time, after the clock edge at the end of the tree, at which
+# its signal crosses the sub-module boundary. An input takes it as its input delay and an output
+# the rest of the period as its output delay. A side with a flop at the port takes 250 ps
+# (clock-to-q or setup at the slow corner, about 90 ps, and the wire). Where both sides have
+# logic, the period is split in proportion to the logic depth of each side in the elaborated
+# RTL, and only the unit and whole-block synthesis time the full path. A unit port keeps the
+# unit budget, and start and abort leave itc_ctl at 400 ps with 100 ps for every level of glue.
 #
-# The neighbours' flops hang on the same clock tree as the sub-module's own, so a port's time
-# counts from the edge at the end of that tree. The ports are timed against the real clock with
-# its ideal edge at the port, so an input takes the tree's insertion delay on top of its time,
-# about 200 ps at the slow corner and 80 ps at the fast one, and an output gives it up. A hold
-# check at an output compares two flops on the same edge, as at a unit port, so its delay is 0.
+# The ports are timed against the real clock, whose edge is ideal at a port, so a setup input
+# delay adds 200 ps, the insertion delay of a unit's tree at the slow corner, and a setup output
+# delay gives it up. Both sides charge the setup uncertainty, so a crossing keeps 50 ps for the
+# skew between the two layouts' trees. Hold is not split. An input assumes no change before
+# 100 ps and an output only has to change after 20 ps, so the 80 ps between them is checked by
+# neither layout, only by the unit timing. The gated clock of itc_acq is taken as ideal and
+# aligned with clk, so its crossings leave out the delay of the clock gate.
 set registered 250
 set to_flop [expr {$clk_period - $registered}]
 # start and abort leave itc_ctl from flops and cross the block
 set command 400
-# clock-to-q at the fast corner with no wire, for hold
+# earliest change at an input for hold, after the tree of the fast corner
 set near_min 20
 set insertion_min 80
 set insertion_max 200
@@ -131,7 +133,7 @@ arrival itc_trk_frame {abort} $command
 arrival itc_trk_frame {start} [expr {$command + 200}]
 # The lead of a frame is formed in four levels from the stream, decides the early slip in
 # itc_trk_delay, and the framing acts on the slip in the same cycle. Both crossings carry the
-# insertion delay of the tree, so the split is tight on both sides before placement.
+# setup uncertainty, so the split is tight on both sides before placement.
 arrival {itc_trk_frame itc_trk_delay} {frame_lead} 1200
 arrival {itc_trk_frame itc_trk_delay} {lead_slip} 1750
 arrival {itc_trk_frame itc_trk_delay} {frame_lead_lane} $registered
@@ -151,7 +153,7 @@ arrival itc_trk_delay {advance} [expr {$command + 300}]
 arrival itc_trk_delay {peak_zero} 1000
 arrival itc_trk_delay {lane_mu record_mu} $to_flop
 arrival itc_trk_delay {delay_rate} 1700
-# the seed flag follows the lead of a frame and is registered in itc_trk after two levels
+# the seed flag follows the lead of a frame and is registered in itc_trk after three levels
 arrival itc_trk_delay {seed_taken} 2550
 
 # itc_trk_loops and its lag, DLL, carrier and CORDIC stages
