@@ -50,7 +50,7 @@ When the sweep ends, the block finds the maximum count, searches back from it ov
    * - ADE window
      - Count of position i at 0x1000 + 4·i after a completed sweep, zero at and above N
 
-An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running, after a reset until a sweep completes, and after a sweep that was aborted. The listen unit judges a read in the cycle after its setup phase. A read whose setup phase is in cycle r or later returns the counts of the sweep that committed in cycle r. A read whose setup phase is in cycle r − 1 or earlier completes with PSLVERR, even though its PREADY comes after cycle r.
+An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running, after a reset until a sweep completes, and after a sweep that was aborted once it had fired. The listen unit judges a read in the cycle after its setup phase. A read whose setup phase is in cycle r or later returns the counts of the sweep that committed in cycle r. A read whose setup phase is in cycle r − 1 or earlier completes with PSLVERR, even though its PREADY comes after cycle r.
 
 An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result. A TB_JUMP ends the listen in the same way. Whether such an end or the result wins is set by the cycle in which the control unit sees the end, which for a CMD write with PREADY in cycle a is cycle a + 1, and for TB_JUMP the cycle j of the timebase step.
 
@@ -61,7 +61,7 @@ An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and com
    * - End seen in cycle
      - Outcome
    * - r − 1 or earlier
-     - The listen ends without a result. ABORTED (or TB_JUMP) and OP_END are set, LISTEN_DONE is not, the listen group keeps its earlier content, nothing is handed to acquisition and every ADE window read completes with PSLVERR until the next sweep commits
+     - The listen ends without a result. ABORTED (or TB_JUMP) and OP_END are set, LISTEN_DONE is not, the listen group keeps its earlier content and nothing is handed to acquisition. The listen unit fires the sweep in cycle −5, so after an end seen in cycle −5 or later every ADE window read completes with PSLVERR until the next sweep commits. An end seen in cycle −6 or earlier, for example while a start at a time waits for START_TIME, leaves the ADE window with the counts of the previous sweep
    * - r
      - The group commits as above, with LISTEN_DONE and OP_END. ABORTED (or TB_JUMP) is set as well
    * - r + 1 or later

@@ -1,7 +1,7 @@
 Listen sequencer (itc_led)
 ==========================
 
-The listen sequencer drives the differential energy detector of the front end through a sweep of integration pairs, counts the comparator bits per phase position into the ADE memory and reduces the counts to a found phase. The method is the one of "A 1-bit Synchronization Algorithm for a Reduced Complexity Energy Detection UWB Receiver" (Crepaldi et al.), section II: the integrations of eqs. 2 and 3, the accumulation of eq. 10, the maximum of eq. 13 and the searchback with a window and a threshold of max − 1.
+The listen sequencer drives the differential energy detector of the front end through a sweep of integration pairs, counts the comparator bits per phase position into the ADE memory and reduces the counts to a found phase. The method is the one of "A 1-bit Synchronization Algorithm for a Reduced Complexity Energy Detection UWB Receiver", section II: the integrations of eqs. 2 and 3, the accumulation of eq. 10, the maximum of eq. 13 and the searchback with a window and a threshold of max − 1.
 
 The unit counts time in whole nanoseconds from the sweep start with a phase accumulator that advances by three every cycle. Every strobe edge is a sum of configuration values and that count, so no edge drifts over a sweep. Each cycle the four strobes are compared against the current window of three nanoseconds and the result leaves as four 3-bit masks. The DE bit of each pair passes through a two-flop synchronizer and updates its count with one read-modify-write of the ADE RAM. The maximum is tracked while the last pass finalizes the counts, and a single streaming pass over the counts then finds the start of the cluster that ends at the maximum. The result is held until the full span of the sweep has elapsed.
 
@@ -189,6 +189,8 @@ Start at a time (when = WHEN_TIME) in cycle s evaluates d(c) = time_at − b(c),
 
 T0 is thus time_at rounded up to the next nanosecond of the port grid, and a start is late exactly when that nanosecond lies before b(e). While the timebase advances by 192 every cycle, d falls by 192 per cycle, so a start that is not late in cycle s is never late later. A time that has passed, or lies less than 8·192 − 63 units ahead of ctl_unit_tb in cycle s, gives d(s) ≤ −64 and is late. So is a time that a forward timebase step jumps over during the wait. A time_at 2^39 units or more ahead of b(s) reads as passed and is late. led_ctl_result.sweep_start reports T0 of every sweep that runs.
 
+The sweep fires two cycles after the decision (in cycle s + 2 or e + 2), five cycles before the output cycle holding T0. An abort in the fire cycle or earlier stops the sweep before it fires.
+
 The lead is counted in cycles, so a timebase step during the wait or the sweep moves the strobes off the new timebase. The control unit flags the operation for it.
 
 ADE memory
@@ -231,11 +233,11 @@ Result
 
 led_ctl_result.valid is high for one cycle when the result is ready, and its fields hold until the next result. led_ctl_result.late is high for one cycle for a late start and is never high together with valid. A late start leaves the other fields, the ADE memory and its readout as they were.
 
-Let r be the cycle in which led_ctl_result.valid is high. The result takes effect at the end of cycle r, unless ctl_led_cmd.abort is high in cycle r. From cycle r + 1 the ADE memory is readable and, with handoff set, led_acq_phase.valid is high. An abort in cycle r cancels the result. The memory stays unreadable and led_acq_phase.valid stays low, and only the report pulse and the result fields remain. The control unit sends an abort in cycle r exactly when it ended the listen in cycle r − 1, and it then drops the report, so every result that it does not take is cancelled here. An abort in cycle r − 1 or earlier suppresses the report itself, and an abort in cycle r + 1 or later has no effect.
+Let r be the cycle in which led_ctl_result.valid is high. The result takes effect at the end of cycle r, unless ctl_led_cmd.abort is high in cycle r. From cycle r + 1 the ADE memory is readable and, with handoff set, led_acq_phase.valid is high. An abort in cycle r cancels the result. The memory stays unreadable and led_acq_phase.valid stays low, and only the report pulse and the result fields remain. The control unit sends an abort in cycle r exactly when it ended the listen in cycle r − 1, and it then drops the report, so every result that it does not take is cancelled here. An abort in cycle r − 1 or earlier suppresses the report itself, and an abort in cycle r + 1 or later has no effect. A start must come while the unit is idle and not in cycle r, because a start in cycle r would clear the hand-off that the result sets at the end of that cycle.
 
-The result never comes before the end of the sweep at T0 + 2·PG·N·Ts. Output cycles are counted from the one holding T0. Let cD be the output cycle whose ending edge captures the last DE bit, and cE = ⌈(2·PG·N·Ts + λ0)/3⌉ the first output cycle that begins at or after the end of the sweep. The result is valid in cycle max(cE, cD + 10 + ⌊m/8⌋), where the second term is the end of the search over words 0 to ⌊m/8⌋. The first gap rule puts the last DE sample at least tstep + Drst + 3 ns, and the end of the last reset pulse at least tstep, before the end of the sweep. So cD < cE, a sweep with N ≤ 64 has its result at most 16 cycles after cE, and rf_listen_on is low by cE.
+The result never comes before the end of the sweep at T0 + 2·PG·N·Ts. Output cycles are counted from the one holding T0. Let cD be the output cycle whose ending edge captures the last DE bit, and cE = ⌈(2·PG·N·Ts + λ0)/3⌉ the first output cycle that begins at or after the end of the sweep. The result is valid in cycle max(cE, cD + 10 + ⌊m/8⌋), where the second term is the end of the search over words 0 to ⌊m/8⌋. The first gap rule puts the last DE sample at least tstep + Drst + 3 ns, and the end of the last reset pulse at least tstep, before the end of the sweep. So cD < cE, the result comes at most 9 + ⌊(N − 1)/8⌋ cycles after cE (16 cycles with N ≤ 64), and rf_listen_on is low by cE.
 
-The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that the result comes no earlier than the end of the sweep (result_after_sweep), that only the search holds it past cE (result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (result_near_sweep_end). It also asserts that a result takes effect in the cycle after its report exactly when no abort came in the report cycle, and that the memory and the hand-off become valid in no other way (result_cancelled, result_taken, memory_only_from_result, handoff_only_from_result).
+The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that a start comes only while the unit is idle and not in cycle r (a_start_when_idle). It asserts that the result comes no earlier than the end of the sweep (a_result_after_sweep), that only the search holds it past cE (a_result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (a_result_near_sweep_end). From the fire until the result or an abort, every cycle must lie no later than cE + 9 + ⌊(N − 1)/8⌋, so a result that never comes fails as well (a_result_within_bound). A result takes effect in the cycle after its report exactly when no abort came in the report cycle, and the memory and the hand-off become valid in no other way (a_result_cancelled, a_result_taken, a_memory_only_from_result, a_handoff_only_from_result). Outside a reset, the memory flag falls only at the fire and the hand-off only at an accepted start (a_memory_cleared_at_fire, a_memory_held, a_handoff_cleared_at_start, a_handoff_held).
 
 The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) sweeps for 40,000 ns and has N = 20 and S = 39,935 + Dde ns for its last pair. With Dde up to 31 ns its result comes 40,000 to 40,002 ns after T0, depending on λ0. At the largest Dde that the gap rule allows (57 ns, with no reset pulse) the search sets the result cycle, which then comes at most 40,028 ns after T0.
 
@@ -253,9 +255,9 @@ A request on ctl_led_rd (req high with a position index) is judged in its own cy
 
 - the request came while the unit was not idle (waiting for its start time, sweeping, searching or waiting for the end of the sweep),
 - no sweep has completed since the last reset,
-- the last sweep that started was aborted, because it left the memory part-written, or its result was cancelled.
+- the last sweep that fired was aborted, because it left the memory part-written, or its result was cancelled.
 
-Otherwise data is the count of the requested position in the last completed sweep, and zero for positions at or above that sweep's N. So a request in the result cycle r or earlier has err set, and a request from cycle r + 1 on returns the new counts. An abort while waiting for the start time leaves the counts of the previous sweep readable. The checker asserts both outcomes against the memory flag (read_refused_unless_valid, read_answered_when_valid).
+Otherwise data is the count of the requested position in the last completed sweep, and zero for positions at or above that sweep's N. So a request in the result cycle r or earlier has err set, and a request from cycle r + 1 on returns the new counts. An abort before the sweep fires, for example while a timed start waits, leaves the counts of the previous sweep readable. The checker asserts both outcomes against the memory flag (a_read_refused_unless_valid, a_read_answered_when_valid).
 
 Abort and reset
 ---------------
@@ -267,7 +269,7 @@ A reset clears every control state, drops every strobe and rf_listen_on, clears 
 State across operations
 -----------------------
 
-Every register that carries a valid flag, a count, a loop state or a result from one sweep into the next is listed below with what clears it. The bound checker counts accepted starts and aborts, carries that count with each DE sample through the capture stages and asserts that no strobe, DE sample, ADE result or listen result leaves with the count of an earlier sweep (strobes_current, de_current, result_current).
+Every register that carries a valid flag, a count, a loop state or a result from one sweep into the next is listed below with what clears it. The bound checker counts accepted starts and aborts, carries that count with each DE sample through the capture stages and asserts that no strobe, DE sample, ADE result or listen result leaves with the count of an earlier sweep (a_strobes_current, a_de_current, a_result_current).
 
 .. list-table::
    :header-rows: 1
@@ -311,7 +313,7 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - Reloaded by the last pair of the sweep before the search reads them
    * - ADE memory_valid, positions
      - ADE memory readable, and its position count
-     - Cleared at the fire, where positions is reloaded. memory_valid is set at the end of the report cycle unless an abort comes in that cycle, so an abort up to the report cycle leaves the memory unreadable, and an abort before the fire leaves the counts of the previous sweep readable
+     - Cleared at the fire, where positions is reloaded. memory_valid is set at the end of the report cycle unless an abort comes in that cycle, so an abort up to the report cycle leaves the memory unreadable, and an abort before the sweep fires leaves the counts of the previous sweep readable
    * - Sweep constants, offset_sample, sweep_start, stage data
      - Edges and times of the sweep
      - No clear. They are loaded at the start, in the wait state or at the fire, before they are read

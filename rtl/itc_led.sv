@@ -29,8 +29,8 @@ module itc_led
   localparam int unsigned PHI_W = LED_TS_W + 1;
   localparam int unsigned FOUND_PHI_W = LED_IDX_W + LED_TSTEP_W;
 
-  // The decision sees a cycle's timebase two cycles late, so the first window is
-  // computed LEAD_CYCLES - 4 cycles after the fire cycle.
+  // the decision sees the timebase of a cycle two cycles late, so the first
+  // window is computed LEAD_CYCLES - 4 cycles after the fire
   localparam int unsigned LEAD_WAIT = LEAD_CYCLES - 6;
   localparam int unsigned LEAD_COUNT_W = $clog2(LEAD_WAIT + 1);
 
@@ -526,8 +526,8 @@ module itc_led
     end
   end
 
-  // An abort in the cycle of the report comes from an end that the control unit took one cycle
-  // earlier, so it drops the report. The result takes effect only at the end of its report cycle.
+  // the result takes effect at the end of its report cycle, and an abort in that
+  // cycle cancels it because the control unit has already ended the listen
   logic result_commit;
 
   assign result_commit = result_valid && !command_abort;

@@ -136,8 +136,8 @@ module itc_led_ade
 
   assign ram_counts = counts_t'(ram_rdata[COUNTS_W-1:0]);
 
-  // readable from the cycle after the result report, so an abort up to that report leaves it
-  // unreadable
+  // cleared at the fire and set after the report cycle, so an abort before the
+  // fire leaves the counts of the previous sweep readable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       memory_valid <= 1'b0;
@@ -349,8 +349,8 @@ module itc_led_ade
     end
   end
 
-  // Below-threshold positions since the last above one. The count starts full,
-  // so positions before index 0 count as below.
+  // below-threshold positions since the last above one, starting full so that
+  // positions before index 0 count as below
   assign run_step = run > RUN_FULL - LED_IDX_W'(PER_WORD) ? RUN_FULL : run + LED_IDX_W'(PER_WORD);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -369,12 +369,16 @@ class ItcTop:
         self.ctl.operation = 0
         self.ctl.waiting = False
 
-    def abort(self) -> None:
-        """CMD abort: ends a running or waiting operation, no effect while idle."""
+    def abort(self, fired: bool = True) -> None:
+        """CMD abort: ends a running or waiting operation, no effect while idle.
+
+        fired tells whether a listen sweep had fired, because one still waiting for its
+        start time leaves the ADE memory as it was.
+        """
         if not self.ctl.operation:
             return
         if self.ctl.operation == OP_LISTEN:
-            self.led.abort()
+            self.led.abort(fired)
         self._end("ABORTED")
 
     def start_listen(self) -> bool:

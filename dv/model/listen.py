@@ -321,7 +321,6 @@ class ItcLed:
 
     def reset(self) -> None:
         self.busy = False
-        self.phase_before = False
         self.ade_valid = False
         self.ade = np.zeros(0, dtype=np.int64)
         self.positions = 0
@@ -330,18 +329,23 @@ class ItcLed:
         self.result: LedResult | None = None
 
     def start(self) -> None:
+        """A listen start, which withdraws the hand-off of the last result."""
         self.busy = True
-        self.phase_before = self.phase_valid
         self.phase_valid = False
 
     def late(self) -> None:
-        """A late timed start: no sweep, and the previous result and counts stay as they were."""
+        """A late timed start runs no sweep. The result and counts stay, and the hand-off stays withdrawn."""
         self.busy = False
-        self.phase_valid = self.phase_before
 
-    def abort(self) -> None:
+    def abort(self, fired: bool = True) -> None:
+        """An abort before the report cycle.
+
+        Only a sweep that has fired leaves the memory part-written. An abort while a timed
+        start still waits leaves the counts of the previous sweep readable.
+        """
         self.busy = False
-        self.ade_valid = False
+        if fired:
+            self.ade_valid = False
 
     def cancel(self) -> None:
         """An abort in the cycle of the result report: the counts and the hand-off never become valid."""

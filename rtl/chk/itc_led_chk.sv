@@ -45,10 +45,12 @@ module itc_led_chk
   localparam int unsigned OPERATION_W = 8;
   localparam int unsigned CAPTURE_NS = 3;
   // the output cycle holding T0 comes five cycles after the fire
-  localparam int FIRE_TO_START = 5;
-  localparam int CYCLE_NS = LANES;
-  localparam int END_CYCLES = 64;
-  localparam int SHORT_POSITIONS = 64;
+  localparam int unsigned FIRE_TO_START = 5;
+  localparam int unsigned CYCLE_NS = LANES;
+  localparam int unsigned END_CYCLES = 64;
+  localparam int unsigned SHORT_POSITIONS = 64;
+  localparam int unsigned SEARCH_CYCLES = 9;
+  localparam int unsigned WORD_POSITIONS = 8;
 
   logic active;
   logic released;
@@ -68,6 +70,8 @@ module itc_led_chk
   logic sweep_short;
   int result_ns;
   int result_limit_ns;
+  int result_bound_ns;
+  logic result_pending;
   logic [1:0] done_history;
 
   // result report and hand-off flag of the cycle before
@@ -108,24 +112,40 @@ module itc_led_chk
     end
   end
 
-  // sweep end in nanoseconds from lane 0 of the cycle holding T0
+  // sweep end and latest result in nanoseconds from lane 0 of the cycle holding T0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_cycle  <= 0;
-      sweep_end_ns <= 0;
-      sweep_short  <= 1'b0;
+      sweep_cycle     <= 0;
+      sweep_end_ns    <= 0;
+      sweep_short     <= 1'b0;
+      result_bound_ns <= 0;
     end else if (fire) begin
       sweep_cycle <= 1;
       sweep_end_ns <= 2 * int'(ctl_led_cfg.pg) * (int'(ctl_led_cfg.last_index) + 1)
                       * int'(ctl_led_cfg.ts_ns) + int'(start_lane);
-      sweep_short <= int'(ctl_led_cfg.last_index) < SHORT_POSITIONS;
+      sweep_short <= int'(ctl_led_cfg.last_index) < int'(SHORT_POSITIONS);
+      result_bound_ns <= 2 * int'(ctl_led_cfg.pg) * (int'(ctl_led_cfg.last_index) + 1)
+                         * int'(ctl_led_cfg.ts_ns) + int'(start_lane) + int'(CYCLE_NS) - 1
+                         + int'(CYCLE_NS) * (int'(SEARCH_CYCLES)
+                         + int'(ctl_led_cfg.last_index) / int'(WORD_POSITIONS));
     end else begin
       sweep_cycle <= sweep_cycle + 1;
     end
   end
 
-  assign result_ns = CYCLE_NS * (sweep_cycle - FIRE_TO_START);
-  assign result_limit_ns = sweep_end_ns + CYCLE_NS * END_CYCLES;
+  assign result_ns = int'(CYCLE_NS) * (sweep_cycle - int'(FIRE_TO_START));
+  assign result_limit_ns = sweep_end_ns + int'(CYCLE_NS * END_CYCLES);
+
+  // a fired sweep owes a result until it reports or is aborted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_pending <= 1'b0;
+    end else if (fire) begin
+      result_pending <= 1'b1;
+    end else if (led_ctl_result.valid || ctl_led_cmd.abort) begin
+      result_pending <= 1'b0;
+    end
+  end
 
   // the result follows the search by two cycles
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,89 +173,108 @@ module itc_led_chk
                        - int'(ctl_led_cfg.tw_ns) >= int'(ctl_led_cfg.dump_ns);
 
   // control unit contract
-  start_when_idle :
-  assert property (@(posedge clk) disable iff (!active) ctl_led_cmd.start |-> idle);
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!active)
+                   ctl_led_cmd.start |-> idle && !led_ctl_result.valid);
 
-  start_config_valid :
+  a_start_config_valid :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_cmd.start |-> gap_minus_ok && gap_plus_ok
                    && ctl_led_cfg.tstep_ns != '0 && LED_TS_W'(ctl_led_cfg.tstep_ns) < ctl_led_cfg.ts_ns
                    && ctl_led_cfg.pg != '0);
 
   // strobes never share a nanosecond
-  strobes_disjoint :
+  a_strobes_disjoint :
   assert property (@(posedge clk) disable iff (!active)
                    (led_int_plus & led_int_minus) == '0 && (led_int_plus & led_dump) == '0
                    && (led_int_plus & led_reset) == '0 && (led_int_minus & led_dump) == '0
                    && (led_int_minus & led_reset) == '0 && (led_dump & led_reset) == '0);
 
-  strobes_inside_enable :
+  a_strobes_inside_enable :
   assert property (@(posedge clk) disable iff (!active) strobes != '0 |-> rf_listen_on);
 
-  abort_quiet :
+  a_abort_quiet :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_cmd.abort |=> strobes == '0 && !rf_listen_on);
 
   // nothing of an earlier sweep leaves the unit or reaches the ade memory
-  strobes_current :
+  a_strobes_current :
   assert property (@(posedge clk) disable iff (!active) strobes != '0 |-> fired_operation == operation);
 
-  de_current :
+  a_de_current :
   assert property (@(posedge clk) disable iff (!active)
                    de_valid |-> capture_operation[CAPTURE_STAGES-1] == operation);
 
-  result_current :
+  a_result_current :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_result.valid || ade_done |-> fired_operation == operation);
 
   // sequencer invariants
-  next_pair_ready :
+  a_next_pair_ready :
   assert property (@(posedge clk) disable iff (!active) sample_hit && gen_valid |-> next_ready);
 
-  reset_done_before_sample :
+  a_reset_done_before_sample :
   assert property (@(posedge clk) disable iff (!active) sample_hit |-> reset_clear);
 
   // the result waits for the sweep end, and only the search holds it longer
-  result_after_sweep :
+  a_result_after_sweep :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_result.valid |-> result_ns >= sweep_end_ns);
 
-  result_not_held :
+  a_result_not_held :
   assert property (@(posedge clk) disable iff (!active)
-                   led_ctl_result.valid && !done_history[1] |-> result_ns - CYCLE_NS < sweep_end_ns);
+                   led_ctl_result.valid && !done_history[1] |-> result_ns - int'(CYCLE_NS) < sweep_end_ns);
 
-  result_near_sweep_end :
+  a_result_near_sweep_end :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_result.valid && sweep_short |-> result_ns <= result_limit_ns);
+
+  // the bound holds in the result cycle and catches a result that never comes
+  a_result_within_bound :
+  assert property (@(posedge clk) disable iff (!active) result_pending |-> result_ns <= result_bound_ns);
 
   // the result takes effect at the end of its report cycle, unless an abort arrives in that cycle
   assign report_kept = led_ctl_result.valid && !ctl_led_cmd.abort;
 
-  result_cancelled :
+  a_result_cancelled :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_result.valid && ctl_led_cmd.abort |=> !memory_valid && !led_acq_phase.valid);
 
-  result_taken :
+  a_result_taken :
   assert property (@(posedge clk) disable iff (!active)
                    report_kept |=> memory_valid && led_acq_phase.valid == handoff_before);
 
-  memory_only_from_result :
+  a_memory_only_from_result :
   assert property (@(posedge clk) disable iff (!active)
                    !memory_valid && !report_kept |=> !memory_valid);
 
-  handoff_only_from_result :
+  a_handoff_only_from_result :
   assert property (@(posedge clk) disable iff (!active)
                    !led_acq_phase.valid && !(report_kept && ctl_led_cfg.handoff) |=> !led_acq_phase.valid);
 
-  result_pulse :
+  // the memory flag falls only at the fire, and the hand-off only at a start
+  a_memory_cleared_at_fire :
+  assert property (@(posedge clk) disable iff (!active) fire |=> !memory_valid);
+
+  a_memory_held :
+  assert property (@(posedge clk) disable iff (!active) memory_valid && !fire |=> memory_valid);
+
+  a_handoff_cleared_at_start :
+  assert property (@(posedge clk) disable iff (!active) start_accept |=> !led_acq_phase.valid);
+
+  a_handoff_held :
+  assert property (@(posedge clk) disable iff (!active)
+                   led_acq_phase.valid && !start_accept |=> led_acq_phase.valid);
+
+  a_result_pulse :
   assert property (@(posedge clk) disable iff (!active) led_ctl_result.valid |=> !led_ctl_result.valid);
 
-  late_pulse :
+  a_late_pulse :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_result.late |-> !led_ctl_result.valid && !rf_listen_on ##1 !led_ctl_result.late);
 
   // position count from the control unit
-  start_positions :
+  a_start_positions :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_cmd.start |-> int'(ctl_led_cfg.last_phase)
                    == int'(ctl_led_cfg.last_index) * int'(ctl_led_cfg.tstep_ns)
@@ -244,33 +283,33 @@ module itc_led_chk
                    >= int'(ctl_led_cfg.ts_ns));
 
   // readout handshake
-  read_answered :
+  a_read_answered :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_rd.req |-> ##READ_LATENCY led_ctl_rd.valid);
 
-  read_requested :
+  a_read_requested :
   assert property (@(posedge clk) disable iff (!active) led_ctl_rd.valid |-> $past(
       ctl_led_rd.req, READ_LATENCY
   ));
 
-  read_refused_when_busy :
+  a_read_refused_when_busy :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_rd.req && !idle |-> ##READ_LATENCY led_ctl_rd.err);
 
-  read_refused_unless_valid :
+  a_read_refused_unless_valid :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_rd.req && !memory_valid |-> ##READ_LATENCY led_ctl_rd.err);
 
-  read_answered_when_valid :
+  a_read_answered_when_valid :
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_rd.req && idle && memory_valid |-> ##READ_LATENCY !led_ctl_rd.err);
 
-  read_error_zero :
+  a_read_error_zero :
   assert property (@(posedge clk) disable iff (!active)
                    led_ctl_rd.err |-> led_ctl_rd.valid && led_ctl_rd.data == '0);
 
   // one ade ram user per cycle
-  ram_single_user :
+  a_ram_single_user :
   assert property (@(posedge clk) disable iff (!active) $onehot0(
       {ram_fill_write, ram_update_read, ram_update_write, ram_search_read, ram_readout}
   ));
