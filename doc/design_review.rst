@@ -571,7 +571,7 @@ The RTL was read unit by unit for state of one operation that reaches the next: 
      - itc_led was read for its start decision stages, pair generator, strobes, DE capture stages, the ADE read-modify-write, maximum and searchback stages, the result and the hand-off. No missing clear was found. An aborted sweep leaves no strobe, DE write, result or hand-off, and a sweep aborted before its fire keeps the counts of the last complete sweep readable, as specified.
      - none
      - None needed. The checker carries the operation through the capture stages.
-     - strobes_current, de_current and result_current in itc_led_chk, on test_listen.py
+     - a_strobes_current, a_de_current and a_result_current in itc_led_chk, on test_listen.py
    * - X12
      - A receive with a payload that ended before its payload group committed, by an abort, an error, a timeout or a timebase jump, left the bytes it had decoded in RX_BUF until the next receive with a payload started. The specification allowed this, but it left a result of the ended operation readable.
      - low
@@ -636,7 +636,7 @@ The listen result used to commit a few cycles after the last DE bit, 31 ns befor
      - First listen target with the hand-off set, abort written with PREADY in cycle r − 2 of the result cycle r. The control unit ends the listen in r − 1 and drops the report, but the abort reaches the listen unit in r, when it is already idle, so the hand-off stays valid and the ADE window returns the counts of a sweep that committed no result. A timebase jump in r − 1 hands a phase on the old timebase to the next receive.
      - medium
      - The result takes effect only at the end of its report cycle, and an abort in that cycle cancels it. The hand-off and the readable memory follow from cycle r + 1. The interface specification gives the outcome of an end seen in r − 1 or earlier, in r and in r + 1 or later.
-     - test_listen.py end_near_result cases abort_near_result and tb_jump_near_result (make test), itc_led_chk result_cancelled and handoff_only_from_result
+     - test_listen.py end_near_result cases abort_near_result and tb_jump_near_result (make test), itc_led_chk a_result_cancelled and a_handoff_only_from_result
    * - E2
      - The commit was stated as T0 + 2·PG·N·Ts, which adds nanoseconds to a timebase value in 1/64 ns, and a tb_sync step during the sweep moves that time while the unit counts cycles.
      - low
@@ -646,7 +646,7 @@ The listen result used to commit a few cycles after the last DE bit, 31 ns befor
      - The outcome of an ADE window read set up next to the commit was not fixed, although the listen runs through the commit cycle.
      - low
      - A read set up in cycle r or later returns the new counts, and one set up earlier completes with PSLVERR.
-     - test_listen.py end_near_result case ade_read_at_commit (make test), itc_led_chk read_refused_unless_valid
+     - test_listen.py end_near_result case ade_read_at_commit (make test), itc_led_chk a_read_refused_unless_valid
 
 Findings while building
 -----------------------
