@@ -55,6 +55,8 @@ Tests in place
        The wait between the end of the search and the result is covered by these cases: the exact result cycle at start lanes 0, 1 and 2, set by the sweep end or by the search, and at N = 64 with m = 63 against the 16-cycle limit (result_cycle_exact), aborts in the wait and one in the result cycle (abort_in_result_wait), ADE window reads in the wait (ade_read_in_result_wait), a reset in the wait with an access in the first cycle out of reset (reset_in_result_wait), and receives written in the result cycle of a hand-off sweep, after an abort in the wait and one cycle before the result (receive_right_after_result)
 
        The end of a listen near its commit cycle r is covered by three cases, each on the four instances: CMD aborts with PREADY in r − 3, r − 2, r − 1 and r, each followed by an ADE read set up in r + 1, a STATUS read, a receive with the listen window, whose outcome shows whether the phase was handed off, and a normal sweep (abort_near_result), one timebase step without tb_sync in r + 1, r, r − 1 and r − 2 of the four sweeps, then a normal sweep (tb_jump_near_result), and ADE reads set up in r − 2, r − 1, r and r + 1 (ade_read_at_commit)
+
+       An abort while a timed start waits is covered on the four instances, each after a completed sweep, in two rounds at start lanes 0, 1 and 2. CMD aborts come with PREADY 400 cycles ahead of the cycle holding T0, after an ADE read while the start waits, and in cycles −7 and −6, whose ends the control unit sees in the last cycle before the fire and in the fire cycle. Each is followed by an ADE read set up four cycles later, a wait past the end the sweep would have had without a strobe or rf_listen_on, STATUS, the listen group, every ADE location and finally a normal sweep (abort_while_start_waits). Up to cycle −7 the counts of the previous sweep stay readable, and from cycle −6 on every read completes with PSLVERR
      - dv/tests/test_listen.py
    * - Long listen sweep
      - Ts 1,000 ns, tstep 11 ns, PG 6 (1.09 ms) from a timed start, across the timebase wrap, every strobe mask against the model and every pair on its own nanosecond

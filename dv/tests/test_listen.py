@@ -1673,6 +1673,99 @@ async def ade_read_at_commit(dut):
                    for index, (listener, offset) in enumerate(zip(listeners, offsets))])
 
 
+# CMD abort with PREADY in cycle a, counted from the cycle holding T0, and the lane of T0, two rounds on each
+# instance. The control unit sees the end in a + 1, and an end seen from the fire on finds the sweep fired.
+WAITING_ABORTS = [
+    [(-400, 1), (-7, 1)],
+    [(-7, 0), (-6, 1)],
+    [(-6, 0), (-7, 2)],
+    [(-6, 2), (-400, 2)],
+]
+FIRE_CYCLE = -5
+TIMED_LEAD_CYCLES = 1000
+WAITING_READ_CYCLES = 20
+READ_AFTER_ABORT_CYCLES = 4
+
+
+@cocotb.test()
+async def abort_while_start_waits(dut):
+    """CMD aborts of a timed start well ahead of T0 and with PREADY in cycles -7 and -6, on the two sides of
+    the fire. Before the fire the counts of the previous sweep stay readable, from the fire on every ADE read
+    completes with PSLVERR, and no strobe is driven in either case."""
+    tb, listeners = await setup(dut)
+    config = WAIT_CONFIG
+
+    async def aborts(listener, index, placements):
+        name = listener.name
+        for round_index, (offset, lane) in enumerate(placements):
+            seed = 1900 + 10 * index + 2 * round_index
+            _, outcome, _ = await run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=seed))
+            before = await group_before(listener)
+            position = outcome.result.max_index
+            address = ADE_WINDOW[0] + 4 * position
+
+            start_time = time_add(tb.time, TB_STEP * TIMED_LEAD_CYCLES + LANE_OFFSETS[lane])
+            await listener.configure(config, start_time)
+            await listener.prepare(de_gen.random_bits(config.pairs, seed=seed + 1))
+            command_time = await listener.command(OP_LISTEN, when=1)
+            assert listener.model.start_listen(), f"{name}: the model refused {config}"
+            timing = start_timing(1, command_time, start_time)
+            assert not timing.late and timing.start_lane == lane, f"{name}: start lane {timing.start_lane}"
+
+            failures = []
+            if offset < -WAITING_READ_CYCLES:
+                expected = listener.model.read(address)
+                seen = await pin_access(listener, address, cycle_time(timing, offset - WAITING_READ_CYCLES))
+                if (seen[2], bool(seen[3])) != expected:
+                    failures.append(f"{name}: ADE read while the start waits gave {seen[2]} PSLVERR {seen[3]}, "
+                                    f"model {expected[0]} PSLVERR {int(expected[1])}")
+
+            ready, _, _, error = await pin_access(listener, CMD, cycle_time(timing, offset - 1), ABORT_WORD)
+            assert ready == cycle_time(timing, offset) and not error, f"{name}: abort not written in its cycle"
+            fired = offset + 1 >= FIRE_CYCLE
+            listener.model.abort(fired=fired)
+            expected = listener.model.read(address)
+            assert expected[1] == fired, f"{name}: the model reads {expected} after an end seen in {offset + 1}"
+            seen = await pin_access(listener, address, cycle_time(timing, offset + READ_AFTER_ABORT_CYCLES))
+            if (seen[2], bool(seen[3])) != expected:
+                failures.append(f"{name}: ADE read of position {position} set up {READ_AFTER_ABORT_CYCLES} cycles "
+                                f"after an abort with PREADY in {offset:+d} gave {seen[2]} PSLVERR {seen[3]}, "
+                                f"model {expected[0]} PSLVERR {int(expected[1])}")
+
+            # past the end that the sweep would have had, so a sweep that ran anyway would show
+            await tb.cycles(time_difference(cycle_time(timing, sweep_end_cycle(config, timing) + 40), tb.time)
+                            // TB_STEP)
+            if listener.antenna.strobe_recorder.count:
+                failures.append(f"{name}: {listener.antenna.strobe_recorder.count} strobe cycles after an abort "
+                                f"with PREADY in {offset:+d}")
+            times, data = await listener.antenna.event_recorder.read()
+            if event_edges(times, data, 2)[0]:
+                failures.append(f"{name}: rf_listen_on rose after an abort with PREADY in {offset:+d}")
+            status = await listener.read("STATUS")
+            expected_status = listener.model.read(REGISTERS["STATUS"].address)[0]
+            if status != expected_status:
+                failures.append(f"{name}: STATUS {status:#x}, model {expected_status:#x}")
+            state = await listener.read("STATE")
+            if state & 0xF:
+                failures.append(f"{name}: STATE {state:#x} after the abort")
+            failures += await compare_group(listener, timing, before, committed=False)
+            dut._log.info(f"{name}: abort with PREADY in {offset:+d} at lane {lane}, "
+                          f"{'fired' if fired else 'not fired'}, ADE read gave {seen[2]} PSLVERR {seen[3]}")
+            assert not failures, "; ".join(failures)
+
+            if fired:
+                await check_no_result(listener, config, before)
+            else:
+                await check_ade_window(listener, config)
+
+        timing, outcome, irq_time = await run_sweep(listener, config,
+                                                    de_gen.random_bits(config.pairs, seed=1990 + index))
+        check_result_cycle(listener, config, timing, outcome, irq_time)
+
+    await all_of(*[aborts(listener, index, placements)
+                   for index, (listener, placements) in enumerate(zip(listeners, WAITING_ABORTS))])
+
+
 WAIT_TESTS = [
     "result_cycle_exact",
     "abort_in_result_wait",
@@ -1684,6 +1777,7 @@ NEAR_RESULT_TESTS = [
     "abort_near_result",
     "tb_jump_near_result",
     "ade_read_at_commit",
+    "abort_while_start_waits",
 ]
 EXPECTED_FAILURES: dict[str, str] = {}
 
