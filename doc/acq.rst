@@ -126,19 +126,19 @@ The gate adds its own delay to the gated clock, so paths from the ungated regist
      - Slow corner (WC)
      - Fast corner (BC)
    * - Insertion delay, 437 gated registers
-     - 191 to 218 ps
-     - 103 to 119 ps
+     - 198 to 228 ps
+     - 106 to 123 ps
    * - Insertion delay, 234 ungated registers
-     - 179 to 196 ps
-     - 98 to 111 ps
+     - 202 to 225 ps
+     - 109 to 127 ps
    * - Worst setup and hold slack, gated registers
-     - +468 ps, +24 ps
-     - +1,233 ps, +16 ps
+     - +671 ps, +25 ps
+     - +1,422 ps, +15 ps
    * - Worst setup and hold slack, gate enable
-     - +2,133 ps, +146 ps
-     - +2,206 ps, +102 ps
+     - +2,131 ps, +151 ps
+     - +2,204 ps, +106 ps
 
-The gated registers sit at most 22 ps later than the ungated ones at the slow corner, and the hold repair of the flow covers that skew.
+The clock-tree synthesis balances the gated and the ungated registers to within a few picoseconds of each other in this layout, and the hold repair of the flow covers the rest.
 
 Each term is x, the bitwise complement ~x, or 0, so no negation or multiplier is needed. The complement equals −x − 1, and n_minus is added once at the end to correct it. The tree is pipelined in three stages, each with at most three levels of adders no wider than 13 bits:
 

@@ -91,8 +91,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +872 ps setup on the data paths (clk path group) at the slow corner, worst at record_sym[15] of itc_trk from the receive command of itc_ctl through the early-slip decision (37 cell levels), and +1,644 ps at the fast corner. 485,923 cells (69,889 µm²) from Yosys, mapped module by module, of which the floorplan keeps 478,181. Not counted: the reset recovery paths (−1,682 ps, asynchronous path group), whose reset net drives 13,039 endpoints from one unbuffered inverter before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. The hold at flop data pins is +11 ps. Run on the RTL before the listen result waited for the sweep end, which adds about 480 cells to itc_led | make synth |
 | Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, with the inputs at zero and with them unknown in reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met. The sub-modules itc_acq_stat_gated, itc_trk_delay and itc_trk_frame route cleanly but miss setup or hold at their flop-driven output ports by up to 108 ps, from the port budget of the sub-modules (known issue 10). The other sub-modules of itc_acq and itc_trk and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no layout in this state of the design (layout table below) | make pnr, make pnr-report |
-| Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout, after clock-tree synthesis and again after routing: gated registers +468 ps setup and +24 ps hold at WC, +1,233 ps and +16 ps at BC; the gate's enable +2,133 ps and +146 ps at WC, +2,206 ps and +102 ps at BC. The 437 gated registers sit at an insertion delay of 191 to 218 ps (WC) and 103 to 119 ps (BC), against 179 to 196 ps and 98 to 111 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met whole. The sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame met with the port budget of the sub-modules. The other sub-modules and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout in this state of the design (layout table below, known issue 10) | make pnr, make pnr-report |
+| Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout. After routing: gated registers +671 ps setup and +25 ps hold at WC, +1,422 ps and +15 ps at BC; the gate's enable +2,131 ps and +151 ps at WC, +2,204 ps and +106 ps at BC. After clock-tree synthesis, with parasitics estimated from the placement: gated registers +686 ps and +0.4 ps at WC, +1,423 ps and +8.7 ps at BC; the enable +2,142 ps and +140 ps at WC, +2,215 ps and +94 ps at BC. After routing the 437 gated registers sit at an insertion delay of 198 to 228 ps (WC) and 106 to 123 ps (BC), against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL and its cells built from the Liberty functions | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -153,13 +153,17 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
-| itc_led | 8,931 of 8,931 | 0 | +1,175 ps | +47 ps | +1,666 ps | +4 ps | 9,382 | 1,628 µm² | make pnr UNIT=itc_led |
+| itc_led | 9,228 of 9,228 | 0 | +1,271 ps | +48 ps | +1,716 ps | +5 ps | 9,693 | 1,673 µm² | make pnr UNIT=itc_led |
 | itc_rxin | 20,325 of 20,325 | 0 | +559 ps | +43 ps | +1,373 ps | +8 ps | 21,200 | 2,648 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,157 of 19,157 | 0 | +579 ps | +61 ps | +1,389 ps | +16 ps | 19,522 | 2,339 µm² | make pnr UNIT=itc_sts |
 | itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
-| itc_acq_stat_gated (sub-module with the clock gate) | 16,436 of 16,436 | 0 | −61 ps, not met | +18 ps | +106 ps | −63 ps, not met | 17,048 | 2,013 µm² | make pnr UNIT=itc_acq_stat_gated |
-| itc_trk_delay (sub-module) | 5,220 of 5,220 | 0 | +6 ps | +9 ps | +230 ps | −20 ps, not met | 5,477 | 603 µm² | make pnr UNIT=itc_trk_delay |
-| itc_trk_frame (sub-module) | 2,222 of 2,222 | 0 | +1 ps | +12 ps | +151 ps | −108 ps, not met | 2,293 | 259 µm² | make pnr UNIT=itc_trk_frame |
+| itc_acq_stat_gated (sub-module with the clock gate) | 16,149 of 16,149 | 0 | +27 ps | +18 ps | +210 ps | +15 ps | 16,759 | 1,988 µm² | make pnr UNIT=itc_acq_stat_gated |
+| itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +137 ps | +13 ps | +266 ps | +8 ps | 17,525 | 1,900 µm² | make pnr UNIT=itc_acq_tree |
+| itc_acq_tl (sub-module) | 11,873 of 11,873 | 0 | +261 ps | +16 ps | +1,232 ps | +17 ps | 12,175 | 1,450 µm² | make pnr UNIT=itc_acq_tl |
+| itc_acq_seq (sub-module) | 5,834 of 5,834 | 0 | +96 ps | +15 ps | +256 ps | +8 ps | 6,065 | 806 µm² | make pnr UNIT=itc_acq_seq |
+| itc_trk_farrow (sub-module, one of three) | 13,599 of 13,599 | 0 | +346 ps | +28 ps | +850 ps | +31 ps | 14,221 | 1,660 µm² | make pnr UNIT=itc_trk_farrow |
+| itc_trk_delay (sub-module) | 4,646 of 4,646 | 0 | +40 ps | +12 ps | +392 ps | +12 ps | 4,903 | 558 µm² | make pnr UNIT=itc_trk_delay |
+| itc_trk_frame (sub-module) | 2,009 of 2,009 | 0 | +108 ps | +8 ps | +267 ps | +27 ps | 2,080 | 243 µm² | make pnr UNIT=itc_trk_frame |
 
 The layouts of each unit in this state of the design:
 
