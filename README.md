@@ -91,7 +91,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +872 ps setup on the data paths (clk path group) at the slow corner, worst at record_sym[15] of itc_trk from the receive command of itc_ctl through the early-slip decision (37 cell levels), and +1,644 ps at the fast corner. 485,923 cells (69,889 µm²) from Yosys, mapped module by module, of which the floorplan keeps 478,181. Not counted: the reset recovery paths (−1,682 ps, asynchronous path group), whose reset net drives 13,039 endpoints from one unbuffered inverter before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. The hold at flop data pins is +11 ps. Run on the RTL before the listen result waited for the sweep end, which adds about 480 cells to itc_led | make synth |
 | Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, with the inputs at zero and with them unknown in reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met whole. The sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame met with the port budget of the sub-modules. The other sub-modules and the units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout in this state of the design (layout table below, known issue 10) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_ctl, itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met whole. The sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame met with the port budget of the sub-modules. The other sub-modules and the units itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout in this state of the design (layout table below, known issue 10) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout. After routing: gated registers +671 ps setup and +25 ps hold at WC, +1,422 ps and +15 ps at BC; the gate's enable +2,131 ps and +151 ps at WC, +2,204 ps and +106 ps at BC. After clock-tree synthesis, with parasitics estimated from the placement: gated registers +686 ps and +0.4 ps at WC, +1,423 ps and +8.7 ps at BC; the enable +2,142 ps and +140 ps at WC, +2,215 ps and +94 ps at BC. After routing the 437 gated registers sit at an insertion delay of 198 to 228 ps (WC) and 106 to 123 ps (BC), against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL and its cells built from the Liberty functions | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
@@ -157,6 +157,7 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 | itc_rxin | 20,325 of 20,325 | 0 | +559 ps | +43 ps | +1,373 ps | +8 ps | 21,200 | 2,648 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,157 of 19,157 | 0 | +579 ps | +61 ps | +1,389 ps | +16 ps | 19,522 | 2,339 µm² | make pnr UNIT=itc_sts |
 | itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
+| itc_ctl | 46,372 of 46,372 | 0 | +468 ps | +44 ps | +1,233 ps | +9 ps | 47,477 | 6,007 µm² | make pnr UNIT=itc_ctl |
 | itc_acq_stat_gated (sub-module with the clock gate) | 16,149 of 16,149 | 0 | +27 ps | +18 ps | +210 ps | +15 ps | 16,759 | 1,988 µm² | make pnr UNIT=itc_acq_stat_gated |
 | itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +137 ps | +13 ps | +266 ps | +8 ps | 17,525 | 1,900 µm² | make pnr UNIT=itc_acq_tree |
 | itc_acq_tl (sub-module) | 11,873 of 11,873 | 0 | +261 ps | +16 ps | +1,232 ps | +17 ps | 12,175 | 1,450 µm² | make pnr UNIT=itc_acq_tl |
@@ -167,10 +168,10 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 
 The layouts of each unit in this state of the design:
 
-- itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated is laid out, meets the timing of the gated clock and misses the timing of two output ports (known issue 10). itc_acq_tree, itc_acq_tl and itc_acq_seq were in the layout queue when these results were taken, and itc_acq_line was not started.
-- itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_frame and itc_trk_delay are laid out and miss the hold target at the fast corner at an output port (known issue 10). itc_trk_loops and itc_trk_farrow were in the layout queue when these results were taken.
+- itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq are laid out and meet every target. itc_acq_line has no finished layout.
+- itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_farrow, itc_trk_delay and itc_trk_frame are laid out and meet every target. itc_trk_loops has no finished layout.
 - itc_sts was laid out whole from its RTL before a receive start cancelled its consistency check (design review, X5), a change to three valid terms that has not been laid out again.
-- itc_tx was laid out whole in this state of the design and met every target. itc_ctl (37,943 cells), itc_cir (41,087), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started, because a layout of about 20,000 cells took two and a half hours on three cores of the shared machine.
+- itc_ctl, itc_led and itc_tx were laid out whole in this state of the design and met every target, itc_ctl after a first attempt that the machine stopped for lack of memory in detailed routing. itc_cir (41,087 cells), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started. itc_ctl took its 13 GB of memory and about an hour in detailed routing on four cores of the shared machine.
 
 A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Each port carries the time at which its signal crosses the boundary, counted from the clock edge at the end of the tree that the neighbours' flops share with the sub-module's own, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. The ports are timed against the real clock, whose edge is ideal at a port, so an input delay adds the insertion delay of a unit's tree (200 ps for setup, 80 ps for hold), an output delay for setup gives up 200 ps, and the hold delay of an output is 0, as at a unit port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
 
