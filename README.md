@@ -211,7 +211,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The layout sign-off of the requirements is not complete. The units add up to about 480,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx. Three sub-modules were laid out, and all three route with no DRC violation but miss the timing of their output ports: itc_trk_frame by 108 ps of hold at BC (frame_prompts_ready), itc_trk_delay by 20 ps of hold at BC (record_mu[3]) and itc_acq_stat_gated by 61 ps of setup at WC (arm_time[3]) and 63 ps of hold at BC (arm_time[24]). Every failing path runs from a flop straight to an output port, and the register paths inside these layouts and the gated clock of review G2 meet their targets. The misses come from the port budget, not from the logic. The ports are timed against a virtual clock whose source latency spans 80 to 200 ps at both corners, while the sub-module's own flops sit at the end of a propagated tree (53 ps at BC and 193 ps at WC in these layouts). A flop-driven output must arrive 250 ps after the virtual edge, so at WC a capture at the early 80 ps leaves 280 ps for a launch that already spends 193 ps in the tree, and at BC a hold capture at the late 200 ps plus 20 ps of uncertainty is later than any launch through a 53 ps tree. The SDC therefore has to reference the port delays to the sub-module's own clock tree (for example with a reference pin on it) before the sub-module layouts can be judged, and every sub-module layout will show the same misses until then. No layout was re-run with a corrected budget, so these are the best figures of the first attempt. Not laid out in this state: itc_acq_line, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_loops, itc_trk_farrow, and the whole units itc_ctl, itc_cir, itc_sfd, itc_fpd and itc_dem. The queue lays them out one after another on a shared machine, where a layout of about 20,000 cells takes two and a half hours on three cores, most of it in detailed routing. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlist of every unit passes one top-level case with make gate-top in all four instances (table above), itc_ctl since the start-up fix of the checkers (known issue 24). The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
+10. The layout sign-off of the requirements is not complete. The units add up to about 486,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_ctl, itc_led, itc_rxin, itc_sts (from its RTL before the change of X5) and itc_tx whole, and the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame. Not laid out in this state of the design: itc_acq_line, itc_trk_loops and the whole units itc_cir, itc_sfd, itc_fpd and itc_dem. The first layouts of itc_acq_stat_gated, itc_trk_delay and itc_trk_frame missed setup or hold at flop-driven output ports by up to 108 ps, because their ports were timed against a virtual clock whose latency did not follow the sub-module's own clock tree. The ports are now timed from the end of the tree (layout section above), and the three met on this second attempt. A sub-module layout still times each crossing only in part. Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts, of which the measured trees (101 to 165 ps at WC) use up to 47 ps between itc_trk_frame and itc_trk_delay. Hold is not split between the two sides: an input assumes no change before 100 ps after the ideal edge while an output only has to change after 20 ps, so about 80 ps of each crossing's hold is checked by neither layout. The gated clock of itc_acq is taken as ideal, so the crossings between itc_acq_seq on the clock and itc_acq_line on the gated clock leave out the delay of the gate, and a calculation from the itc_acq_seq layout puts the hold of sts_e0 into itc_acq_line near −6 ps at BC in the assembled unit. The ports that take the unit budget get no allowance for the glue in front of them. Only a timing of the assembled units, or port delays referenced to a clock pin of the sub-module's own tree at each corner, would close these points, and neither was run. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlist of every unit passes one top-level case with make gate-top in all four instances (table above), itc_ctl since the start-up fix of the checkers (known issue 24). The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
