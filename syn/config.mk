@@ -37,6 +37,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# the delay line has 5,768 ports, and at 45% its die edge holds only 5,252 pins
+ifeq ($(DESIGN_NAME),itc_acq_line)
+export CORE_UTILIZATION ?= 35
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
