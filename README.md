@@ -94,9 +94,9 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_ctl, itc_led, itc_rxin, itc_sts (before the change of X5) and itc_tx met whole. The sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame met with the port budget of the sub-modules. The other sub-modules and the units itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout in this state of the design (layout table below, known issue 10) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout. After routing: gated registers +671 ps setup and +25 ps hold at WC, +1,422 ps and +15 ps at BC; the gate's enable +2,131 ps and +151 ps at WC, +2,204 ps and +106 ps at BC. After clock-tree synthesis, with parasitics estimated from the placement: gated registers +686 ps and +0.4 ps at WC, +1,423 ps and +8.7 ps at BC; the enable +2,142 ps and +140 ps at WC, +2,215 ps and +94 ps at BC. After routing the 437 gated registers sit at an insertion delay of 198 to 228 ps (WC) and 106 to 123 ps (BC), against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL and its cells built from the Liberty functions | make synth UNIT=itc_tx, make gate |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,382 of 1,397), 98.6% of branches (1,506 of 1,528), 11 of 11 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,390 of 1,405), 98.6% of branches (1,510 of 1,532), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) side by side in 4.0 minutes, of which the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla, takes 3.9 minutes. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
+| CI time of `.ci/run` | lint, test and elab aim at ten minutes, all six targets at half an hour, and CI stops a run at two hours | Eight cores with nothing else running: passed in 30.2 minutes, using 155 CPU-minutes (lint 17 s, the instrumented test run of 376 cases 15.1 minutes, elab 15 s, coverage 9 s, formal 4.0 minutes, the 30 mutant rows 10.4 minutes). Two cores (taskset -c 0,1, the other six cores busy with other work): passed in 79.3 minutes, using 150 CPU-minutes (lint 16 s, test 53.5 minutes, elab 15 s, coverage 11 s, formal 4.9 minutes, mutants 20.2 minutes). Both runs are of the same commit on clean clones with an empty HOME. This state of the design, 413 cases in make test, passed in 32.8 minutes on eight cores shared with two layouts in detailed routing (lint 10 s, test 22.2 minutes, elab 9 s, coverage 7 s, formal 3.2 minutes, mutants 6.9 minutes), and was not timed on an idle machine. Lint, test and elab together took 15.5 minutes on eight cores | .ci/run |
 
 The synthesized netlist of each unit below, from `make synth UNIT=<unit>` of this state of the design, was run in place of the unit's RTL in all four instances of the top-level testbench. The cells are simulated from the functions in the platform's Liberty files, because Verilator mis-evaluates the sequential primitives of the platform's Verilog cell models (known issue 10). The RAM macros and the clock-gate cell use the models in dv/gate, the latter because its Liberty entry is a state table that Yosys does not turn into a function. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine.
 
