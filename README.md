@@ -216,7 +216,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
-14. .ci/run needs about 150 CPU-minutes, so on two cores it takes 79 minutes, 41 minutes inside CI's two-hour limit, and on eight cores 30.2 minutes, just over the half-hour aim of the requirements. Those runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to make test, and have not been repeated on an idle machine since. Lint, test and elab take 15.5 minutes on eight cores against the ten-minute aim. The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split, the two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it was left out.
+14. .ci/run needs about 150 CPU-minutes, so on two cores it takes 79 minutes, 41 minutes inside CI's two-hour limit, and on eight cores 30.2 minutes, just over the half-hour aim of the requirements. Those runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to make test, and have not been repeated on an idle machine since. This state of the design, with the listen and seeded-restart cases added since, passed .ci/run in 32.8 minutes on eight cores shared with two layouts in detailed routing. Lint, test and elab take 15.5 minutes on eight cores against the ten-minute aim. The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split, the two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it was left out.
 15. The older model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. test_rx_b2b.py tap_p_ahead_of_first_symbol reaches that condition through the RTL and agrees with the model, and so do a turnaround receive after a receive and a transmit without an abort and a receive accepted in the first cycle after the earlier receive ends (turnaround_after_receive, receive_in_first_accepted_cycle). The last one failed until the CORDIC of the carrier loop was cleared at every start, because an angle still in flight from the earlier receive counted toward the new carrier seed and raised seeded one symbol early.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane. The block then captures the value that led_de held before, as test_listen.py de_delay_below_comparator_limit shows.
