@@ -198,6 +198,8 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | itc_top, inputs unknown in reset | synthesized | 485,923 | 38 s | 32 s | 5.3 GB | every control output known |
 | itc_tx | routed | — | 2 s | 1 s | 94 MB | every control output known |
 | itc_sts | routed, before the change of X5 | — | 2 s | 2 s | 205 MB | every control output known |
+| itc_ctl | routed | — | 6 s | 8 s | 578 MB | every control output known |
+| itc_led | routed | — | 1 s | 1 s | 112 MB | every control output known |
 
 ## Known issues
 
