@@ -91,7 +91,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +872 ps setup on the data paths (clk path group) at the slow corner, worst at record_sym[15] of itc_trk from the receive command of itc_ctl through the early-slip decision (37 cell levels), and +1,644 ps at the fast corner. 485,923 cells (69,889 µm²) from Yosys, mapped module by module, of which the floorplan keeps 478,181. Not counted: the reset recovery paths (−1,682 ps, asynchronous path group), whose reset net drives 13,039 endpoints from one unbuffered inverter before placement, and a −22 ps hold (the macro's 50 ps hold time) at the write data of a Viterbi survivor macro before clock-tree synthesis and hold repair. The hold at flop data pins is +11 ps. Run on the RTL before the listen result waited for the sweep end, which adds about 480 cells to itc_led | make synth |
 | Synthesized netlist of every unit at gate level | every control output known after reset from an unknown state | 11 of 11 units pass, with every control output known in reset, after it and after 16 idle cycles in Icarus. itc_trk and itc_acq passed once the output labels of itc_trk and the output stages of itc_acq were reset, and failed before with labels unknown beside a valid of 0. The whole block's netlist passes as well, with the inputs at zero and with them unknown in reset (gate-level table below) | make synth UNIT=<unit>, make gate-reset UNIT=<unit> |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_ctl, itc_led, itc_sts, itc_tx and itc_rxin (from its RTL before the settle fix of X1) met whole. The sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame met with the port budget of the sub-modules. The other sub-modules and the units itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout in this state of the design (layout table below, known issue 10) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx met whole. The sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame met with the port budget of the sub-modules. The other sub-modules and the units itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout in this state of the design (layout table below, known issue 10) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (review G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on the itc_acq_stat_gated layout. After routing: gated registers +671 ps setup and +25 ps hold at WC, +1,422 ps and +15 ps at BC; the gate's enable +2,131 ps and +151 ps at WC, +2,204 ps and +106 ps at BC. After clock-tree synthesis, with parasitics estimated from the placement: gated registers +686 ps and +0.4 ps at WC, +1,423 ps and +8.7 ps at BC; the enable +2,142 ps and +140 ps at WC, +2,215 ps and +94 ps at BC. After routing the 437 gated registers sit at an insertion delay of 198 to 228 ps (WC) and 106 to 123 ps (BC), against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | itc_tx synthesized netlist at gate level | every control output known after reset from an unknown state, the unit cases pass | every control output known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 cases of the itc_tx unit testbench pass on Verilator with the netlist in place of the RTL and its cells built from the Liberty functions | make synth UNIT=itc_tx, make gate |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,390 of 1,405), 98.6% of branches (1,510 of 1,532), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
@@ -154,7 +154,7 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
 | itc_led | 9,228 of 9,228 | 0 | +1,271 ps | +48 ps | +1,716 ps | +5 ps | 9,693 | 1,673 µm² | make pnr UNIT=itc_led |
-| itc_rxin (before the settle fix of X1) | 20,325 of 20,325 | 0 | +559 ps | +43 ps | +1,373 ps | +8 ps | 21,200 | 2,648 µm² | make pnr UNIT=itc_rxin |
+| itc_rxin | 20,295 of 20,295 | 0 | +367 ps | +48 ps | +1,279 ps | +11 ps | 21,169 | 2,650 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,481 of 19,481 | 0 | +712 ps | +64 ps | +1,418 ps | +19 ps | 19,848 | 2,368 µm² | make pnr UNIT=itc_sts |
 | itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
 | itc_ctl | 46,372 of 46,372 | 0 | +468 ps | +44 ps | +1,233 ps | +9 ps | 47,477 | 6,007 µm² | make pnr UNIT=itc_ctl |
@@ -172,7 +172,7 @@ The layouts of each unit in this state of the design:
 - itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq are laid out and meet every target. itc_acq_line has no finished layout.
 - itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame are laid out and meet every target, so every sub-module of itc_trk is.
 - itc_sts was laid out whole again after a receive start cancelled its consistency check (design review, X5) and met every target, as it did before that change.
-- itc_ctl, itc_led and itc_tx were laid out whole in this state of the design and met every target, itc_ctl after a first attempt that the machine stopped for lack of memory in detailed routing. itc_cir (41,087 cells), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started. itc_ctl took its 13 GB of memory and about an hour in detailed routing on four cores of the shared machine.
+- itc_ctl, itc_led, itc_rxin and itc_tx were laid out whole in this state of the design and met every target, itc_ctl after a first attempt that the machine stopped for lack of memory in detailed routing. itc_cir (41,087 cells), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started. itc_ctl took its 13 GB of memory and about an hour in detailed routing on four cores of the shared machine.
 
 A sub-module is laid out from the same syn/config.mk and syn/constraint.sdc as a unit. Each port carries the time at which its signal crosses the boundary, counted from the clock edge at the end of the tree that the neighbours' flops share with the sub-module's own, from the logic on either side that `python3 syn/port_sides.py <unit>` lists for every port. The ports are timed against the real clock, whose edge is ideal at a port, so an input delay adds the insertion delay of a unit's tree (200 ps for setup, 80 ps for hold), an output delay for setup gives up 200 ps, and the hold delay of an output is 0, as at a unit port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), a port that goes straight to a flop at the period less 250 ps, and start and abort leave the flops of itc_ctl at 400 ps with 100 ps for every level of glue after them. The unit's own ports keep the unit budget. Where both sides have logic, the period is split in proportion to the logic depth of each side. The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only the synthesis of the unit and of the whole block (make synth) times it whole:
 
@@ -198,6 +198,7 @@ Each unit's netlist from an unknown state through reset in Icarus, from `make sy
 | itc_top, inputs unknown in reset | synthesized | 485,923 | 38 s | 32 s | 5.3 GB | every control output known |
 | itc_tx | routed | — | 2 s | 1 s | 94 MB | every control output known |
 | itc_sts | routed | — | 2 s | 1 s | 207 MB | every control output known |
+| itc_rxin | routed | — | 2 s | 2 s | 223 MB | every control output known |
 | itc_ctl | routed | — | 6 s | 8 s | 578 MB | every control output known |
 | itc_led | routed | — | 1 s | 1 s | 112 MB | every control output known |
 
@@ -214,7 +215,7 @@ Features not built yet, targets not met, and tests that fail. Each line gives th
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups, and the payload result cycle is only bounded there.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (review J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31. A listen Ts is at most 1,000 ns, shorter than the 1,016 ns symbol of L = 127, so the specification does not say how a hand-off at L = 127 lines up.
-10. The layout sign-off of the requirements is not complete. The units add up to about 486,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_ctl, itc_led, itc_sts, itc_tx and itc_rxin (from its RTL before the settle fix of X1, a change of a few flops that has not been laid out again) whole, and the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame. Not laid out in this state of the design: itc_acq_line and the whole units itc_cir, itc_sfd, itc_fpd and itc_dem. The first layouts of itc_acq_stat_gated, itc_trk_delay and itc_trk_frame missed setup or hold at flop-driven output ports by up to 108 ps, because their ports were timed against a virtual clock whose latency did not follow the sub-module's own clock tree. The ports are now timed from the end of the tree (layout section above), and the three met on this second attempt. A sub-module layout still times each crossing only in part. Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts, of which the measured trees (101 to 165 ps at WC) use up to 47 ps between itc_trk_frame and itc_trk_delay. Hold is not split between the two sides: an input assumes no change before 100 ps after the ideal edge while an output only has to change after 20 ps, so about 80 ps of each crossing's hold is checked by neither layout. The gated clock of itc_acq is taken as ideal, so the crossings between itc_acq_seq on the clock and itc_acq_line on the gated clock leave out the delay of the gate, and a calculation from the itc_acq_seq layout puts the hold of sts_e0 into itc_acq_line near −6 ps at BC in the assembled unit. The ports that take the unit budget get no allowance for the glue in front of them. Only a timing of the assembled units, or port delays referenced to a clock pin of the sub-module's own tree at each corner, would close these points, and neither was run. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlist of every unit passes one top-level case with make gate-top in all four instances (table above), itc_ctl since the start-up fix of the checkers (known issue 24). The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
+10. The layout sign-off of the requirements is not complete. The units add up to about 486,000 cells (whole-block synthesis above), and each unit or sub-module is laid out alone (layout table). Met every target: itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame. Not laid out in this state of the design: itc_acq_line and the whole units itc_cir, itc_sfd, itc_fpd and itc_dem. The first layouts of itc_acq_stat_gated, itc_trk_delay and itc_trk_frame missed setup or hold at flop-driven output ports by up to 108 ps, because their ports were timed against a virtual clock whose latency did not follow the sub-module's own clock tree. The ports are now timed from the end of the tree (layout section above), and the three met on this second attempt. A sub-module layout still times each crossing only in part. Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts, of which the measured trees (101 to 165 ps at WC) use up to 47 ps between itc_trk_frame and itc_trk_delay. Hold is not split between the two sides: an input assumes no change before 100 ps after the ideal edge while an output only has to change after 20 ps, so about 80 ps of each crossing's hold is checked by neither layout. The gated clock of itc_acq is taken as ideal, so the crossings between itc_acq_seq on the clock and itc_acq_line on the gated clock leave out the delay of the gate, and a calculation from the itc_acq_seq layout puts the hold of sts_e0 into itc_acq_line near −6 ps at BC in the assembled unit. The ports that take the unit budget get no allowance for the glue in front of them. Only a timing of the assembled units, or port delays referenced to a clock pin of the sub-module's own tree at each corner, would close these points, and neither was run. At gate level the synthesized netlists of the units and of the whole block have been run through reset (gate-level table), and the itc_tx netlist also through its unit cases. The platform has no usable simulation model of the RAM macros (fakeram7_128x64 is a black box and the fakeregfile_128x64 model ORs each write into the stored word), so the gate-level runs use models in dv/gate that follow the flop versions of the wrappers. No top-level test has run on the whole block's netlist. Instead the synthesized netlist of every unit passes one top-level case with make gate-top in all four instances (table above), itc_ctl since the start-up fix of the checkers (known issue 24). The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB on the shared machine. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison of the netlist with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models and Verilator on cells built from the Liberty functions both matched the RTL in every written ADE word and in the result, so make gate-top builds the cells from the Liberty files. make gate builds its cells the same way for the itc_tx unit cases, and an inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7 of them.
 11. Lines still missed by the full instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals to make the proofs inductive, replace AES by the identity and cut the RAMs to free outputs. The CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it, its cover job at depth 14 does not reach the OWE state of the owed lanes (a run to depth 24 was stopped when each step took twice as long as the one before), and it assumes that a word loses at most two tap labels in one visit (skipped labels at least four lanes apart). The CIR proofs assume that first-path reads come only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv. Rows 39 and 40 were drawn after the tracking cases passed. Row 14 left the table when its line in itc_sfd changed with the start flush, and row 41 was drawn from the start-of-frame unit in its place. It survived the existing sfd cases, because the averages see acc_done at least 9 cycles after the last count, and done_right_after_count in dv/unit/fpd catches it.
