@@ -169,7 +169,7 @@ Each laid-out unit or sub-module, from `make pnr UNIT=<unit>` and then `make pnr
 
 The layouts of each unit in this state of the design:
 
-- itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq are laid out and meet every target. itc_acq_line has no finished layout.
+- itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the limit. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq are laid out and meet every target. itc_acq_line has no finished layout. Its first attempt stopped at pin placement, because its 5,768 ports need a longer die edge than 45% utilization gives, so syn/config.mk lays it out at 35%, and that run was still in detailed routing when these results were taken.
 - itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame. itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame are laid out and meet every target, so every sub-module of itc_trk is.
 - itc_sts was laid out whole again after a receive start cancelled its consistency check (design review, X5) and met every target, as it did before that change.
 - itc_ctl, itc_led, itc_rxin and itc_tx were laid out whole in this state of the design and met every target, itc_ctl after a first attempt that the machine stopped for lack of memory in detailed routing. itc_cir (41,087 cells), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started. itc_ctl took its 13 GB of memory and about an hour in detailed routing on four cores of the shared machine.
