@@ -1,0 +1,497 @@
+Synthesis, layout and gate-level sign-off
+=========================================
+
+The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK, with a 3.0 ns clock (333.33 MHz) at the slow (WC) and fast (BC) corners. The whole block, every unit and every sub-module are run from the same configuration (syn/config.mk) and the same constraints (syn/constraint.sdc), each in a folder of its own under the build folder. The netlists are then simulated at gate level, through reset in Icarus and in the top-level and unit testbenches on Verilator. The flow is found through FLOW_HOME, and none of these runs is part of CI.
+
+Targets
+-------
+
+UNIT names a unit (itc_tx), a sub-module (itc_acq_tree) or the whole block (itc_top, the default). GATE_FROM=pnr takes the routed netlist of ``make pnr`` in place of the synthesized netlist of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Target
+     - Run
+     - Fails on
+   * - ``make synth``
+     - Yosys synthesis through slang and the floorplan stage of the flow, which reports the timing of the netlist before placement
+     - an error of the flow
+   * - ``make pnr``
+     - the whole flow to a routed layout
+     - an error of the flow
+   * - ``make pnr-report PNR_UNITS="itc_led itc_tx"``
+     - each routed layout timed again at both corners with parasitics extracted from the routing and the clock propagated, its signal nets counted, then one results row per unit with the router DRC count, cells and area
+     - a missing layout or report, an unparsed line or figure, an unrouted net, a DRC violation or a negative slack
+   * - ``make pnr-clock-gate UNIT=itc_acq_stat_gated``
+     - a layout with one clock gate: insertion delay of the gated and the ungated registers, and worst setup and hold of the gated registers and of the gate's enable, at both corners. GATE_STAGE=4_cts reads the clock-tree stage with parasitics estimated from the placement
+     - a layout without exactly one clock gate, or without gated or ungated registers
+   * - ``make gate``
+     - the itc_tx netlist (GATE_NETLIST) through reset in Icarus, then the itc_tx unit cases with the netlist in place of the RTL
+     - an unknown control output or a failing case
+   * - ``make gate-reset``
+     - one netlist from an unknown state through reset in Icarus. GATE_INPUTS=unknown leaves the inputs unknown until the reset release
+     - an unknown control output
+   * - ``make gate-top``
+     - the unit's top-level cases of dv/gate/gate_top.py (or GATE_CASES) with the unit replaced by its netlist in every instance, the netlist read from the build folder NETLIST_BUILD (by default BUILD)
+     - a failing case
+
+Constraints and layout settings
+-------------------------------
+
+The clock clk is constrained to 3,000 ps, with a setup uncertainty of 50 ps and a hold uncertainty of 20 ps. A sub-module with the gated correlator clock as a port (gclk) gets a second clock of the same period. The input delays of a unit are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. led_de and agc_gain_settled are false paths, because they enter through two-flop synchronizers. The ports of a sub-module have their own budget (Sub-module port budget below).
+
+The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every layout is placed at 45% core utilization and a placement density of 0.60, except itc_acq_line, which is placed at 35%, because its 5,768 ports need a longer die edge than 45% gives (5,252 pins).
+
+Synthesis
+---------
+
+The whole block is mapped module by module, because ABC ran past an hour on the flattened block. Before placement, ``make synth`` gives the whole block +872 ps of setup slack on the data paths (clk path group) at the slow corner and +1,644 ps at the fast corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision (37 cell levels). Yosys maps 485,923 cells (69,889 µm²), of which the floorplan keeps 478,181. The hold at flop data pins is +11 ps.
+
+Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,682 ps of slack, because the reset net drives 13,039 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair. This run was made on the RTL before the listen result waited for the sweep end, which adds about 480 cells to itc_led.
+
+The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corner before placement. The figures in parentheses are earlier states of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 66 18
+
+   * - Unit
+     - Cells
+     - Worst slack
+   * - itc_acq
+     - 99,100 (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate)
+     - +274 ps
+   * - itc_trk
+     - 74,152 (79,032 before the shared DLL multiplier and the iterated CORDIC)
+     - +267 ps
+   * - itc_dem
+     - 49,841 (54,418 before the add-compare-select was shared over four cycles)
+     - +976 ps
+   * - itc_fpd
+     - 47,559 (64,206 before the shared upsampling and threshold multipliers)
+     - +622 ps
+   * - itc_sfd
+     - 43,161 (56,570 before its multipliers were shared and its dividers trimmed)
+     - +224 ps
+   * - itc_cir
+     - 41,087 (39,694 before the owed lanes of tap p − 1 and the start flush)
+     - +653 ps
+   * - itc_ctl
+     - 37,943
+     - +765 ps
+   * - itc_rxin
+     - 20,622
+     - +661 ps
+   * - itc_sts
+     - 19,653
+     - +997 ps
+   * - itc_led
+     - 8,894 (8,611 before the result waited for the sweep end)
+     - +1,167 ps
+   * - itc_tx
+     - 6,994
+     - +689 ps
+
+The sub-modules of itc_acq and itc_trk are synthesized with ``make synth UNIT=<sub-module>`` and their own port budget, and are given at the slow corner before placement. A sub-module takes the file set of its unit, and every parameter keeps the value of its instance. Before placement the clock of a sub-module is ideal while the clock of its port budget already has its full latency, so a path from an input port is pessimistic by up to 200 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 66 18
+
+   * - Sub-module
+     - Cells
+     - Worst slack
+   * - itc_acq_corr
+     - 69,314 (itc_acq_line and three itc_acq_tree). Before itc_acq_line was split out, the same logic mapped to 67,556 cells. The elaborated netlists have the same cells of every type, so only the technology mapping differs
+     - +181 ps
+   * - itc_acq_line
+     - 26,579 (delay line, span flags and window flags)
+     - +156 ps
+   * - itc_acq_tree
+     - 15,165 (one of three)
+     - +182 ps
+   * - itc_acq_stat
+     - 15,535 (15,826 with the clock gate as itc_acq_stat_gated)
+     - +176 ps (+165 ps)
+   * - itc_acq_tl
+     - 11,331
+     - +304 ps
+   * - itc_acq_seq
+     - 5,150
+     - +176 ps
+   * - itc_trk_loops
+     - 24,293 (with itc_trk_lags, itc_trk_dll and itc_trk_carrier)
+     - +65 ps
+   * - itc_trk_carrier
+     - 17,167 (with itc_trk_cordic)
+     - +18 ps
+   * - itc_trk_farrow
+     - 14,125 (one of three)
+     - +293 ps
+   * - itc_trk_delay
+     - 4,367
+     - +7 ps
+   * - itc_trk_dll
+     - 3,893
+     - +123 ps
+   * - itc_trk_lags
+     - 2,378
+     - +147 ps
+   * - itc_trk_cordic
+     - 2,326
+     - +173 ps
+   * - itc_trk_frame
+     - 1,785
+     - +106 ps
+
+Layouts
+-------
+
+Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. The results of every layout are in the layout table of the README.
+
+itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_ctl needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine, and a first attempt was stopped by the machine for lack of memory in detailed routing. itc_cir (41,087 cells), itc_sfd (43,161), itc_fpd (47,559) and itc_dem (49,841) fit the machine whole but were not started.
+
+itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line has no finished layout. Its first attempt stopped at pin placement, so it is placed at 35%, and that run was still in detailed routing when these results were taken.
+
+itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame, and all four meet every target.
+
+Sub-module port budget
+----------------------
+
+A sub-module port carries the time at which its signal crosses the boundary, counted from the clock edge at the end of the tree that the neighbours' flops share with the sub-module's own. ``python3 syn/port_sides.py <unit>`` lists the logic on either side of every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), and a port that goes straight to a flop crosses at the period less 250 ps. start and abort leave the flops of itc_ctl at 400 ps, with 100 ps for every level of glue after them. Where both sides have logic, the period is split in proportion to the logic depth of each side. The unit's own ports keep the unit budget.
+
+The ports are timed against the real clock, whose edge is ideal at a port. An input delay therefore adds the insertion delay of a unit's tree (200 ps for setup, 80 ps for hold), an output delay for setup gives up 200 ps, and the hold delay of an output is 0, as at a unit port. The first layouts of itc_acq_stat_gated, itc_trk_delay and itc_trk_frame timed their ports against a virtual clock whose latency did not follow the sub-module's own tree, and missed setup or hold at flop-driven outputs by up to 108 ps. All three met every target on the second attempt with the ports timed from the end of the tree.
+
+A layout of a sub-module times each crossing only in part.
+
+* Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts. The measured trees (101 to 165 ps at WC) use up to 47 ps of it between itc_trk_frame and itc_trk_delay.
+* Hold is not split between the two sides. An input assumes no change before 100 ps after the ideal edge, while an output only has to change after 20 ps, so about 80 ps of the hold of each crossing is checked by neither layout.
+* The gated clock of itc_acq is taken as ideal and aligned with clk, so the crossings between itc_acq_seq on clk and itc_acq_line on the gated clock leave out the delay of the gate. A calculation from the itc_acq_seq layout puts the hold of sts_e0 into itc_acq_line near −6 ps at BC in the assembled unit.
+* The ports that take the unit budget get no allowance for the glue in front of them.
+
+Only a timing of the assembled units, or port delays referenced to a clock pin of the sub-module's own tree at each corner, would close these points, and neither was run.
+
+The following paths have logic on both sides of a sub-module port, so the layouts time each only in part, and only ``make synth`` of the unit and of the whole block times it whole.
+
+* itc_acq: the coefficient select of the preamble, active or staged block into the term select and first adder stage of each itc_acq_tree, start and abort through the operation state into the enables of itc_acq_line, itc_acq_seq and itc_acq_stat, and the lane flags of each window, gated by valid in itc_acq_line, into the tap and symbol numbers of itc_acq.
+* itc_trk: the sample window into the first stage of each itc_trk_farrow, the lead of a frame from itc_trk_frame through the early-slip decision of itc_trk_delay and back into the framing, the framing flags into itc_trk_delay and the stream registers of itc_trk, the rate, seed flag and lane phases of itc_trk_delay into the registers of itc_trk, the event valid into itc_trk_dll and itc_trk_carrier, the prompt product into itc_trk_cordic, and start and abort through the framing run into every sub-module.
+
+Gated correlator clock
+----------------------
+
+The delay line and adder trees of the correlator run on a gated clock. Its timing is taken from the itc_acq_stat_gated layout with ``make pnr UNIT=itc_acq_stat_gated`` and ``make pnr-clock-gate UNIT=itc_acq_stat_gated``, the clock-tree stage with GATE_STAGE=4_cts. Every slack is positive at both corners after clock-tree synthesis and after routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Stage and endpoints
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - After routing, gated registers
+     - +671 ps
+     - +25 ps
+     - +1,422 ps
+     - +15 ps
+   * - After routing, the gate's enable
+     - +2,131 ps
+     - +151 ps
+     - +2,204 ps
+     - +106 ps
+   * - After clock-tree synthesis, gated registers
+     - +686 ps
+     - +0.4 ps
+     - +1,423 ps
+     - +8.7 ps
+   * - After clock-tree synthesis, the gate's enable
+     - +2,142 ps
+     - +140 ps
+     - +2,215 ps
+     - +94 ps
+
+After routing, the 437 gated registers sit at an insertion delay of 198 to 228 ps at WC and 106 to 123 ps at BC, against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones.
+
+Gate-level simulation
+---------------------
+
+The cells are simulated from the functions in the platform's Liberty files. Verilator 5.052 mis-evaluates the sequential primitives of the platform's Verilog cell models. With them, the itc_led netlist in place of the RTL gave LED_RESULT 0x28090009 in test_listen.py target_one_decision_time against 0x28030003 from the model, and in a unit-level comparison with the RTL under the same listen sweep the netlist wrote other ADE counts from the first integration pair on and committed its result two cycles late. Icarus on the same cell models, and Verilator on cells built from the Liberty functions, both matched the RTL in every written ADE word and in the result.
+
+The platform has no usable simulation model of the RAM macros. fakeram7_128x64 is a black box, and the fakeregfile_128x64 model ORs each write into the stored word. The gate-level runs therefore use the models in dv/gate, which follow the flop versions of the wrappers. The clock-gate cell also uses a model in dv/gate, because its Liberty entry is a state table that Yosys does not turn into a function.
+
+Reset from an unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-reset UNIT=<unit>`` runs a unit's netlist from ``make synth UNIT=<unit>``, or with GATE_FROM=pnr the routed netlist of ``make pnr``. The whole block's netlist comes from ``make synth`` and runs with UNIT=itc_top. Every flop and RAM output starts unknown, and every input is held at zero or, with GATE_INPUTS=unknown, is unknown until the release of rst_n and zero after it, as the interface specification lets the inputs float during reset. rst_n falls 0.5 ns before the first clock edge and the outputs are checked 0.5 ns later, before any edge, because the reset is asynchronous and clears the control state at once. They are checked again one cycle after the release and after 16 further cycles.
+
+Any unknown output bit fails the check, except in the fields that it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. The whole block's netlist leaves out nothing. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails the check with rf_tx_on unknown in reset, although that flop is known again after one clock edge. itc_trk and itc_acq failed it, with output labels unknown beside a valid of 0, until the output labels of itc_trk and the output stages of itc_acq were reset.
+
+Times are wall-clock on the shared machine at a load average of about 20, and the memory is the peak of the compile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 10 9 9 10 18
+
+   * - Unit
+     - Netlist
+     - Cells
+     - Compile
+     - Run
+     - Memory
+     - Result
+   * - itc_tx
+     - synthesized
+     - 6,994
+     - 1 s
+     - 1 s
+     - 93 MB
+     - every control output known
+   * - itc_led
+     - synthesized
+     - 8,894
+     - 1 s
+     - 1 s
+     - 115 MB
+     - every control output known
+   * - itc_rxin
+     - synthesized
+     - 20,622
+     - 10 s
+     - 8 s
+     - 230 MB
+     - every control output known
+   * - itc_sts
+     - synthesized
+     - 19,653
+     - 9 s
+     - 8 s
+     - 215 MB
+     - every control output known
+   * - itc_ctl
+     - synthesized
+     - 37,943
+     - 24 s
+     - 24 s
+     - 546 MB
+     - every control output known
+   * - itc_cir
+     - synthesized
+     - 41,087
+     - 8 s
+     - 7 s
+     - 440 MB
+     - every control output known
+   * - itc_sfd
+     - synthesized
+     - 43,161
+     - 6 s
+     - 8 s
+     - 472 MB
+     - every control output known
+   * - itc_fpd
+     - synthesized
+     - 47,559
+     - 5 s
+     - 7 s
+     - 492 MB
+     - every control output known
+   * - itc_dem
+     - synthesized
+     - 49,841
+     - 7 s
+     - 8 s
+     - 589 MB
+     - every control output known
+   * - itc_trk
+     - synthesized
+     - 74,152
+     - 13 s
+     - 9 s
+     - 790 MB
+     - every control output known
+   * - itc_acq
+     - synthesized
+     - 99,100
+     - 11 s
+     - 10 s
+     - 1.2 GB
+     - every control output known
+   * - itc_top (whole block)
+     - synthesized, mapped module by module
+     - 485,923
+     - 40 s
+     - 33 s
+     - 5.3 GB
+     - every control output known
+   * - itc_top, inputs unknown in reset
+     - synthesized
+     - 485,923
+     - 38 s
+     - 32 s
+     - 5.3 GB
+     - every control output known
+   * - itc_tx
+     - routed
+     - —
+     - 2 s
+     - 1 s
+     - 94 MB
+     - every control output known
+   * - itc_sts
+     - routed
+     - —
+     - 2 s
+     - 1 s
+     - 207 MB
+     - every control output known
+   * - itc_rxin
+     - routed
+     - —
+     - 2 s
+     - 2 s
+     - 223 MB
+     - every control output known
+   * - itc_ctl
+     - routed
+     - —
+     - 6 s
+     - 8 s
+     - 578 MB
+     - every control output known
+   * - itc_led
+     - routed
+     - —
+     - 1 s
+     - 1 s
+     - 112 MB
+     - every control output known
+
+Top-level cases on a unit netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist, from ``make synth UNIT=<unit>`` of this state of the design, in all four instances of the top-level testbench. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB. No top-level case has been run on the whole block's netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 34 12 12
+
+   * - Unit
+     - Netlist
+     - Top-level case
+     - Result
+     - CPU time
+   * - itc_tx
+     - synthesized (``make synth UNIT=itc_tx``)
+     - test_tx.py frame_across_timebase_wrap
+     - passed
+     - 383 s
+   * - itc_led
+     - synthesized (``make synth UNIT=itc_led``)
+     - test_listen.py target_one_decision_time
+     - passed
+     - 227 s
+   * - itc_rxin
+     - synthesized (``make synth UNIT=itc_rxin``)
+     - test_rx.py single_path
+     - passed
+     - 721 s
+   * - itc_sts
+     - synthesized (``make synth UNIT=itc_sts``)
+     - test_sts.py commit_order_and_end
+     - passed
+     - 633 s
+   * - itc_ctl
+     - synthesized (``make synth UNIT=itc_ctl``)
+     - test_regs.py read_write_strobes, test_rx.py single_path
+     - passed since the start-up fix of the checkers, failed at power-on before
+     - 424 s wall-clock
+   * - itc_cir
+     - synthesized (``make synth UNIT=itc_cir``)
+     - test_rx.py single_path
+     - passed
+     - 995 s
+   * - itc_dem
+     - synthesized (``make synth UNIT=itc_dem``)
+     - test_payload.py loop_back_short_payloads
+     - passed
+     - 1,293 s
+   * - itc_sfd
+     - synthesized (``make synth UNIT=itc_sfd``)
+     - test_rx.py single_path
+     - passed
+     - 1,076 s
+   * - itc_fpd
+     - synthesized (``make synth UNIT=itc_fpd``)
+     - test_rx.py single_path
+     - passed
+     - 1,131 s
+   * - itc_trk
+     - synthesized (``make synth UNIT=itc_trk``)
+     - test_rx.py single_path
+     - passed
+     - 1,247 s
+   * - itc_acq
+     - synthesized (``make synth UNIT=itc_acq``)
+     - test_rx.py single_path
+     - passed
+     - 1,686 s
+
+With the itc_ctl netlist in place, test_startup_seeds.py and test_smoke.py also pass in the same build. The other netlist builds were run with the default seed only.
+
+Unit cases on the itc_tx netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` takes the itc_tx netlist of ``make synth UNIT=itc_tx`` through the reset check and then runs the 7 cases of the itc_tx unit testbench on Verilator with the netlist in place of the RTL, its cells built from the Liberty functions. Every control output is known in reset, after it and after 16 idle cycles, and all 7 cases pass. An inverted flop-driven output of the netlist (tx_pulse_pos[1] or tx_fine_delay[0], on a copy outside the repository) fails all 7.
+
+CI run time
+-----------
+
+``.ci/run`` runs the six CI targets in order. The requirements aim at ten minutes for lint, test and elab and at half an hour for all six, and CI stops a run at two hours. The first two runs below are of the same commit on clean clones with an empty HOME.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 9 9 8 10 8 9 9 10
+
+   * - Machine
+     - Total
+     - CPU
+     - Lint
+     - Test
+     - Elab
+     - Coverage
+     - Formal
+     - Mutants
+   * - Eight cores, nothing else running
+     - 30.2 min
+     - 155 min
+     - 17 s
+     - 15.1 min (376 cases)
+     - 15 s
+     - 9 s
+     - 4.0 min
+     - 10.4 min (30 rows)
+   * - Two cores (taskset -c 0,1), the other six busy with other work
+     - 79.3 min
+     - 150 min
+     - 16 s
+     - 53.5 min
+     - 15 s
+     - 11 s
+     - 4.9 min
+     - 20.2 min
+   * - Eight cores shared with two layouts in detailed routing, this state of the design
+     - 32.8 min
+     - —
+     - 10 s
+     - 22.2 min (413 cases)
+     - 9 s
+     - 7 s
+     - 3.2 min
+     - 6.9 min
+
+The run needs about 150 CPU-minutes, so on two cores it finishes 41 minutes inside the two-hour limit, and on eight cores it is just over the half-hour aim. Lint, test and elab together took 15.5 minutes on eight cores. The two timed runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to ``make test``, and the present state has not been timed on an idle machine.
+
+The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split. The two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it is not used.
