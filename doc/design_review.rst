@@ -480,7 +480,7 @@ Three changes went to a reader who had no part in them and was given only the re
    * - L3
      - An early slip samples no lag p − 1 in its symbol, so tap p − 1 holds one symbol fewer per early slip against an exact symbol count. With K = 1 and an early slip in the block, that tap of the sequence CIR is 0.
      - medium
-     - None in this change. The specification states the shortfall and the straddle of the lags ahead of p. At +40 ppm and L = 127 the shortfall moves a noiseless timestamp to +3.89 units in one four-instance position, above the 3-unit invariant, and it is a listed known issue.
+     - None in this change. The specification states the shortfall and the straddle of the lags ahead of p. At +40 ppm and L = 127 the shortfall moves a noiseless timestamp to +3.89 units in one four-instance position, above the 3-unit invariant. The owed lanes (T rows) removed the shortfall from the preamble CIR, and the sequence CIR keeps it, which the known issues list.
      - test_rx_slip.py invariant_plus_40_second, test_offset_invariant_grid_model (make test). The owed lanes of the review below remove the shortfall from the preamble CIR
    * - L4
      - With a zero in a pattern of −1 symbols, s = (−1 ×7, 0) and match_min = 6, T_neg is 8 and a seed on symbol 0 ends as CIR short, where the plan said SFD timeout. A seed on a 0 pattern symbol had no stated outcome.
