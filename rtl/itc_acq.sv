@@ -4,7 +4,7 @@ module itc_acq
     input  logic           clk,
     input  logic           rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // the unit reads only its own fields of the shared configuration and command
+    // only some fields are read
     input  rx_cfg_t        ctl_rx_cfg,
     input  cmd_t           ctl_rx_cmd,
     // verilator lint_on UNUSEDSIGNAL
@@ -142,14 +142,14 @@ module itc_acq
     end
   end
 
-  // the datapath registers load only from start to abort, so they run on a gated clock
+  // the datapath registers run on a gated clock, because they load only from start to abort
   itc_clk_gate u_clk_gate (
       .clk   (clk),
       .enable(pipe_en),
       .gclk  (gclk)
   );
 
-  // coefficient slots: slot s holds chip L - 1 - s
+  // slot s holds chip L - 1 - s
   assign code_len = ctl_rx_cfg.code.len;
 
   always_comb begin
@@ -170,8 +170,8 @@ module itc_acq
     align_next = mod3(code_len - 1'b1);
   end
 
-  // the configuration is stable from the cycle before start, so the derived values follow
-  // it while idle (and in reset) and are reloaded by a start that comes without an abort
+  // the derived values follow the configuration while idle (and in reset) and reload at a start
+  // without an abort, because the configuration is stable from the cycle before start
   always_ff @(posedge clk) begin
     if (!active || ctl_rx_cmd.start) begin
       coef_plus <= coef_plus_next;
@@ -196,7 +196,7 @@ module itc_acq
     end
   end
 
-  // switch tap: p - N/2 rounded down to a cir word, modulo N
+  // switch tap p - N/2, rounded down to a cir word modulo N
   assign switch_offset = signed'({1'b0, ctl_rx_cfg.cir.peak_tap}) - signed'((TAP_W + 1)'({
     code_len, (CHIP_SHIFT - 1)'(0)
   }));
@@ -239,7 +239,7 @@ module itc_acq
       .acq_sts_take  (acq_sts_take)
   );
 
-  // coefficient set of each tree: preamble, active block, or the block taken in this cycle
+  // coefficient set per tree
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       if (!sts_e0[j]) begin
@@ -285,7 +285,7 @@ module itc_acq
       .corr_s3       (corr_s3)
   );
 
-  // tap and symbol numbers, in lane order
+  // tap and symbol numbers
   function automatic tap_t tap_wrap(input tap_t origin, input logic [TAP_ADVANCE_W-1:0] advance,
                                     input tap_t taps);
     logic [TAP_W:0] sum;
@@ -296,7 +296,7 @@ module itc_acq
     return sum[TAP_W-1:0];
   endfunction
 
-  // every lane adds at most two, so each tap is the origin plus a short count, which keeps
+  // each tap is the origin plus a short count (every lane adds at most two), which keeps
   // the three lanes to one wide add each
   always_comb begin
     tap_t origin;
@@ -373,7 +373,7 @@ module itc_acq
     end
   end
 
-  // reset, because the labels reach the port beside valid
+  // the labels are reset, because they reach the port beside valid
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       data_s4 <= '0;
@@ -430,8 +430,8 @@ module itc_acq
     end
   end
 
-  // the cir engine can still return lags of the earlier operation after a start without an
-  // abort, so returns are taken only once a lag of this operation has left
+  // returns are taken only once a lag of this operation has left, because after a start without
+  // an abort the cir engine can still return lags of the earlier operation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lag_sent <= 1'b0;

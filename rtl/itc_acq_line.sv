@@ -105,7 +105,7 @@ module itc_acq_line
     return sum[SPAN_W] ? RUN_MAX : sum[SPAN_W-1:0];
   endfunction
 
-  // input samples, dropped outside the operation
+  // input sample gating
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       cur_smp[l].valid  = trk_acq_stream.valid & take;
@@ -142,7 +142,7 @@ module itc_acq_line
     end
   end
 
-  // span flags: runs of flagged samples ending at the newest sample
+  // span flags
   always_comb begin
     logic [SPAN_W-1:0] valid_base;
     logic [SPAN_W-1:0] hold_base;
@@ -188,7 +188,7 @@ module itc_acq_line
     end
   end
 
-  // sample delay line, on the gated clock
+  // sample delay line
   always_ff @(posedge gclk) begin
     line_q[0] <= {aligned[2].lane, aligned[1].lane, aligned[0].lane};
     for (int m = 1; m < LINE_WORDS; m++) begin
@@ -229,7 +229,7 @@ module itc_acq_line
     skip_e0      <= skip_e1;
   end
 
-  // flags of the first sample of each window, and the span flags
+  // window and span flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
@@ -278,7 +278,7 @@ module itc_acq_line
     sts_first_s3 <= sts_first_s2;
   end
 
-  // stream flags of each window, with the sums left to itc_acq_corr
+  // window stream flags
   always_comb begin
     line_s3.valid  = valid_s3;
     line_s3.hold   = hold_s3;

@@ -43,7 +43,7 @@ module itc_acq_seq
 
   seq_state_e                                state;
   // verilator lint_off UNUSEDSIGNAL
-  // the bound checker reads them to check the code handshake
+  // read by the checker only
   logic                                      staged_valid;
   logic       [STS_BLOCKS_W-1:0]             staged_block;
   // verilator lint_on UNUSEDSIGNAL
@@ -69,7 +69,7 @@ module itc_acq_seq
   logic       [      GROUPS-1:0][PART_W-1:0] part_s1;
   logic       [  CODE_LEN_W-1:0]             n_minus_sum;
 
-  // block code staging: slot order in the first stage, the count of -1 chips in the second
+  // block code staging
   always_comb begin
     for (int s = 0; s < CODE_LEN_MAX; s++) begin
       plus_rev[s]  = ~sts_acq_code.neg[CODE_LEN_MAX-1-s];
@@ -119,7 +119,7 @@ module itc_acq_seq
     staged_n_minus <= n_minus_sum;
   end
 
-  // block boundaries on the lags that enter the trees in the next cycle
+  // block boundaries, one cycle ahead
   always_comb begin
     tap_t tap;
     logic need;
@@ -132,7 +132,7 @@ module itc_acq_seq
     take_next = 1'b0;
     switched = 1'b0;
 
-    // at the match the stage is past the prompt lag; a tap below p means it has entered the marker symbol
+    // at the match the stage is past the prompt lag, so a tap below p has entered the marker symbol
     if (match_q && state == SEQ_IDLE) begin
       state_next = seq_enable ? SEQ_SEEK : SEQ_DONE;
       need = late_start && lane_tap >= peak_tap;
@@ -205,7 +205,7 @@ module itc_acq_seq
     end
   end
 
-  // active block code, loaded at the take
+  // active block code
   always_ff @(posedge clk) begin
     if (acq_sts_take) begin
       cur_plus    <= staged_plus;

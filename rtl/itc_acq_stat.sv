@@ -57,7 +57,7 @@ module itc_acq_stat
   logic        [       1:0]           arm_lane;
   logic signed [ LANES-1:0][TL_W-1:0] eps_next;
 
-  // stage 4: squares, one multiply per stage
+  // stage 4: squares
   always_ff @(posedge gclk) begin
     for (int k = 0; k < LANES; k++) begin
       square_i_s4[k] <= SQUARE_W'(corr_s3.lane[k].y.i * corr_s3.lane[k].y.i);
@@ -72,7 +72,7 @@ module itc_acq_stat
     end
   end
 
-  // stage 6: running mean per lane and the warm-up
+  // stage 6: running mean, warm-up
   assign qualified_s5 = stream_s5.valid & ~stream_s5.hold & ~stream_s5.framed;
   assign held_s5 = stream_s5.valid & stream_s5.hold;
   assign fill_done = fill_count == FILL_W'(FILL_CYCLES);
@@ -128,8 +128,9 @@ module itc_acq_stat
     end
   end
 
-  // stage 7: statistic, (2^11 e - kappa M) / 2^(11 + G) rounded down; the scale G keeps it
-  // inside TL_W bits for every code length, so no saturation is needed
+  // stage 7: statistic (2^11 e - kappa M) / 2^(11 + G), rounded down
+  // no saturation is needed, because the scale G keeps the statistic inside TL_W bits for every
+  // code length
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [DIFF_W-1:0] diff;

@@ -8,7 +8,7 @@ module itc_acq_tl
     input  logic                             start,
     input  logic                             abort,
     // verilator lint_off UNUSEDSIGNAL
-    // only the fields of the shared structs that the decision needs are read
+    // only the fields the decision needs are read
     input  acq_cfg_t                         acq_cfg,
     input  cir_tl_stream_t                   cir_acq_tl,
     // verilator lint_on UNUSEDSIGNAL
@@ -208,8 +208,9 @@ module itc_acq_tl
     end
   end
 
-  // listen window: running phase of the returned lag times modulo the period
-  // the found phase is taken while idle, like the configuration, to keep the input off the window path
+  // listen window phase
+  // the found phase is taken while idle, like the configuration, to keep the input off the window
+  // path
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
       phase_valid <= led_acq_phase.valid;
@@ -239,7 +240,7 @@ module itc_acq_tl
     end
   end
 
-  // two restoring remainder steps per cycle
+  // two remainder steps per cycle
   always_comb begin
     logic [PERIOD_W:0] partial;
     remainder_next = remainder;
@@ -297,7 +298,7 @@ module itc_acq_tl
     end
   end
 
-  // peak scan over the symbol after the first hit
+  // peak scan
   always_comb begin
     first_lane = '0;
     for (int k = LANES - 1; k >= 0; k--) begin
@@ -342,11 +343,11 @@ module itc_acq_tl
     dwell_last_scan = dwell_base + 1'b1 == acq_cfg.dwell;
   end
 
-  // neighbours of the look-back tap modulo N
+  // look-back neighbours
   assign look_prev  = look_tap == '0 ? sym_taps - 1'b1 : look_tap - 1'b1;
   assign look_next  = look_tap == sym_taps - 1'b1 ? '0 : look_tap + 1'b1;
 
-  // block maxima: lanes below block_left close the block in progress, the rest open the next
+  // block maxima
   assign block_roll = valid_s1 && block_left <= tap_t'(LANES);
 
   always_comb begin
@@ -405,7 +406,7 @@ module itc_acq_tl
     end
   end
 
-  // dwell symbol of the current centre
+  // dwell symbol
   assign triple_any  = |(in_triple & hit);
   assign dwell_close = valid_s1 && |closing;
   assign dwell_pass  = triple_hit || triple_any;

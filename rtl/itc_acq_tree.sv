@@ -88,7 +88,7 @@ module itc_acq_tree
     n_minus_s2 <= n_minus_s1;
   end
 
-  // stage 3: final sum with the complement correction
+  // stage 3: sum and complement correction
   always_comb begin
     sum_i = signed'(CORR_W'(n_minus_s2));
     sum_q = signed'(CORR_W'(n_minus_s2));

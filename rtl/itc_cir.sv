@@ -5,7 +5,7 @@ module itc_cir
     input logic rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // shared configuration and command structs
+    // only some fields are read
     input rx_cfg_t     ctl_rx_cfg,
     input cmd_t        ctl_rx_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -78,7 +78,8 @@ module itc_cir
   logic                                         acc_shift;
   logic        [ ACC_SYM_W-1:0]                 acc_target;
 
-  // stage s0 and lane decode; the valid bit of the copy is replaced by valid_s0
+  // stage s0 and lane decode
+  // the valid bit of the copy is replaced by valid_s0
   /* verilator lint_off UNUSEDSIGNAL */
   acq_stream_t                                  stream_s0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -227,7 +228,7 @@ module itc_cir
     end
   end
 
-  // configuration, stable while the receive runs
+  // configuration, stable while running
   assign taps = {ctl_rx_cfg.code.len, {SLOT_W{1'b0}}};
   assign acc_shift = ctl_rx_cfg.cir.acc_symbols > ACC_SYM_W'(ACC_SHIFT_FREE);
   assign acc_target = (ctl_rx_cfg.cir.acc_symbols == '0) ? ACC_SYM_W'(1)
@@ -248,7 +249,7 @@ module itc_cir
     end
   end
 
-  // symbol start of the cycle; at most one because N >= 64
+  // symbol start of the cycle, at most one because N >= 64
   always_comb begin
     sym_any_s0  = 1'b0;
     sym_lane_s0 = '0;
@@ -307,7 +308,8 @@ module itc_cir
     end
   end
 
-  // lanes in stream order: one cycle can end a symbol, enter OWE, take an owed lane and enter DONE
+  // lanes in stream order, because one cycle can end a symbol, enter OWE, take an owed lane and
+  // enter DONE
   always_comb begin
     acc_enter      = 1'b0;
     acc_restart    = 1'b0;
@@ -370,7 +372,7 @@ module itc_cir
             end
           end
 
-          // owed lanes: whole visits of the word of tap p - 1, only the lane of that tap updated
+          // owed lanes visit the whole word of tap p - 1 and update only the lane of that tap
           if (acc_state_next == ACC_OWE) begin
             if (lane_owed_word[l]) begin
               owed_take[l]  = owed_next != '0 && lane_hit[l];
@@ -427,7 +429,7 @@ module itc_cir
     end
   end
 
-  // lane decode: engagement, word visits and buffers
+  // lane decode
   assign cycle_bank = (stream_s0.framed && !seq_cycle) ? BANK_ACC : BANK_TL;
   assign engaged = trigg_lane | acc_lane | seq_lane;
   assign visited_view = (cycle_bank == BANK_TL) ? (seq_enter ? '0 : visited_tl)
@@ -519,7 +521,8 @@ module itc_cir
     end
   end
 
-  // visit ends; a visit cut by a restart, the end of the trigg-leach pass or a gap is dropped
+  // visit ends
+  // a visit cut by a restart, the end of the trigg-leach pass or a gap is dropped
   always_comb begin
     for (int l = 0; l < LANES - 1; l++) begin
       end_s1[l] = ctl_s1[l].engaged && (!ctl_s1[l+1].engaged || ctl_s1[l+1].start);
@@ -528,7 +531,7 @@ module itc_cir
         || acc_restart || (bank_s1 == BANK_TL && !seq_s1 && stream_s0.framed));
   end
 
-  // engine read: at most one visit per cycle needs its word
+  // engine read, needed by at most one visit per cycle
   always_comb begin
     read_valid_s1 = 1'b0;
     read_word_s1  = '0;
@@ -575,7 +578,7 @@ module itc_cir
     end
   end
 
-  // word buffers: cleared or loaded when a visit starts (s2), updated per lane (s4)
+  // word buffer load and update
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       capture_s2[l]        = ctl_s2[l].start;
@@ -651,8 +654,9 @@ module itc_cir
   assign cir_acq_tl.sym = sym_s5;
   assign cir_acq_tl.lane = tl_s5;
 
-  // write schedule: a write that meets an engine read of its bank or a moved write goes on to
-  // s8 instead of s7. With visits of six or more lanes the bank is then free in s8.
+  // write schedule
+  // a write that meets an engine read of its bank or a moved write goes on to s8 instead of s7,
+  // and with visits of six or more lanes the bank is then free in s8
   assign write_defer = write_pipe[WRITE_STAGE].valid && (write_pipe[LATE_STAGE].valid
       || (read_valid_s1 && read_bank_s1 == write_pipe[WRITE_STAGE].bank));
 

@@ -42,7 +42,7 @@ module itc_cir_lane
   logic        [CIR_W-1:0] scaled_q;
   cir_val_t                sum;
 
-  // stage a: trigg-leach differences, accumulation passes the input
+  // stage a: trigg-leach differences
   assign old_i_ext = {old_s3.i[CIR_W-1], old_s3.i};
   assign old_q_ext = {1'b0, old_s3.q};
 
@@ -81,8 +81,9 @@ module itc_cir_lane
     end
   end
 
-  // stage b: scaled step added modulo 2^24; the trigg-leach result stays between
-  // the old state and its target, so the low 24 bits are exact
+  // stage b: scaled step added modulo 2^24
+  // the low 24 bits are exact, because the trigg-leach result stays between the old state and its
+  // target
   assign shift           = trigg_s4 ? rho_shift : 4'd0;
   assign scaled_i        = CIR_W'(step_i_s4 >>> shift);
   assign scaled_q        = CIR_W'(step_q_s4 >>> shift);

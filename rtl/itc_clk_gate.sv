@@ -12,7 +12,8 @@ module itc_clk_gate (
       .GCLK(gclk)
   );
 `else
-  // the enable is taken on the falling edge, so it is stable while clk is high and the model needs no latch
+  // the enable is taken on the falling edge, so it is stable while clk is high and the model needs
+  // no latch
   logic enable_low;
 
   always_ff @(negedge clk) begin

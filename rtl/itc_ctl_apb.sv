@@ -115,12 +115,12 @@ module itc_ctl_apb
     end
   end
 
-  // register side effects at the completing edge
+  // register side effects at completion
   assign apb_reg_addr  = addr_q;
   assign apb_reg_read  = pready && !write_q && !window_q && !pslverr_q;
   assign apb_reg_write = pready && psel && penable && write_q && !pslverr_q;
 
-  // one request pulse per window read
+  // window read request pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_cir_rd <= '0;

@@ -26,7 +26,7 @@ module itc_ctl_buf
   logic [BUF_BYTES-1:0][7:0] tx_bytes_q;
   logic [BUF_BYTES-1:0][7:0] rx_bytes_q;
 
-  // transmit payload, written from the register port only
+  // transmit payload
   for (genvar b = 0; b < BUF_BYTES; b++) begin : g_tx_byte
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -38,7 +38,7 @@ module itc_ctl_buf
     end
   end
 
-  // received payload, one decoded byte at a time
+  // received payload
   for (genvar b = 0; b < BUF_BYTES; b++) begin : g_rx_byte
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

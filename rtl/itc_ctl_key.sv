@@ -63,7 +63,7 @@ module itc_ctl_key
     end
   end
 
-  // high-water mark, cleared by any write to a key word
+  // high-water mark
   assign key_clear = reg_key_write && 32'(reg_key_index) < KEY_SECRET_WORDS;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -76,7 +76,7 @@ module itc_ctl_key
     end
   end
 
-  // first stage: end of each range
+  // first stage: range ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_end_q      <= '0;
@@ -89,7 +89,7 @@ module itc_ctl_key
     end
   end
 
-  // second stage: against the mark and the transmit range
+  // second stage: range checks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_above_q    <= 1'b0;

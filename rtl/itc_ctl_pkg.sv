@@ -21,7 +21,7 @@ package itc_ctl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TB_LO = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_TB_HI = 16'h0024;
 
-  // configuration words from 0x0100, one entry per word index
+  // configuration words
   localparam int unsigned CFG_WORDS = 26;
   localparam logic [APB_ADDR_W-1:0] CFG_BASE = 16'h0100;
   localparam int unsigned CFG_CODE = 0;
@@ -109,7 +109,7 @@ package itc_ctl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_NCO_TIME_LO = 16'h0290;
   localparam logic [APB_ADDR_W-1:0] REG_NCO_TIME_HI = 16'h0294;
 
-  // result addresses that hold a register
+  // mapped result addresses
   function automatic logic result_mapped(input logic [APB_ADDR_W-1:0] addr);
     unique case (addr)
       REG_RX_INFO, REG_RX_TS_LO, REG_RX_TS_HI, REG_FP_INDEX, REG_FP_TAP,
@@ -164,7 +164,7 @@ package itc_ctl_pkg;
 
   localparam logic [WORD_W-1:0] STATUS_MASK = 32'h03FF_0F3F;
 
-  // payload layout: first-path budget of 400 cycles
+  // first-path budget, 400 cycles
   localparam int unsigned FP_LATENCY_NS = 1200;
 
   // command register

@@ -75,7 +75,7 @@ module itc_dem
     end
   end
 
-  // first path and scaling of the window
+  // window first path and scaling
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fp_offset    <= '0;
@@ -104,7 +104,7 @@ module itc_dem
     end
   end
 
-  // end position of the first half
+  // end of the first half
   assign arm_request = active && !armed && sfd_dem_result.valid && !sfd_dem_result.cir_short
       && ctl_rx_cfg.pay.sym_ns != '0 && ctl_rx_cfg.fpd.chan_window != '0;
 

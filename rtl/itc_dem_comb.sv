@@ -234,7 +234,8 @@ module itc_dem_comb
   assign half1_len   = sym_ns - half0_len;
   assign window_last = chan_window - 1'b1;
 
-  // lanes after the completing lane join no half, the next window is at least 24 samples on
+  // lanes after the completing lane join no half, which is safe because the next window is at least
+  // 24 samples on
   always_comb begin
     done_any = 1'b0;
     for (int k = 0; k < LANES; k++) begin
@@ -285,7 +286,7 @@ module itc_dem_comb
     half_s3 <= half_index;
   end
 
-  // window taps of the contributing lanes
+  // contributing window taps
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
       tap_s4[k] <= take_s3[k] ? window[rel_s3[k]] : '0;

@@ -185,7 +185,7 @@ module itc_dem_soft
     end
   end
 
-  // max-log values and the decision for the phase error
+  // max-log values and phase decision
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       abs_a_b[h] = u_s7[h].i[U_W-1] ? -u_s7[h].i : u_s7[h].i;

@@ -79,7 +79,7 @@ module itc_dem_vit
   logic [7:0] emit_end;
   logic [7:0] last_byte;
 
-  // branch metrics by the expected bits {c133, c171}
+  // branch metrics by {c133, c171}
   always_ff @(posedge clk) begin
     if (soft_vit_pair.valid) begin
       branch_s1[0] <= BM_W'(soft_vit_pair.s133) + BM_W'(soft_vit_pair.s171);

@@ -6,7 +6,7 @@ module itc_fpd
     input logic rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // shared configuration and status structs
+    // only some fields are read
     input rx_cfg_t     ctl_rx_cfg,
     input cmd_t        ctl_rx_cmd,
     input cir_status_t cir_fpd_status,
@@ -179,7 +179,7 @@ module itc_fpd
     around_start = lead[TAP_W+1] ? TAP_W'(lead + $signed((TAP_W + 2)'(taps))) : TAP_W'(lead);
   end
 
-  // reads of the passes and of the channel window
+  // pass and window reads
   assign pass_issue = state inside {FPD_PEAK, FPD_NOISE, FPD_SEARCH, FPD_VALUE}
       && issue_index < issue_count;
   assign issue_addr_next = (issue_addr == word_last) ? '0 : issue_addr + 1'b1;
@@ -474,7 +474,7 @@ module itc_fpd
       .frac (interp_frac)
   );
 
-  // refined first path, the tap nearest the interpolated peak
+  // refined first path tap
   always_ff @(posedge clk) begin
     if (interp_done) begin
       logic signed [TAP_W+1:0] moved;
@@ -491,7 +491,7 @@ module itc_fpd
     end
   end
 
-  // signed offset from the programmed peak tap
+  // signed offset from peak tap
   always_comb begin
     logic signed [TAP_W+1:0] wrapped;
     wrapped = $signed((TAP_W + 2)'(fp_tap)) - $signed((TAP_W + 2)'(peak_tap_cfg)) +
@@ -518,7 +518,7 @@ module itc_fpd
     end
   end
 
-  // results hold until the next start because the sequence check reads the preamble one later
+  // results hold until the next start, because the sequence check reads the preamble one later
   always_ff @(posedge clk) begin
     if (state == FPD_OFFSET && bank == BANK_PREAMBLE) begin
       unit_result <= result_next;

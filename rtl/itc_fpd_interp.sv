@@ -42,7 +42,7 @@ module itc_fpd_interp
   logic                           issue_q;
   logic                           issue;
 
-  // s1: operand select, I of a position in one cycle and Q in the next
+  // s1: operand select
   logic                           valid_s1;
   logic                           last_s1;
   logic                           q_s1;
@@ -256,7 +256,7 @@ module itc_fpd_interp
     end
   end
 
-  // lobe search: first j in [-4, 19] with M(j) >= M(j + 1), else j = 19
+  // lobe search for the first j in [-4, 19] with M(j) >= M(j + 1), else j = 19
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mag_index   <= '0;

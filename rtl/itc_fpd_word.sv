@@ -118,7 +118,7 @@ module itc_fpd_word
     end
   end
 
-  // m4: half-word reductions; a later slot wins only when strictly larger
+  // m4: half-word reductions, a later slot winning only when strictly larger
   always_comb begin
     for (int p = 0; p < 4; p++) begin
       if (mag_m3[2*p+1] > mag_m3[2*p]) begin

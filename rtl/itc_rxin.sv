@@ -10,7 +10,7 @@ module itc_rxin
 
     input tb_t     ctl_unit_tb,
     /* verilator lint_off UNUSEDSIGNAL */
-    // shared configuration and command structs, only the rxin fields are read
+    // only some fields are read
     input rx_cfg_t ctl_rx_cfg,
     input cmd_t    ctl_rx_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -66,7 +66,7 @@ module itc_rxin
   logic                                     gap_seen;
   logic                                     hold_s0;
 
-  // flags of stages 1 to 5, indexed by stage
+  // flags of stages 1 to 5
   logic        [  LAST_STAGE:1]             run;
   logic        [  LAST_STAGE:1]             valid;
   logic        [  LAST_STAGE:1]             hold;
@@ -162,7 +162,7 @@ module itc_rxin
     end
   end
 
-  // stage flags; start and abort flush the later stages
+  // stage flags, flushed by start and abort
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run   <= '0;
@@ -258,7 +258,7 @@ module itc_rxin
     end
   end
 
-  // the step can exceed the estimate's width, the updated estimate cannot
+  // the step can exceed the estimate's width, but the updated estimate cannot
   function automatic logic signed [DC_W-1:0] dc_next(input logic signed [SUM_W-1:0] sum,
                                                      input logic signed [DC_W-1:0] dc,
                                                      input logic [3:0] shift);

@@ -85,7 +85,7 @@ module itc_rxin_nco
     end
   end
 
-  // start phase: floor(f * T / 64) from the low 38 bits of the product, the
+  // start phase floor(f * T / 64) from the low 38 bits of the product, the
   // frequency read as signed and extended so that the product is exact mod 2^38
   assign time_part = tag_low_s0;
   assign freq_part = PRODUCT_W'($signed(freq_s0));

@@ -5,7 +5,7 @@ module itc_sfd
     input logic rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // shared configuration, command, stream and status structs
+    // only some fields are read
     input rx_cfg_t     ctl_rx_cfg,
     input cmd_t        ctl_rx_cmd,
     input acq_stream_t acq_sfd_stream,
@@ -172,7 +172,7 @@ module itc_sfd
   tb_t                               avg_centre_time;
   logic          [        NCO_W-1:0] avg_centre_phase;
   logic          [        NCO_W-1:0] avg_centre_freq;
-  // read only by the bound checker
+  // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              avg_missing;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -205,7 +205,7 @@ module itc_sfd
     end
   end
 
-  // prompt lane: tap p with use_lag set in a valid framed cycle
+  // prompt lane
   always_comb begin
     prompt_any  = 1'b0;
     prompt_lane = '0;
@@ -304,7 +304,7 @@ module itc_sfd
   // the seeded restart clears the reference ahead of its own decision
   assign ref_restart = restart_s2 && !matched;
 
-  // decision against the reference power, then the ordered updates
+  // decision, then ordered updates
   always_comb begin
     if (held_s2) begin
       decision = TERN_ZERO;
@@ -383,7 +383,7 @@ module itc_sfd
     end
   end
 
-  // reference power and 2n times the reference
+  // reference power and scaled reference
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_term <= REF_POWER_I;
@@ -415,7 +415,8 @@ module itc_sfd
 
   assign term_product = POWER_W'(term_a) * POWER_W'(term_b);
 
-  // the four terms share one multiplier and settle six cycles after an update, long before the next prompt
+  // the four terms share one multiplier and settle six cycles after an update, long before the next
+  // prompt
   always_ff @(posedge clk) begin
     if (running) begin
       unique case (ref_term)
@@ -553,7 +554,7 @@ module itc_sfd
     end
   end
 
-  // negated agreement of the older M - 1 decisions
+  // negated agreement
   always_comb begin
     negated_hits = '0;
     for (int i = 0; i < HISTORY - 1; i++) begin
@@ -569,7 +570,8 @@ module itc_sfd
     end
   end
 
-  // decisions since the seeded restart or the last held clear after it, the restart decision included
+  // decisions since the seeded restart or the last held clear after it, the restart decision
+  // included
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_open <= 1'b0;
@@ -634,9 +636,9 @@ module itc_sfd
 
   assign sfd_ctl_match = match_pulse;
 
-  // cir short: last symbol of the accumulation at or after the first pattern symbol, or one
-  // symbol earlier when the taps read below the peak wrap through tap 0, because those taps hold
-  // the symbol after the one they were accumulated in
+  // cir short when the last symbol of the accumulation is at or after the first pattern symbol, or
+  // one symbol earlier when the taps read below the peak wrap through tap 0, because those taps
+  // hold the symbol after the one they were accumulated in
   assign back_window = (ctl_rx_cfg.fpd.sb_window < taps) ? ctl_rx_cfg.fpd.sb_window : taps - 1'b1;
   assign taps_wrap = {1'b0, ctl_rx_cfg.cir.peak_tap} < {1'b0, back_window} + (TAP_W + 1)'(4);
   assign short_distance = cir_sfd_status.final_sym
@@ -728,7 +730,7 @@ module itc_sfd
     end
   end
 
-  // marker reference: the mean accumulated start carried to the marker at the tracked period
+  // marker reference, the mean accumulated start carried to the marker at the tracked period
   always_ff @(posedge clk) begin
     if (result_ready) begin
       rate_product_s1 <= $signed({1'b0, taps_64}) * marker_record.rate;

@@ -189,7 +189,7 @@ module itc_sfd_avg
     end
   end
 
-  // accumulation bounds from the changes of acc_count
+  // accumulation bounds from acc_count
   assign count_event = input_take && cir_sfd_status.acc_count != prev_count;
 
   always_ff @(posedge clk or negedge rst_n) begin

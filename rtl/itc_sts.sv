@@ -78,7 +78,7 @@ module itc_sts
   logic        [                MAG_W-1:0] result_peak;
   logic        [                MAG_W-1:0] result_noise;
 
-  // an abort wins over a start in the same cycle
+  // abort wins over start
   assign tx_start = ctl_tx_cmd.start && !ctl_tx_cmd.abort;
   assign rx_start = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort = ctl_rx_cmd.abort;
@@ -151,7 +151,7 @@ module itc_sts
       .block_out(core_block)
   );
 
-  // preamble first path of the running receive
+  // preamble first path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_running    <= 1'b0;
@@ -173,7 +173,8 @@ module itc_sts
     end
   end
 
-  // consistency check, cancelled by a start as well, which may come without an abort in a unit testbench
+  // consistency check, cancelled by a start as well, which may come without an abort in a unit
+  // testbench
   assign check_start = rx_running && fpd_sts_result.valid && !rx_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -58,7 +58,7 @@ module itc_sts_chan
     end
   end
 
-  // counter, one 32-bit word per cycle; carry[i] is the carry into word i
+  // counter, one 32-bit word per cycle, where carry[i] is the carry into word i
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry <= '0;

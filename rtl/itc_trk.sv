@@ -216,8 +216,9 @@ module itc_trk
       .trk_ctl_result  (trk_ctl_result)
   );
 
-  // labels of the input cycle; the front end flushes at a start, so the samples it shows in
-  // the start cycle still belong to the earlier receive
+  // labels of the input cycle
+  // the front end flushes at a start, so the samples it shows in the start cycle still belong
+  // to the earlier receive
   assign flags_s0.valid      = frame_s0 && !rx_start && rxin_trk_stream.valid;
   assign flags_s0.framed     = frame_s0 && frame_framed;
   assign flags_s0.record     = frame_s0 && frame_update;

@@ -121,7 +121,7 @@ module itc_trk_carrier
     end
   end
 
-  // bit length of the larger component
+  // larger component bit length
   always_comb begin
     logic [SUM_W-1:0] magnitude;
     magnitude = abs_value(product_i_s2) | abs_value(product_q_s2);

@@ -55,7 +55,7 @@ module itc_trk_delay
   logic                     pend_seed;
   logic                     take;
 
-  // ramp of the three lanes and of the next cycle, from zero in the start cycle
+  // delay ramp
   assign delay_now = restart ? '0 : delay;
 
   always_comb begin
@@ -128,7 +128,7 @@ module itc_trk_delay
     end
   end
 
-  // pending update, the step summed and the rate replaced by a newer one
+  // pending update
   assign pend_step_kept = take ? '0 : pend_step;
   assign pend_step_sum  = (RATE_W + 1)'(pend_step_kept) + (RATE_W + 1)'(loop_step);
 

@@ -51,7 +51,7 @@ module itc_trk_dll
   scaled_t                     rate_step;
   scaled_t                     rate_sum;
 
-  // bit length of the prompt magnitude
+  // prompt magnitude bit length
   always_comb begin
     logic [CORR_W-1:0] magnitude;
     magnitude = CORR_W'(abs_value(event_prompt.i)) | CORR_W'(abs_value(event_prompt.q));

@@ -234,7 +234,7 @@ module itc_trk_frame
   assign late_point   = late_carry && !start && !abort;
   assign update_point = update_carry && !start && !abort;
 
-  // slip point: the lead sample when early, the sample after it when late
+  // slip point, the lead sample when early and the sample after it when late
   always_comb begin
     point_valid = late_point;
     point_lane  = '0;
@@ -306,7 +306,8 @@ module itc_trk_frame
     end
   end
 
-  // the update sample follows the lead, and the start it meets after an early slip is the next symbol
+  // the update sample follows the lead, and the start it meets after an early slip is the next
+  // symbol
   assign update_lane = update_point ? '0 : LANE_W'(to_lead) + 1'b1;
   assign update_early = update_point ? early_carry : lead_early;
 
@@ -323,7 +324,8 @@ module itc_trk_frame
       && (frame_lane < update_lane || frame_lane == update_lane && !update_early);
   assign frame_update_sym = frame_update_new ? sym_count : sym_count - 1'b1;
 
-  // prompt lags of symbols 0 and 1 leaving the correlator, for the seeded rule without the carrier loop
+  // prompt lags of symbols 0 and 1 leaving the correlator, for the seeded rule without the carrier
+  // loop
   always_comb begin
     logic seen;
     seen = acq_in_frame;

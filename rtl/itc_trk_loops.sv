@@ -56,7 +56,7 @@ module itc_trk_loops
   assign carrier_on = ctl_rx_cfg.trk.carrier_shift != '0;
   assign dll_on     = ctl_rx_cfg.trk.dll_prop_shift != '0 || ctl_rx_cfg.trk.dll_rate_shift != '0;
 
-  // lags of every symbol paired with its decision
+  // lag and decision pairing
   itc_trk_lags u_lags (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -163,7 +163,7 @@ module itc_trk_loops
     end
   end
 
-  // nco word and clock offset, one cycle after the pending load
+  // nco word and clock offset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_valid      <= 1'b0;

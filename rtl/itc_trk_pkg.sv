@@ -12,7 +12,7 @@ package itc_trk_pkg;
   localparam int unsigned GAIN_SHIFT_W = 5;
   localparam int unsigned SEED_PRODUCTS = 4;
 
-  // one symbol's lags with its weights, as they leave the pairing stage
+  // paired lags of one symbol
   typedef struct packed {
     logic  valid;
     logic  carrier;

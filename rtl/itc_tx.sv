@@ -129,7 +129,7 @@ module itc_tx
   logic                         take;
   logic     [ CODE_LEN_MAX-1:0] sequence_neg;
   /* verilator lint_off UNUSEDSIGNAL */
-  // seen by the bound checker only
+  // read by the checker only
   logic                         symbol_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         symbol_half;
@@ -209,7 +209,8 @@ module itc_tx
   end
 
   // time left before the lead, and the marker
-  // the signed read of S - now decides alone near half a wrap, where the lead offset would flip the sign
+  // the signed read of S - now decides alone near half a wrap, where the lead offset would flip the
+  // sign
   assign distance = chip0_time_s2 - ctl_unit_tb;
 
   always_ff @(posedge clk) begin
@@ -276,7 +277,7 @@ module itc_tx
                   && ((section == SECTION_PATTERN && last_symbol && has_sequence)
                       || (section == SECTION_SEQUENCE && !last_symbol));
 
-  // distance in ns from this pulse to the next event
+  // ns to the next event
   always_comb begin
     delta_base     = PHASE_W'(CHIP_NS);
     delta_add_half = 1'b0;

@@ -1,10 +1,3 @@
-"""pytest plugin that builds every Verilator model with line, branch and cover-property coverage.
-
-ITC_COVERAGE_DIR names the folder for the data. Each simulation writes its own file there, and
-every file a simulation was asked to write is listed in a manifest, so that a run which wrote
-nothing is seen as missing data.
-"""
-
 from __future__ import annotations
 
 import itertools

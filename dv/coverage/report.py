@@ -1,5 +1,3 @@
-"""Line, branch and cover-point report of a merged Verilator coverage file, with its pass rule."""
-
 from __future__ import annotations
 
 import argparse

@@ -1,5 +1,3 @@
-"""Run a unit netlist from unknown state through reset in Icarus and check that its control outputs are known."""
-
 from __future__ import annotations
 
 import argparse

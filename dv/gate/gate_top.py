@@ -1,5 +1,3 @@
-"""Run top-level cases with one unit replaced by its netlist in every instance of itc_tb."""
-
 from __future__ import annotations
 
 import argparse

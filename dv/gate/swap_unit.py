@@ -1,5 +1,3 @@
-"""Copy rtl/ with one unit replaced by its netlist, for a top-level run through ITC_RTL_DIR."""
-
 from __future__ import annotations
 
 import argparse

@@ -1,5 +1,3 @@
-"""Run the itc_tx unit cases with an itc_tx netlist in place of its RTL, the cells built from their Liberty functions."""
-
 from __future__ import annotations
 
 import os

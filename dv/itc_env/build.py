@@ -1,5 +1,3 @@
-"""Build and run itc_tb with the cocotb runner on Verilator."""
-
 from __future__ import annotations
 
 import fcntl

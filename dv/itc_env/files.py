@@ -1,5 +1,3 @@
-"""Hex files shared between NumPy and the testbench memories."""
-
 from __future__ import annotations
 
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""cocotb side of the itc_tb testbench, with four itc_top instances on one timebase."""
-
 from __future__ import annotations
 
 import logging

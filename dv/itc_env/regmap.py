@@ -1,5 +1,3 @@
-"""Register map of the APB port, typed in from the interface specification."""
-
 from __future__ import annotations
 
 from dataclasses import dataclass, field

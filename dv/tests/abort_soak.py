@@ -1,5 +1,3 @@
-"""The long abort-and-restart run, make abort-soak; make test runs the seeded cases of test_abort_restart.py."""
-
 from __future__ import annotations
 
 import os

@@ -1,7 +1,3 @@
-"""One receive through itc_top that runs past marker + 2^15 symbols at L = 8, with payload bursts on the prompt lag,
-so that decisions other than 0 come after the symbol numbers have run 2^15 past the marker. It takes about 770,000
-cycles and needs an ADC player of 2^20 cycles, so it runs outside make test (make long-receive)."""
-
 from __future__ import annotations
 
 import cocotb
@@ -247,10 +243,10 @@ class SixteenBitEnd(trk_unit.Tracker):
 
 
 def test_sixteen_bit_end_moves_the_loops(monkeypatch):
-    """Model only: the layout can show the fault of review H4. With the 16-bit distance alone the decisions past
-    marker + 2^15 update the DLL again, whose steps move the symbol records and whose rate integrator moves
-    CLOCK_OFFSET. The NCO word would hold even then, because a carrier update needs two consecutive symbols
-    decided other than 0, and the payload bursts of this layout lie 31 symbols apart."""
+    """Model only: the layout can show the fault of a 16-bit sequence-end test. With the 16-bit distance alone
+    the decisions past marker + 2^15 update the DLL again, whose steps move the symbol records and whose rate
+    integrator moves CLOCK_OFFSET. The NCO word would hold even then, because a carrier update needs two
+    consecutive symbols decided other than 0, and the payload bursts of this layout lie 31 symbols apart."""
     cfg, _, _, config, link = layout()
     frame = receive_frame_of(cfg, model_air(config, 0), link, BOOT_TIME, tail_cycles=TAIL_CYCLES)
     monkeypatch.setattr(trk_unit, "Tracker", SixteenBitEnd)
@@ -270,6 +266,7 @@ def test_sixteen_bit_end_moves_the_loops(monkeypatch):
     assert not any(update.carrier for update in late), "a carrier update past marker + 2^15"
 
 
+# about 770,000 cycles with an ADC player of 2^20 cycles, so it runs outside make test (make long-receive)
 def test_payload_past_sequence_limit():
     run("long_receive", testcase="payload_past_sequence_limit", name=BUILD_NAME,
         parameters={"ADC_DEPTH_LOG2": ADC_DEPTH_LOG2})

@@ -1,6 +1,3 @@
-"""Operations aborted at a cycle drawn from one of their phases and followed by fresh operations, through itc_top
-against the model."""
-
 from __future__ import annotations
 
 import os

@@ -1,6 +1,3 @@
-"""Model agreement of the specification: 24 packets and a 1,024-symbol packet with a 127-chip code, each with its
-payload and, where configured, its sequence, bit-exact at the registers, both CIR windows and RX_BUF."""
-
 from __future__ import annotations
 
 from dataclasses import dataclass

@@ -1,6 +1,3 @@
-"""CLOCK_OFFSET against the true clock offset at the accumulated peak-to-noise of the ranging target, on the
-model at 0, +-10 and +-40 ppm, and a few packets through itc_top against the model."""
-
 from __future__ import annotations
 
 import os

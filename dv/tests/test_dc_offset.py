@@ -1,5 +1,3 @@
-"""DC tracking through itc_top: a constant ADC offset on every antenna, removed before the accumulation."""
-
 import cocotb
 import numpy as np
 import pytest

@@ -1,5 +1,3 @@
-"""A noiseless L = 127 preamble near the top of the ADC range accumulated over 1,024 symbols through itc_top."""
-
 import cocotb
 import numpy as np
 import pytest

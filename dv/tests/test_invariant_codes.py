@@ -1,6 +1,3 @@
-"""The 3-unit invariant at code lengths other than 31 and 127, on the model over the whole grid and through
-itc_top at its largest errors, with the timebase wrapping inside the accumulation."""
-
 import cocotb
 import numpy as np
 import pytest

@@ -1,5 +1,3 @@
-"""A listen sweep of about a millisecond at the largest Ts, with every strobe edge checked on its nanosecond."""
-
 import cocotb
 import pytest
 

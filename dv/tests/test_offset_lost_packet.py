@@ -1,7 +1,3 @@
-"""The packet of the +40 ppm CLOCK_OFFSET run without a timestamp, as a fixed case: its pattern decisions split
-into the part of the noiseless signal and the part of the noise on the model, and the packet through itc_top
-against the model."""
-
 from __future__ import annotations
 
 import cocotb

@@ -1,6 +1,3 @@
-"""Payload through itc_top: CRC-32, the (133, 171) code, burst-position BPSK and the soft Viterbi decoder,
-four instances against the model."""
-
 from __future__ import annotations
 
 import zlib
@@ -212,7 +209,7 @@ async def noisy_payload_is_corrected(dut):
 
 @cocotb.test()
 async def crc_failure_keeps_groups(dut):
-    """R4: a payload whose CRC does not match sets CRC_FAIL with its group, after the timestamp and sequence
+    """A payload whose CRC does not match sets CRC_FAIL with its group, after the timestamp and sequence
     groups, without ending the frame early."""
     cfg = rx_config(code=CODE_31, peak_tap=20)
     rng = np.random.default_rng(69)
@@ -231,7 +228,7 @@ async def crc_failure_keeps_groups(dut):
 
 @cocotb.test()
 async def payload_after_k64_at_40ppm(dut):
-    """R3 and F5: a 127-byte payload after 64 sequence blocks at +40 ppm and at -40 ppm, with the loops on, so that
+    """A 127-byte payload after 64 sequence blocks at +40 ppm and at -40 ppm, with the loops on, so that
     the framing slips during the sequence; CIR1 and the payload bit-exact, and every payload decoded."""
     cfg = rx_config(code=CODE_16, peak_tap=90, **TRACKING)
     rng = np.random.default_rng(71)
@@ -283,7 +280,7 @@ async def sequence_and_payload_across_wrap(dut):
 
 @cocotb.test()
 async def short_half_symbol_refused(dut):
-    """R9: a receive whose half-symbol is shorter than 8 (B - 1) + W ns plus the decoder allowance, or whose
+    """A receive whose half-symbol is shorter than 8 (B - 1) + W ns plus the decoder allowance, or whose
     channel window is empty, or whose gap does not clear the sequence and the first-path budget, is refused."""
     tb = await boot(dut)
     antenna = tb[0]

@@ -1,7 +1,3 @@
-"""Ranging target on the bit-exact model: 1,000 packets at an accumulated peak-to-noise of 30 dB with a
-64-symbol preamble, clock offsets up to 40 ppm and random delay, then the same with a stronger later
-path 4 ns behind the first. A few of the packets also run through itc_top against the model."""
-
 from __future__ import annotations
 
 import cocotb

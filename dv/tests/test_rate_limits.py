@@ -1,5 +1,3 @@
-"""The tracking rate at its limit of 2^20 through itc_top, against the bit-exact model."""
-
 from __future__ import annotations
 
 import cocotb

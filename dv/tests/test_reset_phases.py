@@ -1,5 +1,3 @@
-"""A reset of one instance in each phase of a receive, and the next frame bit-exact on every instance."""
-
 import cocotb
 import numpy as np
 import pytest

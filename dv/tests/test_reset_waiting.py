@@ -1,5 +1,3 @@
-"""A reset of one instance while its start waits: for a time, for tb_sync or for the turnaround delay."""
-
 import cocotb
 import pytest
 from cocotb.triggers import RisingEdge

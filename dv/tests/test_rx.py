@@ -1,5 +1,3 @@
-"""Receive path through itc_top: four instances on one timebase against the bit-exact model."""
-
 from __future__ import annotations
 
 from dataclasses import dataclass, field
@@ -469,7 +467,7 @@ async def timebase_wrap(dut):
 
 @cocotb.test()
 async def searchback_wrap(dut):
-    """The first path lies before tap 0 of the peak's symbol period, so the searchback wraps (R1)."""
+    """The first path lies before tap 0 of the peak's symbol period, so the searchback wraps."""
     tb = await boot(dut)
     # whole-nanosecond antenna delays keep every instance at the same sample phase
     link = single_link(delays=(0.0, 64.0, 128.0, 192.0), paths=channel.two_path(4.0, 10.0), snr_db=0.0, seed=31)
@@ -543,7 +541,7 @@ async def gain_steps_up(dut):
 
 @cocotb.test()
 async def pattern_zero_minus(dut):
-    """Start-of-frame pattern (+1, 0, -1, -1): the zero and sign changes are decided and matched (R2)."""
+    """Start-of-frame pattern (+1, 0, -1, -1): the zero and sign changes are decided and matched."""
     tb = await boot(dut)
     cfg = rx_config(pattern=(1, 0, -1, -1), match_min=4)
     await each(tb.antennas, configure, cfg)
@@ -561,7 +559,7 @@ async def pattern_zero_minus(dut):
 
 @cocotb.test()
 async def cir_short(dut):
-    """An accumulation that runs into the pattern ends the receive with CIR_SHORT and no group (R2)."""
+    """An accumulation that runs into the pattern ends the receive with CIR_SHORT and no group."""
     tb = await boot(dut)
     cfg = rx_config(preamble=20)
     await each(tb.antennas, configure, cfg)

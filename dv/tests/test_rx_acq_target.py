@@ -1,7 +1,3 @@
-"""Acquisition target on the bit-exact model: eq. 5.13 of "Synchronization for Impulse Radio UWB System"
-sets the single-correlation SNR, at which the Trigg-Leach detector with the default settings must
-acquire within 8 symbols and stay below the false-alarm limit on noise alone."""
-
 import numpy as np
 from scipy.stats import norm
 
@@ -38,6 +34,7 @@ CONFIG = RxConfig(code=CODE, peak_tap=0, **acq_settings(len(CODE)))
 PERIOD = CONFIG.period
 
 
+# eq. 5.13 of "Synchronization for Impulse Radio UWB System"
 def single_correlation_snr() -> float:
     """Output SNR zeta of eq. 5.13 for Pd at Pfa: Pd = Q(Q^-1(Pfa) - sqrt(zeta))."""
     return float((norm.isf(PFA) - norm.isf(PD)) ** 2)

@@ -1,7 +1,3 @@
-"""Receives that follow another operation without an abort command, through itc_top against the model: a
-receive accepted in the first cycle after a frame ends, a turnaround receive after a receive and a transmit,
-and a tap-p lane ahead of the first symbol start."""
-
 from __future__ import annotations
 
 import dataclasses

@@ -1,6 +1,3 @@
-"""A receive aborted while the gain of its start settles, and the next receive started a few cycles later,
-through itc_top against a receive of the model started there from reset."""
-
 from __future__ import annotations
 
 import cocotb

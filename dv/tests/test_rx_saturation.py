@@ -1,5 +1,3 @@
-"""The saturation count of a receive at its limit through itc_top, against the bit-exact model."""
-
 from __future__ import annotations
 
 import cocotb

@@ -1,6 +1,3 @@
-"""A preamble too short for acquisition, seed and accumulation: the negated start-of-frame pattern ends the
-receive as CIR short, on the model and through itc_top against it."""
-
 from __future__ import annotations
 
 import cocotb

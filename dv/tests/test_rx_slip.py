@@ -1,6 +1,3 @@
-"""Slips forced by a clock offset: the lag labels and the CIR against the arrivals on the model, and through
-itc_top the CIR and the timestamp against the model at +40 and -40 ppm."""
-
 from __future__ import annotations
 
 import cocotb

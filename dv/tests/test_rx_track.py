@@ -1,6 +1,3 @@
-"""Tracking, interpolation and the marker references through itc_top: four instances on one timebase
-against the bit-exact model, with the model-only sweeps that the simulator cannot afford."""
-
 from __future__ import annotations
 
 import cocotb
@@ -456,7 +453,7 @@ def test_clock_offset_accuracy_model(ppm):
 
 
 def test_loops_hold_after_sequence_blocks():
-    """The loops update through the pattern and K = 4 sequence blocks and hold from then on (R3)."""
+    """The loops update through the pattern and K = 4 sequence blocks and hold from then on."""
     cfg = track_config(preamble=56)
     # four preamble symbols stand in for the sequence blocks, despread with the preamble code
     frame = make_frame(cfg, position_link(cfg, [(0, 10)], clock_offset_ppm=30.0), BOOT_TIME,
@@ -472,7 +469,7 @@ def test_loops_hold_after_sequence_blocks():
 
 
 def test_long_packet_rate_hold_model():
-    """1,024-symbol packet at L = 127 with the accumulation about 990 symbols before the marker (F6).
+    """1,024-symbol packet at L = 127 with the accumulation about 990 symbols before the marker.
 
     25 ppm keeps the carrier step per symbol below a quarter turn, which the decision-weighted seed needs.
     """
@@ -552,7 +549,7 @@ def offset_frame(tb, cfg, ppm: float, seed: int, player_time: int | None = None,
 @cocotb.test()
 async def clock_offset_plus_40_slips_at_prompt(dut):
     """+40 ppm at L = 31 and 30 dB: CLOCK_OFFSET within 2 ppm, the stream labels of the simulator equal the
-    model's, and every slip lies at the lead sample just ahead of the prompt lag's window start (R6).
+    model's, and every slip lies at the lead sample just ahead of the prompt lag's window start.
 
     The preamble is 128 symbols because the slip hysteresis lets the delay drift up to a whole sample, about
     100 symbols at this offset, before the first slip.
@@ -572,7 +569,7 @@ async def clock_offset_plus_40_slips_at_prompt(dut):
 @cocotb.test()
 async def clock_offset_minus_40_wrap_in_accumulation(dut):
     """-40 ppm (320 kHz residual, eight NCO turns per 32 symbols) with 64 accumulated symbols and a timebase
-    wrap after the 31st: the means are taken across both wraps (F1, F2)."""
+    wrap after the 31st: the means are taken across both wraps."""
     tb = await boot(dut, start_time=((1 << 40) - TB_STEP * 40000) & TIME_MASK)
     cfg = track_config(preamble=90, acc_symbols=64, peak_frac=0x60, noise_mult=0x40)
     await each(tb.antennas, configure, cfg)
@@ -616,7 +613,7 @@ async def clock_offset_zero_timestamp_latency(dut):
 @cocotb.test()
 async def first_path_phases_referred_to_one_time(dut):
     """30 dB over 54 symbols at +25 ppm: NCO_PHASE, NCO_TIME and NCO_FREQ_RX refer the four first-path
-    phases to one time, where their differences match the antenna delays (S2)."""
+    phases to one time, where their differences match the antenna delays."""
     tb = await boot(dut)
     cfg = track_config(preamble=80, acc_symbols=54)
     await each(tb.antennas, configure, cfg)
@@ -638,7 +635,7 @@ async def first_path_phases_referred_to_one_time(dut):
 async def marker_reference_half_sample_off_grid(dut):
     """Noiseless path half a sample off the grid, DLL gain 1/8, 30 accumulated symbols and the marker 8 symbols
     later: the DLL pulls the path in during the accumulation, and the timestamp, taken from the mean reference,
-    stays within 3 units (S1).
+    stays within 3 units.
 
     The rate comes from the carrier loop as recommended. With the DLL integrator at 1/256 per symbol
     (dll_rate_shift 16) the rate is still about 30 ppm off at the marker after the pull-in, which the
@@ -662,7 +659,7 @@ async def marker_reference_half_sample_off_grid(dut):
 @cocotb.test()
 async def loops_follow_weighted_pattern_decisions(dut):
     """+40 ppm with a 16-symbol pattern of zeros and sign changes: the loops run through it, weighted by
-    the decisions and skipped at 0, and the timestamp stays within 3 units (R2, R3).
+    the decisions and skipped at 0, and the timestamp stays within 3 units.
 
     A symbol with an early slip has no early lag and makes no DLL update whatever its decision. On antenna 0
     pattern symbol 2 is such a symbol.
@@ -696,7 +693,7 @@ async def loops_follow_weighted_pattern_decisions(dut):
 @cocotb.test()
 async def centre_phase_of_fixed_word(dut):
     """100 kHz carrier offset taken out by the register word with the carrier loop off, 32 symbols with the
-    centre 20.5 symbols before the marker: NCO_PHASE is the phase at NCO_TIME, not at the marker (F7)."""
+    centre 20.5 symbols before the marker: NCO_PHASE is the phase at NCO_TIME, not at the marker."""
     tb = await boot(dut)
     word = round(100e3 / 1e9 * (1 << 32))
     ppm = 100e3 / CARRIER_HZ * 1e6
@@ -725,7 +722,7 @@ async def centre_phase_of_fixed_word(dut):
 
 @cocotb.test()
 async def centre_sums_restart_after_gain_step(dut):
-    """A gain step at accumulated symbol 10 of 24 restarts the mean sums with bank 0 (F8)."""
+    """A gain step at accumulated symbol 10 of 24 restarts the mean sums with bank 0."""
     tb = await boot(dut)
     cfg = track_config(preamble=80, acc_symbols=24, lock_symbols=20, agc_enable=True, gain_init=1, window_log2=6,
                        power_high=600, power_low=0)
@@ -760,7 +757,7 @@ async def centre_sums_restart_after_gain_step(dut):
 
 @cocotb.test()
 async def long_packet_rate_hold(dut):
-    """1,024-symbol packet at 40 ppm with the accumulation about 990 symbols before the marker (F6)."""
+    """1,024-symbol packet at 40 ppm with the accumulation about 990 symbols before the marker."""
     tb = await boot(dut)
     cfg = track_config(preamble=1030, acc_symbols=32)
     await each(tb.antennas, configure, cfg)

@@ -1,6 +1,3 @@
-"""The packets of the ranging target with a stronger later path and an early slip in a pattern symbol, as fixed
-cases: their timestamps on the model, and the same packets through itc_top against the model."""
-
 from __future__ import annotations
 
 import dataclasses

@@ -1,7 +1,3 @@
-"""Model only: the loops hold from the end of the sequence to the end of a payload that runs past marker + 2^15
-symbols, in the reviewed configuration (L = 8, K = 0, 127 bytes at 1,000 ns per symbol after a gap of
-1,048,575 ns) and in one whose payload bursts fall on the prompt lag."""
-
 from __future__ import annotations
 
 import numpy as np

@@ -1,6 +1,3 @@
-"""Sequence check through itc_top: AES-128 counter-mode blocks, CIR bank 1, the consistency flag and the
-counter rules, four instances against the model."""
-
 from __future__ import annotations
 
 from dataclasses import dataclass, field, replace
@@ -345,7 +342,7 @@ def test_block_codes_follow_fips197():
 
 
 def test_counter_mark_rules():
-    """The high-water mark of the sequence counters (review rows S4, F9, F10, F11)."""
+    """The high-water mark of the sequence counters."""
     mark = sts.CounterMark()
     assert mark.accept(100, 4) and mark.mark == 104
     assert not mark.accept(100, 4), "a replayed receive range was accepted"
@@ -365,7 +362,7 @@ def test_counter_mark_rules():
 
 
 def test_ghost_in_sequence_only_on_model():
-    """K = 1, p = 4, L = 127: a ghost 12 ns early in the sequence only clears the flag (S3), while the same
+    """K = 1, p = 4, L = 127: a ghost 12 ns early in the sequence only clears the flag, while the same
     frame without the ghost keeps it."""
     cfg = rx_config(peak_tap=4, sb_window=24)
     sts_cfg = sts.StsConfig(1, **STS_DEFAULT)
@@ -429,7 +426,7 @@ async def loop_back_l16_k64(dut):
 
 @cocotb.test()
 async def payload_after_k64_at_l127(dut):
-    """G4: a 127-chip code, K = 64 and a payload at the shortest gap the receive rule allows, 66,224 ns, which
+    """A 127-chip code, K = 64 and a payload at the shortest gap the receive rule allows, 66,224 ns, which
     needs PAY_CFG0[27:24]. Sent by itc_tx and decoded by all four instances, bit-exact in the sequence group,
     CIR1, the payload group and RX_BUF. The same layout one ns short of the rule is refused with CFG_ERR."""
     tb = await boot(dut)
@@ -500,7 +497,7 @@ async def model_case(dut, cfg: RxConfig, config: tx.TxConfig, sts_cfgs, keys, co
 
 @cocotb.test()
 async def switch_on_time_with_late_peak(dut):
-    """R8: L = 16 with the peak at the end of the symbol (p = 127, switch tap 56), so the match has the least time
+    """L = 16 with the peak at the end of the symbol (p = 127, switch tap 56), so the match has the least time
     to reach the coefficient select; the first lags of block 0 must already use its code, CIR1 bit-exact."""
     cfg = rx_config(code=CODE_16, peak_tap=127)
     sts_cfg = sts.StsConfig(4, **STS_DEFAULT)
@@ -512,7 +509,7 @@ async def switch_on_time_with_late_peak(dut):
 
 @cocotb.test()
 async def early_ghost_through_tap0_clears_flag(dut):
-    """S3: K = 1, p = 4, L = 127, a ghost 12 ns ahead of the peak in the sequence only, wrapping through tap 0."""
+    """K = 1, p = 4, L = 127, a ghost 12 ns ahead of the peak in the sequence only, wrapping through tap 0."""
     cfg = rx_config(peak_tap=4)
     sts_cfg = sts.StsConfig(1, **STS_DEFAULT)
     config = tx.TxConfig(code=CODE_127, preamble_symbols=40, pattern=PATTERN, sts=sts_cfg, key=KEY, counter=77)
@@ -522,7 +519,7 @@ async def early_ghost_through_tap0_clears_flag(dut):
 
 @cocotb.test()
 async def ghost_in_start_word_clears_flag(dut):
-    """F3: L = 127, p = 0, K = 2, a ghost in word 63 where the word-aligned sequence start lies (tap 504)."""
+    """L = 127, p = 0, K = 2, a ghost in word 63 where the word-aligned sequence start lies (tap 504)."""
     cfg = rx_config(peak_tap=0, sb_window=520)
     sts_cfg = sts.StsConfig(2, **STS_DEFAULT)
     assert sts.start_tap(0, cfg.period) == 504
@@ -556,7 +553,7 @@ async def wrong_key_and_counter_clear_flag(dut):
 
 @cocotb.test()
 async def commit_order_and_end(dut):
-    """R4: the timestamp group commits first, the sequence group later with its own frame number, and the receive
+    """The timestamp group commits first, the sequence group later with its own frame number, and the receive
     ends with the sequence group; a failed check sets STS_FAIL without losing the timestamp group."""
     cfg = rx_config(code=CODE_31, peak_tap=60)
     sts_cfg = sts.StsConfig(8, **STS_DEFAULT)
@@ -570,7 +567,7 @@ async def commit_order_and_end(dut):
 
 @cocotb.test()
 async def counter_refusals(dut):
-    """S4, F9, F10, F11 at the ports: replayed, reused and wrapping counters are refused with CFG_ERR, a key
+    """At the ports, replayed, reused and wrapping counters are refused with CFG_ERR, a key
     write clears the mark, a reset clears it, and K = 0 neither reads nor moves it."""
     tb = await boot(dut)
     cfg = rx_config(code=CODE_31, peak_tap=100, pre_timeout=200)
@@ -642,7 +639,7 @@ async def counter_refusals(dut):
 
 @cocotb.test()
 async def short_code_with_sequence_refused(dut):
-    """F4: a receive with K > 0 and L = 8 is refused, because the match cannot reach the coefficient select in
+    """A receive with K > 0 and L = 8 is refused, because the match cannot reach the coefficient select in
     N/6 cycles; L = 16 is accepted, and L = 8 without a sequence is accepted."""
     tb = await boot(dut)
     antenna = tb[0]

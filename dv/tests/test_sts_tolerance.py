@@ -1,6 +1,3 @@
-"""Offset between the sequence and preamble first paths over two-path channels on the bit-exact model, the
-tolerance that a consistent frame needs and the early ghosts that the check still flags at that tolerance."""
-
 from __future__ import annotations
 
 import os

@@ -1,9 +1,3 @@
-"""Rows of the generated tracking tables against the model.
-
-Verilator records no coverage inside package functions at the top level, so the rows that
-no simulation reaches are compared here instead.
-"""
-
 from __future__ import annotations
 
 import re
@@ -31,6 +25,8 @@ def function_rows(name: str) -> tuple[dict[int, int], int | None]:
     return rows, default
 
 
+# Verilator records no coverage inside package functions at the top level, so the rows that no
+# simulation reaches are compared here
 def test_code_length_reciprocals():
     rows, default = function_rows("code_len_recip")
     assert default == 0, "code_len_recip has no zero default"

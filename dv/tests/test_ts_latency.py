@@ -1,6 +1,3 @@
-"""Timestamp latency through itc_top against the model: the widest first-path window, with the first path found
-by a searchback that runs back from the peak through tap 0, at L = 8 and L = 127."""
-
 from __future__ import annotations
 
 import cocotb

@@ -1,5 +1,3 @@
-"""A window read in its access phase when the reset of its instance comes, at every wait state of the read."""
-
 import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer

@@ -1,5 +1,3 @@
-"""Build a unit testbench on Verilator and run its cocotb cases, one pytest case each."""
-
 from __future__ import annotations
 
 import ast

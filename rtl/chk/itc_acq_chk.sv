@@ -145,8 +145,9 @@ module itc_acq_chk
 
   default disable iff (!rst_n);
 
-  // nothing of an earlier operation: a valid lag of input cycle c leaves in cycle c + D + 8,
-  // with D = (span_len - 3 + align) / 3, and its first sample came after the start cycle
+  // no output of an earlier operation
+  // a valid lag of input cycle c leaves in cycle c + D + 8, with D = (span_len - 3 + align) / 3,
+  // and its first sample came after the start cycle
   a_no_earlier_lag :
   assert property (acq_unit_stream.valid |-> 3 * (AGE_W + 2)'(operation_age) >= (AGE_W + 2)'(
       span_len

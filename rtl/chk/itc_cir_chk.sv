@@ -78,7 +78,7 @@ module itc_cir_chk
   logic [OPERATION_W-1:0] write_operation[2:LATE_STAGE];
   logic [OPERATION_W-1:0] done_operation [1:DONE_STAGE];
 
-  // words written since the pass began
+  // words written this pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '0;
@@ -125,7 +125,7 @@ module itc_cir_chk
   end
 
   // stream cycles are taken only when no start or abort comes, so s0 holds the operation of the
-  // cycle before; the stages move every cycle
+  // cycle before, and the stages move every cycle
   always_ff @(posedge clk) begin
     stage_operation[0] <= operation;
     for (int s = 1; s <= TL_STAGE; s++) begin
@@ -168,8 +168,9 @@ module itc_cir_chk
     end
   end
 
-  // buffers still waiting for their write. Stage 2 is left out because it can hold the write of
-  // the visit being loaded, when that visit starts and ends in one cycle.
+  // buffers still waiting for their write
+  // stage 2 is left out, because it can hold the write of the visit being loaded when that visit
+  // starts and ends in one cycle
   assign writes = write_pipe;
 
   always_comb begin
@@ -180,7 +181,7 @@ module itc_cir_chk
     if (write_defer) pending[writes[WRITE_STAGE].buffer] = 1'b1;
   end
 
-  // requesters of each bank in this cycle
+  // bank requesters
   always_comb begin
     for (int b = 0; b < CIR_BANKS; b++) begin
       users[b][0] = bank_en[b] && bank_we[b];
@@ -253,7 +254,7 @@ module itc_cir_chk
   a_owned :
   assert property (cir_unit_status.owned == running);
 
-  // nothing of an earlier operation leaves the engine after a start or an abort
+  // no output of an earlier operation
   a_tl_current :
   assert property (cir_acq_tl.valid |-> stage_operation[TL_STAGE] == operation);
   a_write_current :

@@ -46,7 +46,7 @@ module itc_ctl_apb_chk
   assign decode_window = !pwrite && !reg_apb_err && (reg_apb_cir.req || reg_apb_ade.req);
   assign transfer_end  = psel && penable && pready;
 
-  // window requests and answers of the current transfer
+  // window requests and answers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       requests_q    <= '0;
@@ -77,7 +77,7 @@ module itc_ctl_apb_chk
   a_no_data_idle :
   assert property (!pready |-> prdata == '0);
 
-  // one window request per window read
+  // one request per window read
   a_request_decoded :
   assert property (ctl_cir_rd.req || ctl_led_rd.req |-> decode_window
                    && (ctl_cir_rd.req ? reg_apb_cir.req : reg_apb_ade.req));
@@ -93,7 +93,7 @@ module itc_ctl_apb_chk
   assert property (transfer_end && decode_window |-> prdata == ((answered_q && !answer_err_q)
                    ? answer_data_q : '0));
 
-  // register side effects only at the completing edge
+  // register side effects at completion
   a_register_end :
   assert property (transfer_end && !decode_window |-> pslverr == reg_apb_err
                    && apb_reg_write == (pwrite && !reg_apb_err)

@@ -49,7 +49,7 @@ module itc_ctl_key_chk
 
   default disable iff (!rst_n);
 
-  // no counter value twice under one key
+  // no counter reuse under one key
   a_range_above_used :
   assert property (range_load |-> range_start >= used_end_q);
 

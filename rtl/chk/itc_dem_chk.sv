@@ -41,7 +41,7 @@ module itc_dem_chk
   logic [PAY_BYTES_W:0] next_index;
   logic result_seen;
 
-  // operation tags: every start and abort opens a new epoch
+  // operation tags, a new epoch at every start and abort
   logic [EPOCH_W-1:0] epoch;
   logic [EPOCH_W-1:0] take_tag[TAKE_STAGES];
   logic [TAKE_STAGES-1:0] take_pipe;
@@ -174,7 +174,7 @@ module itc_dem_chk
   a_result_bytes :
   assert property (dem_ctl_result.valid |-> dem_ctl_result.bytes == bytes);
 
-  // nothing of an earlier operation leaves the unit
+  // no output of an earlier operation
   a_half_current :
   assert property (done_s7 && !clear && !arm
                    |-> !acc_stale && !take_stale && (!half_s7 || !half0_stale));

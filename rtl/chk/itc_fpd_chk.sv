@@ -45,7 +45,7 @@ module itc_fpd_chk
   fpd_result_t                result;
   // verilator lint_on UNUSEDSIGNAL
 
-  // operation tags: every start and abort opens a new epoch
+  // operation tags, a new epoch at every start and abort
   logic        [ EPOCH_W-1:0] epoch;
   logic        [ EPOCH_W-1:0] read_tag        [CIR_RD_LATENCY];
   logic        [ EPOCH_W-1:0] word_tag        [   WORD_STAGES];
@@ -105,7 +105,7 @@ module itc_fpd_chk
     end
   end
 
-  // tag shadows of the read answers, the word pipeline and the channel window output
+  // pipeline tag shadows
   always_ff @(posedge clk) begin
     read_tag[0] <= epoch;
     for (int s = 1; s < CIR_RD_LATENCY; s++) begin
@@ -214,7 +214,7 @@ module itc_fpd_chk
   a_chan_after_result :
   assert property (fpd_dem_chan.valid |-> reported);
 
-  // nothing of an earlier operation leaves the unit
+  // no output of an earlier operation
   a_read_current :
   assert property (read_take |-> read_tag[CIR_RD_LATENCY-1] == epoch);
   a_word_current :

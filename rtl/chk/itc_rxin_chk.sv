@@ -60,8 +60,8 @@ module itc_rxin_chk
     end
   end
 
-  // operation epoch: every start or abort opens a new one, and the samples ingested in a start
-  // cycle already belong to it
+  // operation epoch, a new one at every start or abort
+  // the samples ingested in a start cycle already belong to the new epoch
   assign boundary = ctl_rx_cmd.start || ctl_rx_cmd.abort;
 
   always_ff @(posedge clk or negedge rst_n) begin

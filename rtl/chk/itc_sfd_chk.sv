@@ -70,7 +70,7 @@ module itc_sfd_chk
   logic clear_out;
   logic [4:0] fresh;
 
-  // operation tags: every start and abort opens a new epoch
+  // operation tags, a new epoch at every start and abort
   logic [EPOCH_W-1:0] epoch;
   logic [EPOCH_W-1:0] decision_tag[DECISION_STAGES];
   logic [EPOCH_W-1:0] reference_tag;
@@ -175,7 +175,7 @@ module itc_sfd_chk
     end
   end
 
-  // tag shadows of the prompt, record, averaging and result pipelines
+  // pipeline tag shadows
   always_ff @(posedge clk) begin
     decision_tag[0] <= epoch;
     for (int s = 1; s < DECISION_STAGES; s++) begin
@@ -289,7 +289,7 @@ module itc_sfd_chk
   a_averages_first :
   assert property (sfd_ctl_result.valid && !sfd_ctl_result.cir_short |-> avg_ready);
 
-  // nothing of an earlier operation leaves the unit
+  // no output of an earlier operation
   a_start_clears_reference :
   assert property (ctl_rx_cmd.start && !ctl_rx_cmd.abort
                    |=> ref_count == '0 && ref_i == '0 && ref_q == '0);

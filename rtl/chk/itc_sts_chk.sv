@@ -40,7 +40,8 @@ module itc_sts_chk
   logic [STS_BLOCKS_W-1:0] rx_taken;
   logic [STS_BLOCKS_W-1:0] tx_taken;
 
-  // operation tags; a start of one direction also ends the channel of the other
+  // operation tags
+  // a start of one direction also ends the channel of the other
   logic                    tx_begin;
   logic                    rx_begin;
   logic [     EPOCH_W-1:0] rx_epoch;
@@ -69,7 +70,7 @@ module itc_sts_chk
 
   default disable iff (!check_enable);
 
-  // operations and taken blocks seen at the ports
+  // port operations and taken blocks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_running       <= 1'b0;
@@ -143,7 +144,7 @@ module itc_sts_chk
     end
   end
 
-  // nothing of an earlier operation leaves the unit
+  // no output of an earlier operation
   a_job_current :
   assert property (core_done |-> job_tag == (core_owner_tx ? tx_epoch : rx_epoch));
 

@@ -156,7 +156,7 @@ module itc_trk_chk
   assign distance       = base - rxin_trk_stream.tag;
   assign start_time_now = trk_acq_stream.tag + (tb_t'(start_lane) << UNIT_SHIFT);
 
-  // sample positions of the output stream and of the last start
+  // output and start sample positions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_count         <= '0;
@@ -212,8 +212,8 @@ module itc_trk_chk
   // never falls, so the flop keeps its random start value until the first edge
   assign check_enable = rst_n && released;
 
-  // operation epoch: every start or abort opens a new one, and the input of a start cycle
-  // still comes from the front end's earlier operation
+  // operation epoch, a new one at every start or abort
+  // the input of a start cycle still comes from the earlier operation of the front end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch <= '0;

@@ -53,7 +53,7 @@ module itc_tx_chk
 
   assign pulses = tx_pulse_pos | tx_pulse_neg;
 
-  // first nonzero chip of the active code
+  // first nonzero code chip
   always_comb begin
     first_chip   = '0;
     code_nonzero = 1'b0;
@@ -66,7 +66,7 @@ module itc_tx_chk
     end
   end
 
-  // timebase continuity seen by the unit
+  // timebase continuity
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_previous       <= '0;
@@ -79,7 +79,7 @@ module itc_tx_chk
 
   assign tb_stepped = tb_previous_valid && ctl_unit_tb != tb_previous + TB_STEP_TIME;
 
-  // expected time of the first pulse of the frame
+  // expected first pulse time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_pending  <= 1'b0;
@@ -227,7 +227,8 @@ module itc_tx_chk
   a_symbol_ready :
   assert property (symbol_shift |-> symbol_valid);
 
-  // nothing of an earlier frame leaves the unit, and the encoder works only for a payload frame
+  // no output of an earlier frame
+  // the encoder works only for a payload frame
   a_pulses_current :
   assert property (pulses != '0 |-> fired_operation == operation);
 

@@ -1,5 +1,3 @@
-"""Cocotb cases of the itc_acq unit testbench, checked against the project model."""
-
 from __future__ import annotations
 
 import os

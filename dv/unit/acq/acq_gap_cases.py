@@ -1,5 +1,3 @@
-"""cocotb cases of itc_acq for input cycles without valid inside the scan and the dwell."""
-
 from __future__ import annotations
 
 import numpy as np

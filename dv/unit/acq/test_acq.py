@@ -1,5 +1,3 @@
-"""Build the itc_acq unit testbench on Verilator and run each case of acq_cases.py on its own."""
-
 from __future__ import annotations
 
 from pathlib import Path

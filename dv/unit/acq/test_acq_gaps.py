@@ -1,5 +1,3 @@
-"""itc_acq with input cycles without valid inside the search, on the unit testbench of test_acq.py."""
-
 from __future__ import annotations
 
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""cocotb cases of itc_cir and itc_fpd against the receive model, run by test_cir.py."""
-
 from __future__ import annotations
 
 import os

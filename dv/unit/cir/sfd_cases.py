@@ -1,5 +1,3 @@
-"""cocotb cases of itc_sfd against the receive model, run by test_sfd.py."""
-
 from __future__ import annotations
 
 import os

@@ -1,5 +1,3 @@
-"""Build the itc_sfd unit testbench on Verilator and run each case of sfd_cases.py on its own."""
-
 from __future__ import annotations
 
 import sys

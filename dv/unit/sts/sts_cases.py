@@ -1,7 +1,3 @@
-"""Cocotb cases of the itc_sts unit testbench: the AES-128 core against FIPS-197 and the
-cryptography package, the code channels and the consistency check against the rules of the
-sequence unit specification."""
-
 from __future__ import annotations
 
 import os

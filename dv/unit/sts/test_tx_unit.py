@@ -1,5 +1,3 @@
-"""Build the itc_tx unit testbench (with itc_sts) on Verilator and run each case of tx_cases.py."""
-
 from __future__ import annotations
 
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""Cocotb cases of the itc_tx unit testbench with itc_sts, checked against the transmit model."""
-
 from __future__ import annotations
 
 import os

@@ -1,5 +1,3 @@
-"""Build the testbench of the itc_trk filter, CORDIC and delay ramp on Verilator and run each case on its own."""
-
 from __future__ import annotations
 
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""The delay ramp of itc_trk at the pending-step limit, on the unit testbench of test_trk.py."""
-
 from __future__ import annotations
 
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""cocotb cases of the itc_trk Farrow filter and CORDIC against the model, and of the delay ramp against doc/trk.rst."""
-
 from __future__ import annotations
 
 import os
@@ -180,7 +178,7 @@ async def cordic_accuracy(dut):
     assert not failures, f"{len(failures)} of {len(vectors)}: " + "; ".join(failures[:5])
 
 
-# delay ramp, pending update and slips, against the rules of doc/trk.rst (Delay state)
+# delay ramp, pending update and slips, against the Delay state rules of "Symbol framing and tracking (itc_trk)"
 
 LANES = 3
 RATE_BITS = 32

@@ -1,5 +1,3 @@
-"""cocotb cases of the itc_trk delay ramp at the limit of the pending step."""
-
 from __future__ import annotations
 
 import numpy as np

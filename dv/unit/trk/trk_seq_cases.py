@@ -1,5 +1,3 @@
-"""cocotb cases of itc_trk with a stand-in correlator and start-of-frame unit, against doc/trk.rst."""
-
 from __future__ import annotations
 
 import cocotb
