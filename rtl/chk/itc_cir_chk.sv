@@ -15,33 +15,33 @@ module itc_cir_chk
     input cir_status_t                                     cir_unit_status,
     input cir_tl_stream_t                                  cir_acq_tl,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                          running,
-    input logic                                          lock,
-    input logic                                          acc_enter,
-    input logic                                          seq_enter,
-    input logic         [ ACC_SYM_W-1:0]                 acc_target,
-    input logic         [           1:0]                 acc_state,
-    input logic         [ ACC_SYM_W-1:0]                 acc_count,
-    input logic         [ ACC_SYM_W-1:0]                 owed_count,
-    input tap_t                                          owed_tap,
-    input tap_t                                          taps,
-    input logic         [     LANES-1:0]                 acc_lane,
-    input logic         [     LANES-1:0]                 acc_update,
-    input tap_t         [     LANES-1:0]                 lane_tap,
-    input logic         [ CIR_BANKS-1:0]                 bank_en,
-    input logic         [ CIR_BANKS-1:0]                 bank_we,
-    input logic         [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
-    input logic                                          read_valid_s1,
-    input logic                                          read_bank_s1,
-    input logic         [CIR_ADDR_W-1:0]                 read_word_s1,
-    input logic                                          apb_take,
-    input logic         [     LANES-1:0]                 end_s1,
-    input logic         [     LANES-1:0]                 capture_s2,
-    input logic         [     LANES-1:0][           1:0] capture_buffer_s2,
-    input logic         [     LANES-1:0]                 lane_write_s4,
-    input logic         [     LANES-1:0][           1:0] lane_write_buffer_s4,
-    input logic         [           8:2][          10:0] write_pipe,
-    input logic                                          write_defer
+    input logic                                            running,
+    input logic                                            lock,
+    input logic                                            acc_enter,
+    input logic                                            seq_enter,
+    input logic           [ ACC_SYM_W-1:0]                 acc_target,
+    input logic           [           1:0]                 acc_state,
+    input logic           [ ACC_SYM_W-1:0]                 acc_count,
+    input logic           [ ACC_SYM_W-1:0]                 owed_count,
+    input tap_t                                            owed_tap,
+    input tap_t                                            taps,
+    input logic           [     LANES-1:0]                 acc_lane,
+    input logic           [     LANES-1:0]                 acc_update,
+    input tap_t           [     LANES-1:0]                 lane_tap,
+    input logic           [ CIR_BANKS-1:0]                 bank_en,
+    input logic           [ CIR_BANKS-1:0]                 bank_we,
+    input logic           [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
+    input logic                                            read_valid_s1,
+    input logic                                            read_bank_s1,
+    input logic           [CIR_ADDR_W-1:0]                 read_word_s1,
+    input logic                                            apb_take,
+    input logic           [     LANES-1:0]                 end_s1,
+    input logic           [     LANES-1:0]                 capture_s2,
+    input logic           [     LANES-1:0][           1:0] capture_buffer_s2,
+    input logic           [     LANES-1:0]                 lane_write_s4,
+    input logic           [     LANES-1:0][           1:0] lane_write_buffer_s4,
+    input logic           [           8:2][          10:0] write_pipe,
+    input logic                                            write_defer
 );
 
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
@@ -78,7 +78,7 @@ module itc_cir_chk
   logic [OPERATION_W-1:0] write_operation[2:LATE_STAGE];
   logic [OPERATION_W-1:0] done_operation [1:DONE_STAGE];
 
-  // words written since the pass began
+  // words written this pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '0;
@@ -125,7 +125,7 @@ module itc_cir_chk
   end
 
   // stream cycles are taken only when no start or abort comes, so s0 holds the operation of the
-  // cycle before; the stages move every cycle
+  // cycle before, and the stages move every cycle
   always_ff @(posedge clk) begin
     stage_operation[0] <= operation;
     for (int s = 1; s <= TL_STAGE; s++) begin
@@ -168,8 +168,9 @@ module itc_cir_chk
     end
   end
 
-  // buffers still waiting for their write. Stage 2 is left out because it can hold the write of
-  // the visit being loaded, when that visit starts and ends in one cycle.
+  // buffers still waiting for their write
+  // stage 2 is left out, because it can hold the write of the visit being loaded when that visit
+  // starts and ends in one cycle
   assign writes = write_pipe;
 
   always_comb begin
@@ -180,7 +181,7 @@ module itc_cir_chk
     if (write_defer) pending[writes[WRITE_STAGE].buffer] = 1'b1;
   end
 
-  // requesters of each bank in this cycle
+  // bank requesters
   always_comb begin
     for (int b = 0; b < CIR_BANKS; b++) begin
       users[b][0] = bank_en[b] && bank_we[b];
@@ -253,7 +254,7 @@ module itc_cir_chk
   a_owned :
   assert property (cir_unit_status.owned == running);
 
-  // nothing of an earlier operation leaves the engine after a start or an abort
+  // no output of an earlier operation
   a_tl_current :
   assert property (cir_acq_tl.valid |-> stage_operation[TL_STAGE] == operation);
   a_write_current :
