@@ -6,10 +6,11 @@ import numpy as np
 
 import cocotb
 
-from dem_cases import SEED, Scenario, check, run
+from dem_cases import BLOCK_STEPS, SEED, SOFT_LATENCY, TRACE_LEAD, Scenario, check, expected, run
 from model.tx import PayConfig
 
 NOISE = 1.0
+ACS_ROUNDS = 4
 
 
 def channel_of(rng, taps: int) -> tuple:
@@ -38,3 +39,38 @@ async def extreme_layouts(dut):
                       channel=channel_of(rng, width))
         seen = await run(dut, sc, rng, fresh=number == 0)
         check(sc, seen, expect_clean=False)
+
+
+def result_cycle_with_waits(soft_cycles: list, steps: int, byte_count: int) -> int:
+    """dem_ctl_result by the timing table of the specification, where the final traceback can wait for the
+    last regular one."""
+    free = 0
+    low = 0
+    while low + TRACE_LEAD < steps - 1:
+        taken = max(soft_cycles[low + TRACE_LEAD] + ACS_ROUNDS + 1, free)
+        free = taken + TRACE_LEAD + 1 + BLOCK_STEPS // 8 + 2
+        low += BLOCK_STEPS
+    taken = max(soft_cycles[steps - 1] + ACS_ROUNDS + 1, free)
+    return taken + steps - low + byte_count + 4 - low // 8 + 4
+
+
+@cocotb.test()
+async def final_traceback_waits(dut):
+    """Even byte counts at the narrowest layout for W = 4, B = 1: the final traceback is due six steps after
+    the last regular one, while that one still runs, and dem_ctl_result follows the waiting rule."""
+    rng = np.random.default_rng(SEED + 21)
+    for number, count in enumerate((10, 12, 26)):
+        data = bytes(rng.integers(0, 256, count, dtype=np.uint8))
+        pay = PayConfig(sym_ns=2 * (4 + 24), burst=1, bytes=count, burst_code=1, gap_ns=900)
+        sc = Scenario(data, pay, amplitude=10.0, noise=NOISE, chan_window=4)
+        seen = await run(dut, sc, rng, fresh=number == 0)
+        halves, soft, model_data, _, crc_ok = expected(sc, seen["stimulus"])
+        cycles = [item[0] for item in seen["soft"]]
+        assert len(cycles) == pay.symbols, f"{len(cycles)} soft pairs for {pay.symbols} symbols"
+        for n, (cycle, s133, s171) in enumerate(seen["soft"]):
+            assert cycle == int(halves.complete[2 * n + 1]) // 3 + SOFT_LATENCY, f"soft pair {n} in cycle {cycle}"
+            assert (s133, s171) == (int(soft[n, 0]), int(soft[n, 1])), f"soft pair {n}"
+        assert bytes(item[2] for item in seen["bytes"]) == model_data == data, f"bytes of the {count}-byte payload"
+        assert seen["result"] == (int(crc_ok), count) and crc_ok, f"result {seen['result']}"
+        want = result_cycle_with_waits(cycles, pay.symbols, count)
+        assert seen["result_row"] == want, f"dem_ctl_result in cycle {seen['result_row']}, expected {want}"
