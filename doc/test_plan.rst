@@ -85,6 +85,9 @@ Tests in place
    * - Seeded restarts the negated threshold misses
      - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances with STATUS, the missing group and the end cycle equal to the model
      - dv/tests/test_sfd_restart.py
+   * - Seeded restart followed only by 0 pattern symbols
+     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. STATUS, the group, CIR0 and the end cycle equal the model, in which one instance commits a group whose marker lies 18 symbols after the true one. The check that every committed timestamp lies within 3 units of the arrival, on the model and through itc_top, fails on that group and is kept as an expected failure of a known issue
+     - dv/tests/test_sfd_restart.py
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
      - dv/tests/test_ranging_target.py

@@ -6,10 +6,14 @@ import cocotb
 import pytest
 
 from itc_env import run
+from model.receive import RX_INFO
 from model.sfd import negated_threshold
 from test_rx import (
+    ANTENNAS,
     BOOT_TIME,
     CODE_8,
+    INVARIANT_UNITS,
+    arrival_error,
     boot,
     check_receive,
     configure,
@@ -17,6 +21,7 @@ from test_rx import (
     make_frame,
     model_receive,
     player_start,
+    read_timestamp,
     receive_frame,
     report,
 )
@@ -26,6 +31,7 @@ from test_rx_track import LEAD_SYMBOLS, position_link, track_config
 MINUS_ONLY = (-1,) * 8
 NEGATED = (-1, 1, -1, -1, 1, 1, -1, 1)
 ZERO_INSIDE = (-1, 1, -1, 0, 1, 1, -1, 1)
+ZERO_TAIL = (1, 1, 0, 0)
 POSITIONS = [(1, 20), (2, 5), (0, 40), (1, 50)]
 SFD_TIMEOUT = 1200
 TAIL_CYCLES = 1200
@@ -49,7 +55,12 @@ RESTARTS = {
     "minus_only": Restart(MINUS_ONLY, 8, 15, 0),
     "zero_symbol": Restart(ZERO_INSIDE, 7, 12, 3, snr_db=12.0, noise_seed=1),
     "later_minus_symbol": Restart(NEGATED, 8, 12, 3),
+    "zero_tail": Restart(ZERO_TAIL, 4, 13, 2, snr_db=12.0, noise_seed=2),
 }
+
+ZERO_TAIL_REASON = ("known issue: a seeded restart on a 0 pattern symbol followed only by 0 symbols starts the "
+                    "reference from noise, and a chance match in the noise after the frame commits a timestamp "
+                    "whose marker lies whole symbols after the true one")
 
 
 def restart_config(restart: Restart):
@@ -130,11 +141,25 @@ def check_model(name: str, frame) -> list[str]:
                 failures.append(f"antenna {index}: seeded on a {pattern[symbol]:+d} symbol, best negated window "
                                 f"{best} of T_neg {threshold}, {outcome.events}")
         else:
+            zeros = pattern[symbol:] if name == "zero_tail" else pattern[symbol:symbol + 1]
             wrong_marker = outcome.committed and sfd.marker_sym != marker
             allowed = timeout_end(outcome) or outcome.events == ["CIR_SHORT", "OP_END"] or wrong_marker
-            if pattern[symbol] != 0 or not allowed or (outcome.committed and not wrong_marker):
+            if any(zeros) or not allowed or (outcome.committed and not wrong_marker):
                 failures.append(f"antenna {index}: seeded on a {pattern[symbol]:+d} symbol, {outcome.events}, "
                                 f"marker {sfd.marker_sym} of true {marker}")
+    return failures
+
+
+def timestamp_failures(frame, timestamps) -> list[str]:
+    """Committed timestamps (None where no group committed) further than the invariant from the arrival."""
+    failures = []
+    for index, timestamp in enumerate(timestamps):
+        if timestamp is None:
+            continue
+        error = arrival_error(frame, timestamp, index)
+        if abs(error) > INVARIANT_UNITS:
+            symbols = error / (64 * frame.cfg.period)
+            failures.append(f"antenna {index}: timestamp {error:+.1f} units ({symbols:+.2f} symbols) from the arrival")
     return failures
 
 
@@ -159,6 +184,16 @@ def test_zero_symbol_outcomes_model():
     assert first.events == ["CIR_SHORT", "OP_END"] and match is not None, first.events
     assert done is None or done >= match, f"accumulation done in cycle {done}, match in {match}"
     assert all(timeout_end(outcome) for outcome in frame.outcomes[1:]), [o.events for o in frame.outcomes]
+
+
+@pytest.mark.xfail(reason=ZERO_TAIL_REASON, strict=True)
+def test_zero_tail_timestamp_model():
+    """A receive seeded on a 0 pattern symbol with only 0 symbols after it commits no timestamp outside the
+    invariant."""
+    frame = restart_frame(RESTARTS["zero_tail"], BOOT_TIME)
+    model_receive(frame)
+    failures = timestamp_failures(frame, [outcome.timestamp for outcome in frame.outcomes])
+    assert not failures, "; ".join(failures)
 
 
 # through itc_top
@@ -196,12 +231,39 @@ async def restart_on_later_minus_symbol(dut):
     await restart_run(dut, "later_minus_symbol")
 
 
+@cocotb.test()
+async def restart_on_zero_tail(dut):
+    """Pattern +1 +1 0 0 at 12 dB, seeded on pattern symbol 2: the reference starts from noise, and each
+    instance ends as the model does, by the SFD timeout, as CIR short or with a group whose marker is wrong."""
+    await restart_run(dut, "zero_tail")
+
+
+@cocotb.test()
+async def zero_tail_timestamp(dut):
+    """The zero-tail stimulus through itc_top: every group that commits holds a timestamp within 3 units of the
+    arrival."""
+    tb = await boot(dut)
+    restart = RESTARTS["zero_tail"]
+    await each(tb.antennas, configure, restart_config(restart))
+    frame = restart_frame(restart, player_start(tb))
+    model_receive(frame)
+    await receive_frame(tb, frame, configure_first=False)
+    timestamps = []
+    for index in range(ANTENNAS):
+        info = await tb[index].read_address(RX_INFO)
+        committed = info & (1 << 16) and (info & 0xFFFF) == 1
+        timestamps.append(await read_timestamp(tb[index]) if committed else None)
+    report(timestamp_failures(frame, timestamps))
+
+
 RESTART_TESTS = [
     "minus_only_restart_on_first_symbol",
     "restart_on_zero_symbol",
     "restart_on_later_minus_symbol",
+    "restart_on_zero_tail",
+    "zero_tail_timestamp",
 ]
-EXPECTED_FAILURES: dict[str, str] = {}
+EXPECTED_FAILURES: dict[str, str] = {"zero_tail_timestamp": ZERO_TAIL_REASON}
 
 
 @pytest.mark.parametrize(
