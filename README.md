@@ -128,7 +128,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
-3. A seeded restart inside the start-of-frame pattern inverts the reference (design review, H1). A restart on a first pattern symbol of −1 ends as CIR short 8 cycles after the negated match (test_rx_short_preamble.py), but one that the negated threshold cannot catch (a pattern of −1 symbols only, a restart on a 0 symbol, or on a later symbol whose windows stay below the threshold) ends by the SFD timeout or with a wrong marker, as the start-of-frame specification states, and of the one case of each that test_sfd_restart.py runs at L = 8 none commits a timestamp or reaches a wrong marker.
+3. Data corruption: a seeded restart inside the start-of-frame pattern, which a preamble shorter than the acquisition, the seed and the accumulation allows (for example a receiver opened late in the preamble), can commit a timestamp whole symbols late, as the start-of-frame specification states (Pattern match). A restart on a 0 pattern symbol followed only by 0 symbols builds the reference from noise, and a chance match in the silence after the frame passes the CIR-short rule. test_sfd_restart.py zero_tail_timestamp commits +73,463 units (17.94 symbols) late in one of four instances at L = 8, through the RTL and the model alike, and is xfail. On the model 8 of 2,366 receives seeded inside the pattern committed such a marker (all at 12 dB, none noiseless at an accumulation of 16 symbols), and a symbol-level screen shows noiseless wrong commits at accumulations of 8 symbols and fewer. The design has no rule yet that rejects such a match, so this blocks the release. Restarts that the negated pattern catches end as CIR short (test_rx_short_preamble.py).
 4. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
 5. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
 6. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16.
