@@ -9,7 +9,7 @@ from .acq import ItcAcq
 from .cir import ItcCir
 from .fpd import ItcFpd
 from .listen import ItcLed, LedConfig
-from .receive import ReceiveChain
+from .receive import ListenPhase, ReceiveChain
 from .regs import (
     ID_VALUE,
     OP_ABORT,
@@ -380,6 +380,33 @@ class ItcTop:
         if self.ctl.operation == OP_LISTEN:
             self.led.abort(fired)
         self._end("ABORTED")
+
+    def tb_jump(self, fired: bool = True) -> None:
+        """A timebase step without tb_sync: TB_JUMP, the end of every operation and the hand-off dropped.
+
+        fired tells, for a listen, whether its sweep had fired, as for abort.
+        """
+        self.ctl.set_status("TB_JUMP")
+        self.led.step()
+        if not self.ctl.operation:
+            return
+        if self.ctl.operation == OP_LISTEN:
+            self.led.abort(fired)
+        self._end("TB_JUMP")
+
+    def tb_sync(self, load: bool) -> None:
+        """A tb_sync pulse: TS_INVALID while an operation runs, and a load is a step that drops the hand-off."""
+        if self.ctl.operation and not self.ctl.waiting:
+            self.ctl.set_status("TS_INVALID")
+        if load:
+            self.led.step()
+
+    def listen_phase(self) -> ListenPhase:
+        """led_acq_phase as a receive start takes it."""
+        if not self.led.phase_valid:
+            return ListenPhase(valid=False, phase_time=0, period_ns=0)
+        phase_time, period_ns = self.led.phase
+        return ListenPhase(valid=True, phase_time=phase_time, period_ns=period_ns)
 
     def start_listen(self) -> bool:
         if not self._judge(listen.config_errors(self.ctl.led_config(active=False))):

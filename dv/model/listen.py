@@ -12,6 +12,8 @@ TS_RANGE = (20, 1000)
 TSTEP_RANGE = (1, 20)
 TW_RANGE = (4, 100)
 PG_RANGE = (1, 63)
+# the slowest comparator model of the DE table needs 5 ns in every lane
+DE_DELAY_MIN = 5
 ADE_BITS = 6
 ADE_WORD_COUNTS = 8
 ADE_WORDS = 128
@@ -29,7 +31,7 @@ class LedConfig:
     tstep_ns: int
     tw_ns: int
     pg: int
-    de_delay_ns: int = 4
+    de_delay_ns: int = DE_DELAY_MIN
     dump_ns: int = 2
     reset_ns: int = 2
     sb_window: int = 0
@@ -84,6 +86,8 @@ def config_errors(cfg: LedConfig) -> list[str]:
             errors.append(f"{name} {value} outside {low} to {high}")
     if cfg.tstep_ns >= cfg.ts_ns:
         errors.append("tstep not below Ts")
+    if cfg.de_delay_ns < DE_DELAY_MIN:
+        errors.append(f"DE delay {cfg.de_delay_ns} below {DE_DELAY_MIN}")
     if cfg.ts_ns - cfg.tw_ns - 2 * cfg.tstep_ns < cfg.de_delay_ns + cfg.reset_ns + CAPTURE_NS:
         errors.append("downward gap cannot hold the DE delay, the capture and the reset")
     if cfg.ts_ns + cfg.tstep_ns - cfg.tw_ns < cfg.dump_ns:
@@ -326,12 +330,26 @@ class ItcLed:
         self.positions = 0
         self.phase_valid = False
         self.phase = None
+        self.stepped = False
         self.result: LedResult | None = None
 
     def start(self) -> None:
         """A listen start, which withdraws the hand-off of the last result."""
         self.busy = True
+        self.stepped = False
         self.phase_valid = False
+        self.phase = None
+
+    def step(self) -> None:
+        """A timebase step, with or without tb_sync.
+
+        The hand-off falls, and a sweep that sees the step from its start cycle to its
+        report cycle hands nothing off. Call it after start() for a step in the start cycle.
+        """
+        self.phase_valid = False
+        self.phase = None
+        if self.busy:
+            self.stepped = True
 
     def late(self) -> None:
         """A late timed start runs no sweep. The result and counts stay, and the hand-off stays withdrawn."""
@@ -371,8 +389,8 @@ class ItcLed:
         self.positions = cfg.positions
         self.busy = False
         self.ade_valid = True
-        self.phase_valid = cfg.handoff
-        self.phase = (result.phase_time, result.period_ns) if cfg.handoff else None
+        self.phase_valid = cfg.handoff and not self.stepped
+        self.phase = (result.phase_time, result.period_ns) if self.phase_valid else None
         self.result = result
         return result
 
@@ -395,6 +413,7 @@ class ItcLed:
 
 
 __all__ = [
+    "DE_DELAY_MIN",
     "ItcLed",
     "LedConfig",
     "LedResult",

@@ -4,6 +4,8 @@ from __future__ import annotations
 
 from dataclasses import dataclass
 
+from .listen import DE_DELAY_MIN
+
 ID_VALUE = 0x49544301
 WORD_MASK = 0xFFFFFFFF
 FRAME_MASK = 0xFFFF
@@ -419,6 +421,8 @@ def listen_errors(values: dict[str, int]) -> list[str]:
         errors.append("Tw outside 4 to 100")
     if field(values, "PG") == 0:
         errors.append("PG is 0")
+    if field(values, "DE_DELAY") < DE_DELAY_MIN:
+        errors.append(f"DE delay below {DE_DELAY_MIN}")
     if period - width - 2 * step < field(values, "DE_DELAY") + field(values, "RESET") + 3:
         errors.append("downward gap too short for DE sample, reset and capture")
     if period + step - width < field(values, "DUMP"):
