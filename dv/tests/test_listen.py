@@ -175,8 +175,29 @@ def event_edges(times, data, bit):
     return rises, falls
 
 
-def check_strobes(name, config, timing, record):
+def unstep(times, step):
+    """Recorded tb_time back on the timebase of the sweep start.
+
+    step is (tb_time that the step cycle would have shown, forward step in units) or None.
+    """
+    if step is None:
+        return times
+    at, delta = step
+    after = time_add(at, delta)
+    return np.array([time_add(int(time), -delta) if time_difference(int(time), after) >= 0 else int(time)
+                     for time in times], dtype=np.int64)
+
+
+def stepped(time, step):
+    """tb_time that a cycle of the old timebase shows after a forward step."""
+    if step is None or time_difference(time, step[0]) < 0:
+        return time
+    return time_add(time, step[1])
+
+
+def check_strobes(name, config, timing, record, step=None):
     """Every recorded mask against the model, then each pair once and no strobe overlap."""
+    record = dict(record, tb_time=unstep(record["tb_time"], step))
     expected = listen.expected_masks(config, timing.start_time, timing.start_lane)
     seen = {}
     for index, time in enumerate(record["tb_time"]):
@@ -221,8 +242,9 @@ def check_strobes(name, config, timing, record):
         assert counts == wanted, f"{name}: {key} pairs are not each present once"
 
 
-async def check_listen_on(listener, config, timing):
+async def check_listen_on(listener, config, timing, step=None):
     times, data = await listener.antenna.event_recorder.read()
+    times = unstep(times, step)
     rises, falls = event_edges(times, data, 2)
     first, last = listen.listen_on_cycles(config, timing.start_lane)
     cycle_zero = time_add(timing.start_time, -UNITS_PER_NS * timing.start_lane)
@@ -503,27 +525,39 @@ async def gap_rule_boundaries(dut):
     )
 
 
+def end_lanes(config, start_lane):
+    """Lanes of the first nanosecond after int_minus, over every pair of the sweep."""
+    return {(edges.int_minus + config.tw_ns + start_lane) % LANES for edges in listen.schedule(config, start_lane)}
+
+
 @cocotb.test()
 async def shortest_de_delay(dut):
+    """The smallest DE sample delay that a start may have, with every comparator model and int_minus ending in every
+    lane. The first config of each round meets the downward gap rule with equality."""
     tb, listeners = await setup(dut)
-    # tstep 1 ns and timed starts put the int_minus end in every lane
+    shortest = listen.DE_DELAY_MIN
+    assert shortest == max(SHORTEST_DE_DELAY.values())
     rounds = [
-        [(cfg(30, 1, 10, 2, de_delay=2, window=2), CHANGE_LAST_MINUS),
-         (cfg(31, 1, 9, 2, de_delay=3, window=2), CHANGE_SEEN_END),
-         (cfg(40, 1, 12, 3, de_delay=5, window=3), CHANGE_FIRST_CLEAR),
-         # Ts - Tw - 2 tstep = 7 = DE delay 2 + reset 2 + 3
-         (cfg(44, 2, 33, 3, de_delay=2, dump=2, reset=2, window=2), CHANGE_LAST_MINUS)],
-        [(cfg(100, 5, 30, 10, de_delay=2, window=6), CHANGE_LAST_MINUS),
-         (cfg(47, 1, 20, 2, de_delay=2, reset=5, window=1), CHANGE_LAST_MINUS),
-         (cfg(35, 2, 11, 4, de_delay=3, reset=3, window=2), CHANGE_SEEN_END),
-         (cfg(50, 1, 25, 2, de_delay=5, reset=1, dump=1, window=4), CHANGE_FIRST_CLEAR)],
+        # Ts - Tw - 2 tstep = 10 = DE delay 5 + reset 2 + 3
+        [(cfg(44, 2, 30, 3, de_delay=shortest, dump=2, reset=2, window=2), CHANGE_FIRST_CLEAR),
+         (cfg(31, 1, 9, 2, de_delay=shortest, window=2), CHANGE_FIRST_CLEAR),
+         (cfg(40, 1, 12, 3, de_delay=shortest, window=3), CHANGE_SEEN_END),
+         (cfg(30, 1, 10, 2, de_delay=shortest, window=2), CHANGE_FIRST_CLEAR)],
+        # Ts - Tw - 2 tstep = 13 = DE delay 5 + reset 5 + 3
+        [(cfg(47, 1, 32, 2, de_delay=shortest, reset=5, window=1), CHANGE_FIRST_CLEAR),
+         (cfg(100, 5, 30, 10, de_delay=shortest, window=6), CHANGE_LAST_MINUS),
+         (cfg(35, 2, 11, 4, de_delay=shortest, reset=3, window=2), CHANGE_FIRST_CLEAR),
+         (cfg(50, 1, 25, 2, de_delay=shortest, reset=1, dump=1, window=4), CHANGE_FIRST_CLEAR)],
     ]
+    assert all(config.ts_ns - config.tw_ns - 2 * config.tstep_ns == config.de_delay_ns + config.reset_ns + 3
+               for config in (rounds[0][0][0], rounds[1][0][0]))
     rng = np.random.default_rng(44)
+    lanes = set()
     for round_index, configs in enumerate(rounds):
         jobs = []
         for index, (listener, (config, mode)) in enumerate(zip(listeners, configs)):
             seed = 800 + 10 * round_index + index
-            if round_index and not index:
+            if round_index and index == 1:
                 bits = de_gen.ImpulseDeGenerator(100, 5, 30, 10, 2.0, 47.5, seed=seed).sweep()
             else:
                 bits = de_gen.random_bits(config.pairs, seed=seed)
@@ -532,26 +566,41 @@ async def shortest_de_delay(dut):
                 jobs.append(run_sweep(listener, config, bits, when=1, start_time=start_time, mode=mode))
             else:
                 jobs.append(run_sweep(listener, config, bits, mode=mode))
-        await all_of(*jobs)
+        results = await all_of(*jobs)
+        for listener, (config, mode), (timing, _, _) in zip(listeners, configs, results):
+            assert de_shown(config, timing.start_lane, mode).count(False) == 0
+            if mode == CHANGE_FIRST_CLEAR:
+                lanes |= end_lanes(config, timing.start_lane)
+    # the slowest model needs the full delay only when int_minus ends in lane 0
+    assert lanes == {0, 1, 2}, f"int_minus ended in lanes {sorted(lanes)} only"
 
 
 @cocotb.test()
 async def de_delay_below_comparator_limit(dut):
+    """Every DE sample delay below the bound is refused with CFG_ERR, also those that a faster comparator model would
+    allow, and the same configurations at the bound run exactly."""
     tb, listeners = await setup(dut)
-    cases = [
-        (cfg(30, 1, 10, 2, de_delay=1, window=2), CHANGE_LAST_MINUS),
-        (cfg(30, 1, 10, 2, de_delay=0, window=2), CHANGE_LAST_MINUS),
-        (cfg(31, 1, 9, 2, de_delay=2, window=2), CHANGE_SEEN_END),
-        (cfg(40, 1, 12, 3, de_delay=4, window=3), CHANGE_FIRST_CLEAR),
-    ]
-    jobs = [run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=900 + index), mode=mode)
-            for index, (listener, (config, mode)) in enumerate(zip(listeners, cases))]
-    results = await all_of(*jobs)
+    shortest = listen.DE_DELAY_MIN
+    shapes = [dict(ts=30, tstep=1, tw=10, pg=2, window=2), dict(ts=31, tstep=1, tw=9, pg=2, window=2),
+              dict(ts=40, tstep=1, tw=12, pg=3, window=3), dict(ts=44, tstep=2, tw=30, pg=3, window=2)]
+    below = [(shape, delay) for shape, delay in zip(shapes, (shortest - 1, 1, 0, shortest - 2))] + [(shapes[0], 2)]
+    for shape, delay in below:
+        config = cfg(shape["ts"], shape["tstep"], shape["tw"], shape["pg"], de_delay=delay, window=shape["window"])
+        errors = listen.config_errors(config)
+        assert len(errors) == 1 and "DE delay" in errors[0], f"{config}: the model gives {errors}"
+    await all_of(*[refused(listener, cfg(shape["ts"], shape["tstep"], shape["tw"], shape["pg"], de_delay=delay,
+                                         window=shape["window"]))
+                   for listener, (shape, delay) in zip(listeners, below[:4])])
 
-    # each case must have met the stale value at some capture edge
-    for listener, (config, mode), (timing, _, _) in zip(listeners, cases, results):
-        late = de_shown(config, timing.start_lane, mode).count(False)
-        assert late, f"{listener.name}: no bit was late at DE delay {config.de_delay_ns} ns"
+    # the last delay below the bound beside the same shapes at the bound
+    shape, delay = below[4]
+    jobs = [refused(listeners[0], cfg(shape["ts"], shape["tstep"], shape["tw"], shape["pg"], de_delay=delay,
+                                      window=shape["window"]))]
+    for index, (listener, shape) in enumerate(zip(listeners[1:], shapes[1:])):
+        config = cfg(shape["ts"], shape["tstep"], shape["tw"], shape["pg"], de_delay=shortest, window=shape["window"])
+        jobs.append(run_sweep(listener, config, de_gen.random_bits(config.pairs, seed=900 + index),
+                              mode=CHANGE_FIRST_CLEAR))
+    await all_of(*jobs)
 
 
 @cocotb.test()
@@ -1390,9 +1439,13 @@ def end_near_result(model, bits, timing, seen, result, event):
         else:
             model.led.abort()
         model._end(event)
+        if event == "TB_JUMP":
+            model.led.step()
         return False
     model.finish_listen(bits, timing)
-    if event == "TB_JUMP" or seen == result:
+    if event == "TB_JUMP":
+        model.tb_jump()
+    elif seen == result:
         model.ctl.set_status(event)
     return True
 
@@ -1766,6 +1819,251 @@ async def abort_while_start_waits(dut):
                    for index, (listener, placements) in enumerate(zip(listeners, WAITING_ABORTS))])
 
 
+# a step of twelve symbols keeps every phase of the hand-off sweeps in line with the pulses, so a hand-off that
+# survived a step would still keep acquisition off the arrivals
+STEP_UNITS = 12 * UNITS_PER_NS * HANDOFF_PERIOD_NS
+STEP_LEAD_CYCLES = 60
+STEP_RECEIVE_GAP_CYCLES = 40
+STEP_TIMED_CYCLES = 300
+
+
+def far_position(config, start_time, arrival_phase):
+    """The position whose phase lies furthest from the arrivals, so a window around it never holds them."""
+    period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+
+    def distance(index):
+        phase = time_add(start_time, UNITS_PER_NS * config.tstep_ns * index)
+        offset = time_difference(phase, arrival_phase) % period
+        return min(offset, period - offset)
+
+    return max(range(config.positions), key=distance)
+
+
+async def staggered_listens(tb, listeners, config, offsets, arrival_at):
+    """Immediate hand-off listens, one cycle apart per unit of offset, so that one cycle lies offsets[i] cycles
+    from the result cycle r of each. Each finds the position furthest from the arrivals, with arrival_at(T0) the
+    arrival phase for the first of them. Returns the tb_time of that cycle, the arrival phase, the timings and
+    the DE bits."""
+    for listener in listeners:
+        listener.set_comparator(CHANGE_LAST_MINUS)
+        await listener.configure(config)
+        await listener.write(REGISTERS["IRQ_EN"].address, status_mask("LISTEN_DONE"))
+    base = time_add(tb.time, STEP_LEAD_CYCLES * TB_STEP)
+    latest = max(offsets)
+    readies = [time_add(base, TB_STEP * (latest - offset)) for offset in offsets]
+    timings = [start_timing(0, ready) for ready in readies]
+    arrival = arrival_at(timings[0].start_time)
+    bits = [handoff_bits(config, far_position(config, timing.start_time, arrival)) for timing in timings]
+    for listener, sweep_bits in zip(listeners, bits):
+        await listener.prepare(sweep_bits)
+    seen = await all_of(*[pin_access(listener, CMD, time_add(ready, -TB_STEP), LISTEN_WORD)
+                          for listener, ready in zip(listeners, readies)])
+    step_at = None
+    for listener, offset, timing, ready, sweep_bits, (access, _, _, error) in zip(listeners, offsets, timings,
+                                                                                   readies, bits, seen):
+        assert access == ready and not error, f"{listener.name}: listen start not written in its cycle"
+        assert listener.model.start_listen(), f"{listener.name}: the model refused {config}"
+        result = wait_cycles(config, timing, max_index_of(config, sweep_bits))[1]
+        at = cycle_time(timing, result + offset)
+        assert step_at in (None, at), f"{listener.name}: the step does not land at r{offset:+d}"
+        step_at = at
+    return step_at, arrival, timings, bits
+
+
+def handoff_outcomes(listener, receive_config, preamble, phase_kept):
+    """The receive model with the hand-off that the listen model holds, and with the other outcome of the step.
+
+    Both must differ, or the receive could not show whether the hand-off survived.
+    """
+    index = listener.antenna.index
+    handed = listener.model.listen_phase()
+    model = handoff_model(receive_config, preamble, index, handed.phase_time, handed.valid)
+    other = handoff_model(receive_config, preamble, index, phase_kept, not handed.valid)
+    kept, dropped = (model, other) if handed.valid else (other, model)
+    assert "PRE_TIMEOUT" in kept.events and "RX_TS" in dropped.events, (
+        f"{listener.name}: the receive model gives {kept.events} with the hand-off and {dropped.events} without it")
+    return model
+
+
+async def check_listen_status(listener):
+    status = await listener.read("STATUS")
+    expected = listener.model.read(REGISTERS["STATUS"].address)[0]
+    return [] if status == expected else [f"{listener.name}: STATUS {status:#x} after the listen, model {expected:#x}"]
+
+
+async def receive_with_window(tb, listeners, arrival, link_seed, phases_kept):
+    """A timed receive with the listen window on every instance, against the model of each."""
+    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=link_seed)
+    preamble = Preamble(tb, arrival, link)
+    receive_config = handoff_config(True)
+    models = [handoff_outcomes(listener, receive_config, preamble, phase)
+              for listener, phase in zip(listeners, phases_kept)]
+    await receive_after_listen(tb, listeners, [receive_config] * len(listeners), preamble)
+    failures = []
+    for listener, model in zip(listeners, models):
+        tb.dut._log.info(f"{listener.name}: hand-off {'valid' if listener.model.listen_phase().valid else 'dropped'}, "
+                     f"receive model {model.events}")
+        failures += await compare_receive(listener, model)
+    return failures
+
+
+@cocotb.test()
+async def tb_jump_drops_handoff(dut):
+    """A timebase step without tb_sync in r + 1, in r and 40 cycles after r of three hand-off listens, and while a
+    fourth listen waits for its start time. Each group commits with TB_JUMP, nothing is left handed off, and a
+    receive with the listen window then acquires the arrivals that the lost hand-off would have kept out. The
+    fourth instance listens again after the step, and its hand-off keeps the receive off the arrivals."""
+    tb, listeners = await setup(dut)
+    config = NEAR_CONFIG
+    sweepers = listeners[:3]
+    waiter = listeners[3]
+    offsets = [1, 0, 40]
+
+    # a timed start that is still waiting when the step comes
+    waiter.set_comparator(CHANGE_LAST_MINUS)
+    wait_start = time_add(tb.time, (STEP_LEAD_CYCLES + 8_000) * TB_STEP)
+    await waiter.configure(config, wait_start)
+    await waiter.prepare(np.zeros(4, dtype=int))
+    await waiter.command(OP_LISTEN, when=1)
+    assert waiter.model.start_listen(), f"{waiter.name}: the model refused {config}"
+
+    step_at, arrival, timings, bits = await staggered_listens(
+        tb, sweepers, config, offsets,
+        lambda start: time_add(start, UNITS_PER_NS * NEAR_ARRIVAL_INDEX * HANDOFF_TSTEP_NS))
+    assert time_difference(wait_start, step_at) > 1000 * TB_STEP, "the timed start is not waiting at the step"
+    step = (step_at, STEP_UNITS)
+    tb.timebase.jump(time_add(step_at, STEP_UNITS), at=step_at, sync=False)
+    await tb.timebase.wait_jump()
+    await tb.cycles(20)
+
+    failures = []
+    phases_kept = []
+    for listener, timing, sweep_bits, offset in zip(sweepers, timings, bits, offsets):
+        outcome = listener.model.finish_listen(sweep_bits, timing)
+        listener.model.tb_jump()
+        phases_kept.append(outcome.result.phase_time)
+        failures += await check_listen_status(listener)
+        check_strobes(listener.name, config, timing, await listener.antenna.strobes(), step)
+        times, data = await check_listen_on(listener, config, timing, step)
+        irq_rises, _ = event_edges(times, data, 3)
+        result = wait_cycles(config, timing, outcome.result.max_index)[1]
+        wanted = [cycle_time(timing, result + RESULT_SLACK_CYCLES)]
+        if list(irq_rises) != wanted:
+            failures.append(f"{listener.name}: irq rose at {[hex(time) for time in irq_rises]}, expected "
+                            f"{[hex(time) for time in wanted]}")
+        await check_result(listener, config, timing)
+        dut._log.info(f"{listener.name}: step in r{offset:+d}, found position {outcome.result.found_index}")
+
+    waiter.model.tb_jump(fired=False)
+    failures += await check_listen_status(waiter)
+    if waiter.antenna.strobe_recorder.count:
+        failures.append(f"{waiter.name}: strobes driven for a timed start ended by the step")
+    assert not failures, "; ".join(failures)
+
+    # a fresh hand-off on the new timebase, started at a time in line with the others
+    new_arrival = time_add(arrival, STEP_UNITS)
+    period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+    ahead = time_add(tb.time, STEP_TIMED_CYCLES * TB_STEP)
+    start_time = time_add(new_arrival, (time_difference(ahead, new_arrival) // period + 1) * period)
+    found = far_position(config, start_time, new_arrival)
+    timing, outcome, _ = await run_sweep(waiter, config, handoff_bits(config, found), when=1, start_time=start_time)
+    assert timing.start_time == start_time, f"{waiter.name}: T0 {timing.start_time:#x}, START_TIME {start_time:#x}"
+    phases_kept.append(outcome.result.phase_time)
+
+    await tb.cycles(STEP_RECEIVE_GAP_CYCLES)
+    failures = await receive_with_window(tb, listeners, new_arrival, 47, phases_kept)
+    assert not failures, "; ".join(failures)
+
+
+async def sync_round(tb, listeners, load, link_seed):
+    """Three immediate hand-off listens with a tb_sync 2,000 cycles before r, in r and in r + 1, and a fourth that
+    waits for its start time across the tb_sync. The tb_sync continues the count, or with load moves the
+    timebase forward by STEP_UNITS. Then a receive with the listen window on every instance."""
+    config = NEAR_CONFIG
+    sweepers = listeners[:3]
+    waiter = listeners[3]
+    offsets = [-2000, 0, 1]
+    delta = STEP_UNITS if load else 0
+
+    step_at, arrival, timings, bits = await staggered_listens(
+        tb, sweepers, config, offsets,
+        lambda start: time_add(start, UNITS_PER_NS * NEAR_ARRIVAL_INDEX * HANDOFF_TSTEP_NS))
+    step = (step_at, delta) if load else None
+
+    # START_TIME in line with the arrivals and STEP_TIMED_CYCLES after the tb_sync on the timebase after it
+    period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+    new_arrival = time_add(arrival, delta)
+    after_sync = time_add(step_at, delta + STEP_TIMED_CYCLES * TB_STEP)
+    start_time = time_add(new_arrival, (time_difference(after_sync, new_arrival) // period + 1) * period)
+    found = far_position(config, start_time, new_arrival)
+    waiter_bits = handoff_bits(config, found)
+    waiter.set_comparator(CHANGE_LAST_MINUS)
+    await waiter.configure(config, start_time)
+    await waiter.prepare(waiter_bits)
+    command_time = await waiter.command(OP_LISTEN, when=1)
+    assert waiter.model.start_listen(), f"{waiter.name}: the model refused {config}"
+    unit_tb = time_add(command_time, START_LATENCY_CYCLES * TB_STEP)
+    waiter_timing = listen.timed_start(lambda cycle: stepped(time_add(unit_tb, TB_STEP * cycle), step), start_time)
+    assert not waiter_timing.late and waiter_timing.start_time == start_time, (
+        f"{waiter.name}: the model starts at {waiter_timing.start_time:#x}, START_TIME {start_time:#x}")
+    assert time_difference(step_at, unit_tb) > 0, f"{waiter.name}: the start reached the listen unit after the tb_sync"
+
+    tb.timebase.jump(time_add(step_at, delta), at=step_at, sync=True)
+    await tb.timebase.wait_jump()
+    await waiter.wait_irq(sweep_cycles(config) + STEP_TIMED_CYCLES)
+    await tb.cycles(20)
+
+    failures = []
+    phases_kept = []
+    for listener, timing, sweep_bits, offset in zip(listeners, [*timings, waiter_timing], [*bits, waiter_bits],
+                                                    [*offsets, None]):
+        model = listener.model
+        if offset is not None and offset > 0:
+            outcome = model.finish_listen(sweep_bits, timing)
+            model.tb_sync(load)
+        else:
+            model.tb_sync(load)
+            outcome = model.finish_listen(sweep_bits, timing)
+        phases_kept.append(outcome.result.phase_time)
+        failures += await check_listen_status(listener)
+        sweep_step = step if listener is not waiter else None
+        check_strobes(listener.name, config, timing, await listener.antenna.strobes(), sweep_step)
+        times, data = await check_listen_on(listener, config, timing, sweep_step)
+        irq_rises, _ = event_edges(times, data, 3)
+        result = wait_cycles(config, timing, outcome.result.max_index)[1]
+        wanted = [cycle_time(timing, result + RESULT_SLACK_CYCLES)]
+        if list(irq_rises) != wanted:
+            failures.append(f"{listener.name}: irq rose at {[hex(time) for time in irq_rises]}, expected "
+                            f"{[hex(time) for time in wanted]}")
+        await check_result(listener, config, timing)
+        where = "while the start waits" if offset is None else f"in r{offset:+d}"
+        tb.dut._log.info(f"{listener.name}: tb_sync {'load' if load else 'in the count'} {where}, "
+                         f"found position {outcome.result.found_index}")
+    assert not failures, "; ".join(failures)
+
+    await tb.cycles(STEP_RECEIVE_GAP_CYCLES)
+    failures = await receive_with_window(tb, listeners, new_arrival, link_seed, phases_kept)
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def tb_sync_keeps_handoff(dut):
+    """A tb_sync that continues the count during a sweep, in r, in r + 1 and while a timed start waits. It marks
+    the listens that run with TS_INVALID, every hand-off stays, and a receive with the listen window is kept off
+    the arrivals."""
+    tb, listeners = await setup(dut)
+    await sync_round(tb, listeners, load=False, link_seed=48)
+
+
+@cocotb.test()
+async def tb_sync_load_drops_handoff(dut):
+    """A tb_sync that loads a value twelve symbols ahead during a sweep, in r, in r + 1 and while a timed start
+    waits. The sweep in progress keeps its strobes on the old timebase and the timed start is decided on the new
+    one. Every group commits, none hands a phase off, and a receive with the listen window acquires."""
+    tb, listeners = await setup(dut)
+    await sync_round(tb, listeners, load=True, link_seed=49)
+
+
 WAIT_TESTS = [
     "result_cycle_exact",
     "abort_in_result_wait",
@@ -1778,6 +2076,11 @@ NEAR_RESULT_TESTS = [
     "tb_jump_near_result",
     "ade_read_at_commit",
     "abort_while_start_waits",
+]
+STEP_TESTS = [
+    "tb_jump_drops_handoff",
+    "tb_sync_keeps_handoff",
+    "tb_sync_load_drops_handoff",
 ]
 EXPECTED_FAILURES: dict[str, str] = {}
 
@@ -1853,4 +2156,13 @@ def test_result_wait(case):
      if case in EXPECTED_FAILURES else case for case in NEAR_RESULT_TESTS],
 )
 def test_end_near_result(case):
+    run_case(case)
+
+
+@pytest.mark.parametrize(
+    "case",
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
+     if case in EXPECTED_FAILURES else case for case in STEP_TESTS],
+)
+def test_timebase_step(case):
     run_case(case)
