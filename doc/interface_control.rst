@@ -185,7 +185,7 @@ A timeout register of zero disables that timeout. A receive with RX_PRE_TIMEOUT 
 Timebase
 --------
 
-tb_time is checked in every cycle from the second cycle after the reset release. In a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, and tb_sync is low, TB_JUMP is set at the end of cycle j. It is set whether or not an operation runs, and it ends every operation that runs or waits in cycle j.
+tb_time is checked in every cycle from the second cycle after the reset release. In a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, and tb_sync is low, TB_JUMP is set at the end of cycle j. It is set whether or not an operation runs, and it ends every operation that runs or waits in cycle j. Every step of tb_time, with or without tb_sync, also drops the listen hand-off to acquisition at the end of its cycle (listen interface).
 
 A tb_sync in a cycle in which an operation runs sets TS_INVALID. If the operation is a receive, its timestamp group carries RX_INFO[17] set when the tb_sync came up to and including the commit cycle of that group. The operation is not ended. A receive runs in the cycles with rf_rx_on high. A transmit runs from cycle c + 1 until the cycle in which TX_DONE or TX_LATE is raised, and a listen from cycle c + 1 until the cycle in which LISTEN_DONE or LISTEN_LATE is raised, both inclusive. A tb_sync while an operation waits for its start time marks nothing, and the start time is then compared with the new timebase.
 
@@ -237,7 +237,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
-     - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
+     - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; DE delay < 5; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

@@ -9,6 +9,7 @@ Setup and start
 Firmware writes LED_CFG0 to LED_CFG2 and issues CMD with OP 3. WHEN 0 starts at once, WHEN 1 at START_TIME and WHEN 2 at the next tb_sync. A start is refused with CFG_ERR, and nothing is driven, unless
 
 - Ts is 20 to 1,000 ns, tstep is 1 to 20 ns and below Ts, Tw is 4 to 100 ns and PG is 1 to 63,
+- the DE sample delay is 5 ns or more,
 - Ts − Tw − 2·tstep ≥ DE sample delay + reset pulse + 3 ns,
 - Ts + tstep − Tw ≥ dump pulse.
 
@@ -30,7 +31,7 @@ Port behaviour
    * - led_de
      - Read once per pair at the clock edge that ends the cycle holding the nanosecond one DE sample delay after int_minus ends. The comparator must show the pair's bit at that edge.
 
-A comparator whose output changes at the clock edge after the first cycle without int_minus needs a DE sample delay of at least 5 ns to be read in time.
+A DE sample delay of 5 ns reads in time a comparator whose output changes as late as the clock edge after the first cycle without int_minus, whatever the lane in which int_minus ends. The shorter delays that faster comparators would allow are refused, because the block cannot tell which comparator is fitted.
 
 Results and interrupt
 ~~~~~~~~~~~~~~~~~~~~~
@@ -72,4 +73,25 @@ A CMD OP 4 write with PREADY in cycle r − 2 and a TB_JUMP in cycle r − 1 thu
 Listen then receive
 ~~~~~~~~~~~~~~~~~~~
 
-With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts are handed to acquisition when the listen group commits. They stay valid until the next listen start, and a receive with the ACQ_CFG1 listen window enabled uses them to limit detections to a window around the predicted phase.
+With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts are handed to acquisition when the listen group commits. They stay valid until the next listen start or the next timebase step, and a receive with the ACQ_CFG1 listen window enabled uses them to limit detections to a window around the predicted phase. Acquisition takes the hand-off in the cycle of the receive's start pulse, c + 1 for a receive that fires in cycle c, and keeps that copy until the receive ends. A receive that takes no hand-off runs without the window.
+
+A timebase step is a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, counted from the second cycle after the reset release. It is a step whether tb_sync is high (a load) or low (TB_JUMP). A tb_sync that continues the count is no step and keeps the hand-off, because it leaves the found phase in line with the pulses on the shared timebase, whereas a load moves the time axis of every instance on the shared timebase at once and drops the hand-off in each. A step in cycle j drops a valid hand-off at the end of cycle j, so every receive whose start pulse comes in cycle j + 1 or later runs without the window. This includes a receive started at the same tb_sync (WHEN 2), which fires in cycle j. A listen that sees a step hands nothing off. The cases near the commit cycle r, for a listen whose start pulse came in cycle c + 1, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step in cycle
+     - Outcome
+   * - c or earlier
+     - The sweep is not affected. A step without tb_sync while the listen waits for its start time or tb_sync ends it without a start pulse, so no listen fires in the cycle of a TB_JUMP
+   * - c + 1 to r − 1, without tb_sync
+     - The listen ends with TB_JUMP and without a result, as in the table above. Nothing is handed off
+   * - c + 1 to r − 1, with tb_sync
+     - The listen continues with its strobes on the old timebase, and TS_INVALID is set. The group commits in cycle r with LISTEN_DONE, and nothing is handed off
+   * - r
+     - The group commits with LISTEN_DONE, and TB_JUMP or TS_INVALID is set as well. Nothing is handed off, so led_acq_phase.valid never rises
+   * - r + 1 or later
+     - The hand-off is valid from cycle r + 1 until the end of the step cycle. A TB_JUMP only sets its STATUS bit
+
+A receive that runs in cycle j keeps the hand-off it took at its start. A step without tb_sync ends that receive with TB_JUMP. After a load with tb_sync the receive continues with TS_INVALID and its window on the old timebase, so it can miss the preamble and end by a timeout.

@@ -26,6 +26,10 @@ Ports
      - in
      - 1
      - Comparator output, asynchronous, synchronized by itc_sync
+   * - tb_time
+     - in
+     - tb_t
+     - Timebase of the current cycle, for the step check of the hand-off
    * - ctl_unit_tb
      - in
      - tb_t
@@ -91,7 +95,7 @@ The fields of led_cfg_t are used as follows. Every duration is in nanoseconds.
      - Passes per sweep (processing gain), 1 to 63
    * - de_delay_ns
      - Dde
-     - DE sample delay after the end of int_minus
+     - DE sample delay after the end of int_minus, 5 or more
    * - dump_ns
      - Ddump
      - Length of the dump pulse
@@ -111,7 +115,7 @@ The fields of led_cfg_t are used as follows. Every duration is in nanoseconds.
      - φ_{N−1}
      - Phase of the highest position, (N − 1)·tstep, computed by the control unit
 
-The control unit refuses a start with a configuration outside these ranges or one that breaks either gap rule, so the sequencer never runs with one. Both rules are in nanoseconds.
+The control unit refuses a start with a configuration outside these ranges or one that breaks either gap rule, so the sequencer never runs with one. The lower bound of Dde is given under DE sample and synchronizer. Both rules are in nanoseconds.
 
 - Ts − Tw − 2·tstep ≥ Dde + Drst + 3
 - Ts + tstep − Tw ≥ Ddump
@@ -171,6 +175,8 @@ The DE bit of pair j is the value of led_de captured by the clock edge that ends
      - 3
    * - the first cycle in which the int_minus mask is zero
      - 5
+
+The unit cannot tell which comparator is fitted, so the control unit refuses a start with Dde below 5 ns, the largest value in the table. At Dde = 5 every model shows the bit by its capture edge in every lane, and at Dde = 4 the last model misses it when the last int_minus nanosecond lies in lane 0.
 
 A DE bit of 1 (the energy of int_minus above that of int_plus) adds one to the count of its position.
 
@@ -237,11 +243,22 @@ Let r be the cycle in which led_ctl_result.valid is high. The result takes effec
 
 The result never comes before the end of the sweep at T0 + 2·PG·N·Ts. Output cycles are counted from the one holding T0. Let cD be the output cycle whose ending edge captures the last DE bit, and cE = ⌈(2·PG·N·Ts + λ0)/3⌉ the first output cycle that begins at or after the end of the sweep. The result is valid in cycle max(cE, cD + 10 + ⌊m/8⌋), where the second term is the end of the search over words 0 to ⌊m/8⌋. The first gap rule puts the last DE sample at least tstep + Drst + 3 ns, and the end of the last reset pulse at least tstep, before the end of the sweep. So cD < cE, the result comes at most 9 + ⌊(N − 1)/8⌋ cycles after cE (16 cycles with N ≤ 64), and rf_listen_on is low by cE.
 
-The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that a start comes only while the unit is idle and not in cycle r (a_start_when_idle). It asserts that the result comes no earlier than the end of the sweep (a_result_after_sweep), that only the search holds it past cE (a_result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (a_result_near_sweep_end). From the fire until the result or an abort, every cycle must lie no later than cE + 9 + ⌊(N − 1)/8⌋, so a result that never comes fails as well (a_result_within_bound). A result takes effect in the cycle after its report exactly when no abort came in the report cycle, and the memory and the hand-off become valid in no other way (a_result_cancelled, a_result_taken, a_memory_only_from_result, a_handoff_only_from_result). Outside a reset, the memory flag falls only at the fire and the hand-off only at an accepted start (a_memory_cleared_at_fire, a_memory_held, a_handoff_cleared_at_start, a_handoff_held).
+The end of the sweep is 2·Ts after the start of the last pair, which measures position 0. The unit takes that nanosecond from the pair generator when the last pair leaves it and compares its nanosecond count with it in a register one cycle ahead, so it needs no multiplication. The bound checker asserts that a start comes only while the unit is idle and not in cycle r (a_start_when_idle). It asserts that the result comes no earlier than the end of the sweep (a_result_after_sweep), that only the search holds it past cE (a_result_not_held) and that with N ≤ 64 it comes within 64 cycles of the end (a_result_near_sweep_end). From the fire until the result or an abort, every cycle must lie no later than cE + 9 + ⌊(N − 1)/8⌋, so a result that never comes fails as well (a_result_within_bound). A result takes effect in the cycle after its report exactly when no abort came in the report cycle, and the memory and the hand-off become valid in no other way (a_result_cancelled, a_result_taken, a_memory_only_from_result, a_handoff_only_from_result). Outside a reset, the memory flag falls only at the fire (a_memory_cleared_at_fire, a_memory_held). The hand-off falls only at an accepted start or a timebase step, and it falls at every one of them (a_handoff_cleared_at_start, a_handoff_cleared_at_step, a_handoff_held). A result never sets the hand-off after a step in its own sweep (a_handoff_not_after_step).
 
 The first listen target (PG 10, Ts 100 ns, tstep 5 ns, Tw 30 ns) sweeps for 40,000 ns and has N = 20 and S = 39,935 + Dde ns for its last pair. With Dde up to 31 ns its result comes 40,000 to 40,002 ns after T0, depending on λ0. At the largest Dde that the gap rule allows (57 ns, with no reset pulse) the search sets the result cycle, which then comes at most 40,028 ns after T0.
 
-When handoff is set, led_acq_phase.valid rises in the cycle after the result and stays high until the next listen start or a reset. phase_time is the start of the integration window of position f. The energy step that position f detects comes from arrivals between φ_f + Tw and φ_f + Tw + tstep after a pulse period boundary. A listen start clears led_acq_phase.valid, and with handoff clear it stays low.
+When handoff is set, led_acq_phase.valid rises in the cycle after the result and stays high until the next listen start, a timebase step or a reset. phase_time is the start of the integration window of position f. The energy step that position f detects comes from arrivals between φ_f + Tw and φ_f + Tw + tstep after a pulse period boundary. A listen start clears led_acq_phase.valid, and with handoff clear it stays low.
+
+Timebase steps
+--------------
+
+phase_time is a time on the timebase, so the hand-off is only valid while the timebase counts on from the cycle in which the sweep started. A timebase step is a cycle j in which tb_time differs from ctl_unit_tb + 192, modulo 2^40, whether tb_sync is high or not. The unit checks every cycle from the second cycle after the reset release, as the control unit does for TB_JUMP, and does not read tb_sync. A tb_sync that continues the count is therefore no step.
+
+A step in cycle j clears led_acq_phase.valid at the end of cycle j, so it is low from cycle j + 1. Let s be the cycle of an accepted start and r the report cycle of its result. A step in any cycle from s to r, both inclusive, keeps the hand-off of that sweep low, and the result, the ADE memory and the report are not affected. A step in cycle s counts because the start decision reads ctl_unit_tb of cycle s, which is still on the old timebase, while a step in cycle s − 1 or earlier does not affect the sweep. A step in cycle r blocks the hand-off that the result would set at the end of that cycle, so led_acq_phase.valid never rises.
+
+A step without tb_sync while the listen runs also ends it through the control unit, which then aborts the sweep, and the hand-off stays low as for every abort. A step with tb_sync does not end the listen, which then completes with its strobes off the new timebase and hands nothing off.
+
+A tb_sync that loads another value moves the time axis of every instance on the shared timebase at once, so every instance drops its hand-off, and a sync that continues the count leaves each found phase in line with the pulses it was measured on and keeps it.
 
 Strobe enable
 -------------
@@ -325,7 +342,10 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - Loaded at the end of each sweep and held for the control unit and acquisition
    * - phase_valid
      - Hand-off to acquisition
-     - Cleared by an accepted start and set at the end of the report cycle with handoff unless an abort comes in that cycle, so an aborted sweep leaves no hand-off
+     - Cleared by an accepted start and by a timebase step. Set at the end of the report cycle with handoff unless an abort or a step comes in that cycle or a step came in the sweep, so an aborted or stepped sweep leaves no hand-off
+   * - tb_checked, sweep_stepped
+     - Step check enabled, and a step since the accepted start
+     - tb_checked is set in the first cycle after reset. sweep_stepped is loaded at an accepted start with the step of that cycle and set by a step while the unit is not idle
 
 Latencies and constants
 -----------------------
