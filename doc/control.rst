@@ -335,7 +335,7 @@ The sequencer takes a unit's report only while the operation of that unit runs, 
 Assertions
 ----------
 
-itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, a high-water mark that only grows between clears, and an empty RX_BUF after the start of a receive with a payload and after the abort pulse of one whose payload group did not commit (a_rx_buf_start_clear, a_rx_buf_end_clear). It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, the DE sample delay of every listen start (a_led_de_delay), a high-water mark that only grows between clears, and an empty RX_BUF after the start of a receive with a payload and after the abort pulse of one whose payload group did not commit (a_rx_buf_start_clear, a_rx_buf_end_clear). It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
 
 The rules of Ends and restarts are checked at the command outputs. The checker forms the end of a receive from the STATUS events and the group commits, and asserts that every such end is followed by a receive abort and that every receive abort follows such an end (a_rx_end_abort, a_rx_abort_cause). A transmit or listen is aborted exactly in the cycle after an ending event other than its own report (a_tx_stop_abort, a_tx_abort_cause and the like). No unit is started before its last operation has ended (a_rx_start_ended, a_tx_start_ended, a_led_start_ended), no start pulse comes in the cycle of an abort pulse or in the cycle after it (a_start_after_abort), and a transmit or listen start comes at least three cycles after the done report of its unit (a_tx_start_after_end, a_led_start_after_end). The checker counts the reset as an abort in the first cycle after the release. The cover c_rx_restart_shortest is reached by a receive start two cycles after a receive abort.
 

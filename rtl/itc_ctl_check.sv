@@ -25,6 +25,7 @@ module itc_ctl_check
   localparam int unsigned LED_TW_MIN = 4;
   localparam int unsigned LED_TW_MAX = 100;
   localparam int unsigned LED_PG_MIN = 1;
+  localparam int unsigned LED_DE_DELAY_MIN = 5;
   localparam int unsigned LED_CAPTURE_NS = 3;
   localparam int unsigned GAP_W = LED_TS_W + 2;
   localparam int unsigned HALF_W = PAY_SYM_W + 1;
@@ -133,7 +134,8 @@ module itc_ctl_check
                      && LED_TS_W'(reg_chk_led_cfg.tstep_ns) < reg_chk_led_cfg.ts_ns
                      && reg_chk_led_cfg.tw_ns >= LED_TW_W'(LED_TW_MIN)
                      && reg_chk_led_cfg.tw_ns <= LED_TW_W'(LED_TW_MAX)
-                     && reg_chk_led_cfg.pg >= LED_PG_W'(LED_PG_MIN);
+                     && reg_chk_led_cfg.pg >= LED_PG_W'(LED_PG_MIN)
+                     && reg_chk_led_cfg.de_delay_ns >= LED_DELAY_W'(LED_DE_DELAY_MIN);
 
   // listen gaps: after int_minus on a downward pass, and after int_plus
   assign led_gap_low = signed'(GAP_W'(reg_chk_led_cfg.ts_ns))

@@ -5,6 +5,7 @@ module itc_led
     input logic rst_n,
 
     input logic     led_de,
+    input tb_t      tb_time,
     input tb_t      ctl_unit_tb,
     input led_cfg_t ctl_led_cfg,
     input cmd_t     ctl_led_cmd,
@@ -156,6 +157,11 @@ module itc_led
   logic phase_valid;
   tb_t phase_time;
   logic [LED_TS_W-1:0] phase_period;
+
+  // timebase step check
+  logic tb_checked;
+  logic timebase_step;
+  logic sweep_stepped;
 
   assign command_abort = ctl_led_cmd.abort;
   assign start_accept  = ctl_led_cmd.start && !command_abort && state == STATE_IDLE;
@@ -572,6 +578,28 @@ module itc_led
 
   assign sweep_end = state == STATE_POST && analysis_done && sweep_over && !command_abort;
 
+  // the found phase is a time on the timebase, so a step with or without tb_sync drops it, and a
+  // step from the start cycle on leaves the sweep's own phase on the old timebase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_checked <= 1'b0;
+    end else begin
+      tb_checked <= 1'b1;
+    end
+  end
+
+  assign timebase_step = tb_checked && tb_time != ctl_unit_tb + tb_t'(TB_STEP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_stepped <= 1'b0;
+    end else if (start_accept) begin
+      sweep_stepped <= timebase_step;
+    end else if (timebase_step && state != STATE_IDLE) begin
+      sweep_stepped <= 1'b1;
+    end
+  end
+
   // result and hand-off
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -581,10 +609,10 @@ module itc_led
     end else begin
       result_valid <= sweep_end;
       result_late  <= start_late;
-      if (start_accept) begin
+      if (start_accept || timebase_step) begin
         phase_valid <= 1'b0;
       end else if (result_commit) begin
-        phase_valid <= ctl_led_cfg.handoff;
+        phase_valid <= ctl_led_cfg.handoff && !sweep_stepped;
       end
     end
   end

@@ -306,6 +306,7 @@ module itc_top
     .clk           (clk),
     .rst_n         (rst_sync_n),
     .led_de        (led_de),
+    .tb_time       (tb_time),
     .ctl_unit_tb   (ctl_unit_tb),
     .ctl_led_cfg   (ctl_led_cfg),
     .ctl_led_cmd   (ctl_led_cmd),

@@ -57,6 +57,7 @@ module itc_ctl_chk
   localparam int unsigned OPERATION_W = 8;
   localparam int unsigned RESTART_CYCLES = 2;
   localparam int unsigned SINCE_W = 2;
+  localparam int unsigned LED_DE_DELAY_MIN = 5;
   localparam logic [WORD_W-1:0] COMPLETION_BITS = (WORD_W'(1) << ST_RX_TS)
       | (WORD_W'(1) << ST_RX_STS) | (WORD_W'(1) << ST_RX_PAYLOAD) | (WORD_W'(1) << ST_TX_DONE)
       | (WORD_W'(1) << ST_LISTEN_DONE);
@@ -158,6 +159,10 @@ module itc_ctl_chk
   assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
                    32'(ctl_tx_cfg.pay.gap_ns)
                    >= 32'(ctl_tx_cfg.sts.blocks) * 32'(ctl_tx_cfg.code.len) * CHIP_NS);
+
+  // a listen starts only with a de sample delay that every comparator model meets
+  a_led_de_delay :
+  assert property (ctl_led_cmd.start |-> int'(ctl_led_cfg.de_delay_ns) >= int'(LED_DE_DELAY_MIN));
 
   // counter mark only grows between clears
   a_mark_grows :

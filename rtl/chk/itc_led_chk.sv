@@ -4,6 +4,9 @@ module itc_led_chk
     input logic clk,
     input logic rst_n,
 
+    input tb_t tb_time,
+    input tb_t ctl_unit_tb,
+
     // whole structs for readability, only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input led_cfg_t    ctl_led_cfg,
@@ -51,6 +54,7 @@ module itc_led_chk
   localparam int unsigned SHORT_POSITIONS = 64;
   localparam int unsigned SEARCH_CYCLES = 9;
   localparam int unsigned WORD_POSITIONS = 8;
+  localparam int unsigned DE_DELAY_MIN = 5;
 
   logic active;
   logic released;
@@ -76,7 +80,12 @@ module itc_led_chk
 
   // result report and hand-off flag of the cycle before
   logic report_kept;
+  logic handoff_due;
   logic handoff_before;
+
+  // timebase steps, and a step since the last accepted start
+  logic step;
+  logic stepped;
 
   // checks run from the first edge after reset release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,11 +165,25 @@ module itc_led_chk
     end
   end
 
+  assign step = released && tb_time != ctl_unit_tb + tb_t'(TB_STEP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stepped <= 1'b0;
+    end else if (start_accept) begin
+      stepped <= step;
+    end else if (step) begin
+      stepped <= 1'b1;
+    end
+  end
+
+  assign handoff_due = ctl_led_cfg.handoff && !stepped && !step;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       handoff_before <= 1'b0;
     end else begin
-      handoff_before <= ctl_led_cfg.handoff;
+      handoff_before <= handoff_due;
     end
   end
 
@@ -181,7 +204,7 @@ module itc_led_chk
   assert property (@(posedge clk) disable iff (!active)
                    ctl_led_cmd.start |-> gap_minus_ok && gap_plus_ok
                    && ctl_led_cfg.tstep_ns != '0 && LED_TS_W'(ctl_led_cfg.tstep_ns) < ctl_led_cfg.ts_ns
-                   && ctl_led_cfg.pg != '0);
+                   && ctl_led_cfg.pg != '0 && int'(ctl_led_cfg.de_delay_ns) >= int'(DE_DELAY_MIN));
 
   // strobes never share a nanosecond
   a_strobes_disjoint :
@@ -250,9 +273,13 @@ module itc_led_chk
 
   a_handoff_only_from_result :
   assert property (@(posedge clk) disable iff (!active)
-                   !led_acq_phase.valid && !(report_kept && ctl_led_cfg.handoff) |=> !led_acq_phase.valid);
+                   !led_acq_phase.valid && !(report_kept && handoff_due) |=> !led_acq_phase.valid);
 
-  // the memory flag falls only at the fire, and the hand-off only at a start
+  a_handoff_not_after_step :
+  assert property (@(posedge clk) disable iff (!active)
+                   report_kept && (stepped || step) |=> !led_acq_phase.valid);
+
+  // the memory flag falls only at the fire, and the hand-off only at a start or a timebase step
   a_memory_cleared_at_fire :
   assert property (@(posedge clk) disable iff (!active) fire |=> !memory_valid);
 
@@ -262,9 +289,12 @@ module itc_led_chk
   a_handoff_cleared_at_start :
   assert property (@(posedge clk) disable iff (!active) start_accept |=> !led_acq_phase.valid);
 
+  a_handoff_cleared_at_step :
+  assert property (@(posedge clk) disable iff (!active) step |=> !led_acq_phase.valid);
+
   a_handoff_held :
   assert property (@(posedge clk) disable iff (!active)
-                   led_acq_phase.valid && !start_accept |=> led_acq_phase.valid);
+                   led_acq_phase.valid && !start_accept && !step |=> led_acq_phase.valid);
 
   a_result_pulse :
   assert property (@(posedge clk) disable iff (!active) led_ctl_result.valid |=> !led_ctl_result.valid);
@@ -319,6 +349,8 @@ endmodule
 bind itc_led itc_led_chk u_led_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .tb_time         (tb_time),
+    .ctl_unit_tb     (ctl_unit_tb),
     .ctl_led_cfg     (ctl_led_cfg),
     .ctl_led_cmd     (ctl_led_cmd),
     .ctl_led_rd      (ctl_led_rd),
