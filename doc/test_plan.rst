@@ -50,13 +50,15 @@ Tests in place
      - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, far targets that must wait, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround, K = 1, 4 and 64 sequence blocks at L = 8 and 127 against AES-128, payloads of 0, 1 and 127 bytes with bursts of 1 and 16 pulses
      - dv/tests/test_tx.py
    * - Listen
-     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, late timed starts, sweeps at PG 1, 2, 7 and 63, hand-off to acquisition, a hand-off window against a stronger reflection, the smallest DE sample delay of each comparator model in the listen specification (2, 3 and 5 ns) and one below it, where the block must capture the value held before
+     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, late timed starts, sweeps at PG 1, 2, 7 and 63, hand-off to acquisition, a hand-off window against a stronger reflection, the smallest accepted DE sample delay of 5 ns with each comparator model of the listen specification, int_minus ending in every lane and the downward gap rule met with equality (shortest_de_delay), and DE sample delays of 4, 3, 2, 1 and 0 ns refused with CFG_ERR beside the same shapes run at 5 ns (de_delay_below_comparator_limit)
 
        The wait between the end of the search and the result is covered by these cases: the exact result cycle at start lanes 0, 1 and 2, set by the sweep end or by the search, and at N = 64 with m = 63 against the 16-cycle limit (result_cycle_exact), aborts in the wait and one in the result cycle (abort_in_result_wait), ADE window reads in the wait (ade_read_in_result_wait), a reset in the wait with an access in the first cycle out of reset (reset_in_result_wait), and receives written in the result cycle of a hand-off sweep, after an abort in the wait and one cycle before the result (receive_right_after_result)
 
        The end of a listen near its commit cycle r is covered by three cases, each on the four instances: CMD aborts with PREADY in r − 3, r − 2, r − 1 and r, each followed by an ADE read set up in r + 1, a STATUS read, a receive with the listen window, whose outcome shows whether the phase was handed off, and a normal sweep (abort_near_result), one timebase step without tb_sync in r + 1, r, r − 1 and r − 2 of the four sweeps, then a normal sweep (tb_jump_near_result), and ADE reads set up in r − 2, r − 1, r and r + 1 (ade_read_at_commit)
 
        An abort while a timed start waits is covered on the four instances, each after a completed sweep, in two rounds at start lanes 0, 1 and 2. CMD aborts come with PREADY 400 cycles ahead of the cycle holding T0, after an ADE read while the start waits, and in cycles −7 and −6, whose ends the control unit sees in the last cycle before the fire and in the fire cycle. Each is followed by an ADE read set up four cycles later, a wait past the end the sweep would have had without a strobe or rf_listen_on, STATUS, the listen group, every ADE location and finally a normal sweep (abort_while_start_waits). Up to cycle −7 the counts of the previous sweep stay readable, and from cycle −6 on every read completes with PSLVERR
+
+       The hand-off at a timebase step is covered by four cases on the four instances. Each ends with a timed receive with the listen window on every instance, whose outcome against the model shows whether the phase was handed off. Every sweep finds the position furthest from the arrivals, and every step moves the timebase by twelve symbols, so a hand-off that outlived its step would still keep acquisition off the arrivals and end the receive by PRE_TIMEOUT. The cases are a step without tb_sync in r + 1, r and r + 40 of three sweeps and while a fourth listen waits for START_TIME, followed by a new hand-off on the fourth instance (tb_jump_drops_handoff), a tb_sync that continues the count in r − 2,000, r and r + 1 and while a timed start waits, after which every hand-off stays (tb_sync_keeps_handoff), a tb_sync load in the same places, with the strobes of the running sweep on the old timebase and the waiting start decided on the new one, after which none stays (tb_sync_load_drops_handoff), and a load in the cycle before the start pulse of an immediate listen, in that cycle and in the one after it, beside a listen started by the same tb_sync, where only the two listens that decide their start on the new timebase hand off (tb_sync_load_at_start)
      - dv/tests/test_listen.py
    * - Long listen sweep
      - Ts 1,000 ns, tstep 11 ns, PG 6 (1.09 ms) from a timed start, across the timebase wrap, every strobe mask against the model and every pair on its own nanosecond

@@ -188,7 +188,7 @@ def unstep(times, step):
                      for time in times], dtype=np.int64)
 
 
-def stepped(time, step):
+def after_step(time, step):
     """tb_time that a cycle of the old timebase shows after a forward step."""
     if step is None or time_difference(time, step[0]) < 0:
         return time
@@ -526,8 +526,9 @@ async def gap_rule_boundaries(dut):
 
 
 def end_lanes(config, start_lane):
-    """Lanes of the first nanosecond after int_minus, over every pair of the sweep."""
-    return {(edges.int_minus + config.tw_ns + start_lane) % LANES for edges in listen.schedule(config, start_lane)}
+    """Lanes of the last int_minus nanosecond, over every pair of the sweep."""
+    return {(edges.int_minus + config.tw_ns - 1 + start_lane) % LANES
+            for edges in listen.schedule(config, start_lane)}
 
 
 @cocotb.test()
@@ -571,8 +572,8 @@ async def shortest_de_delay(dut):
             assert de_shown(config, timing.start_lane, mode).count(False) == 0
             if mode == CHANGE_FIRST_CLEAR:
                 lanes |= end_lanes(config, timing.start_lane)
-    # the slowest model needs the full delay only when int_minus ends in lane 0
-    assert lanes == {0, 1, 2}, f"int_minus ended in lanes {sorted(lanes)} only"
+    # the slowest model needs all of the 5 ns only when the last int_minus nanosecond is in lane 0
+    assert lanes == {0, 1, 2}, f"the last int_minus nanosecond fell in lanes {sorted(lanes)} only"
 
 
 @cocotb.test()
@@ -1825,6 +1826,7 @@ STEP_UNITS = 12 * UNITS_PER_NS * HANDOFF_PERIOD_NS
 STEP_LEAD_CYCLES = 60
 STEP_RECEIVE_GAP_CYCLES = 40
 STEP_TIMED_CYCLES = 300
+START_PULSE_CYCLES = START_LATENCY_CYCLES + 1
 
 
 def far_position(config, start_time, arrival_phase):
@@ -1844,6 +1846,7 @@ async def staggered_listens(tb, listeners, config, offsets, arrival_at):
     from the result cycle r of each. Each finds the position furthest from the arrivals, with arrival_at(T0) the
     arrival phase for the first of them. Returns the tb_time of that cycle, the arrival phase, the timings and
     the DE bits."""
+    await RisingEdge(tb.clk)
     for listener in listeners:
         listener.set_comparator(CHANGE_LAST_MINUS)
         await listener.configure(config)
@@ -1901,8 +1904,8 @@ async def receive_with_window(tb, listeners, arrival, link_seed, phases_kept):
     await receive_after_listen(tb, listeners, [receive_config] * len(listeners), preamble)
     failures = []
     for listener, model in zip(listeners, models):
-        tb.dut._log.info(f"{listener.name}: hand-off {'valid' if listener.model.listen_phase().valid else 'dropped'}, "
-                     f"receive model {model.events}")
+        handed = "valid" if listener.model.listen_phase().valid else "dropped"
+        tb.dut._log.info(f"{listener.name}: hand-off {handed}, receive model {model.events}")
         failures += await compare_receive(listener, model)
     return failures
 
@@ -2001,9 +2004,10 @@ async def sync_round(tb, listeners, load, link_seed):
     await waiter.configure(config, start_time)
     await waiter.prepare(waiter_bits)
     command_time = await waiter.command(OP_LISTEN, when=1)
+    await RisingEdge(tb.clk)
     assert waiter.model.start_listen(), f"{waiter.name}: the model refused {config}"
     unit_tb = time_add(command_time, START_LATENCY_CYCLES * TB_STEP)
-    waiter_timing = listen.timed_start(lambda cycle: stepped(time_add(unit_tb, TB_STEP * cycle), step), start_time)
+    waiter_timing = listen.timed_start(lambda cycle: after_step(time_add(unit_tb, TB_STEP * cycle), step), start_time)
     assert not waiter_timing.late and waiter_timing.start_time == start_time, (
         f"{waiter.name}: the model starts at {waiter_timing.start_time:#x}, START_TIME {start_time:#x}")
     assert time_difference(step_at, unit_tb) > 0, f"{waiter.name}: the start reached the listen unit after the tb_sync"
@@ -2064,6 +2068,88 @@ async def tb_sync_load_drops_handoff(dut):
     await sync_round(tb, listeners, load=True, link_seed=49)
 
 
+@cocotb.test()
+async def tb_sync_load_at_start(dut):
+    """A tb_sync load in the cycle before the start pulse of an immediate listen, in the start pulse cycle and in
+    the cycle after it, and a listen started by the same tb_sync. The two whose start decision reads the new
+    timebase sweep on it and hand their phases off. The two that read the old one sweep on the old timebase,
+    are marked TS_INVALID and hand nothing off. A receive with the listen window then shows each hand-off."""
+    tb, listeners = await setup(dut)
+    config = NEAR_CONFIG
+    delta = STEP_UNITS
+    # the start pulse comes three cycles after the CMD access, so the step lies in s - 1, s and s + 1
+    pulse_offsets = {0: -1, 1: 0, 3: 1}
+    synced = listeners[2]
+
+    for listener in listeners:
+        listener.set_comparator(CHANGE_LAST_MINUS)
+        await listener.configure(config)
+        await listener.write(REGISTERS["IRQ_EN"].address, status_mask("LISTEN_DONE"))
+    step_at = time_add(tb.time, STEP_LEAD_CYCLES * TB_STEP)
+    step = (step_at, delta)
+    readies = {index: time_add(step_at, -TB_STEP * (START_PULSE_CYCLES + offset))
+               for index, offset in pulse_offsets.items()}
+    timings = {index: start_timing(0, ready) for index, ready in readies.items()}
+    timings[2] = listen.immediate_start(time_add(step_at, delta))
+    # a start decision after the step reads the new timebase
+    for index, offset in pulse_offsets.items():
+        if offset < 0:
+            timings[index] = listen.immediate_start(time_add(step_at, delta))
+    new_arrival = time_add(timings[2].start_time, UNITS_PER_NS * NEAR_ARRIVAL_INDEX * HANDOFF_TSTEP_NS)
+
+    def on_new(time, index):
+        return time if index in (0, 2) else time_add(time, delta)
+
+    bits = {index: handoff_bits(config, far_position(config, on_new(timing.start_time, index), new_arrival))
+            for index, timing in timings.items()}
+    for index, listener in enumerate(listeners):
+        await listener.prepare(bits[index])
+    await synced.command(OP_LISTEN, when=2)
+    await RisingEdge(tb.clk)
+    tb.timebase.jump(time_add(step_at, delta), at=step_at, sync=True)
+    seen = await all_of(*[pin_access(listeners[index], CMD, time_add(ready, -TB_STEP), LISTEN_WORD)
+                          for index, ready in readies.items()])
+    for (index, ready), (access, _, _, error) in zip(readies.items(), seen):
+        assert access == ready and not error, f"{listeners[index].name}: listen start not written in its cycle"
+    await tb.timebase.wait_jump()
+    for listener in listeners:
+        await listener.wait_irq(sweep_cycles(config))
+    await tb.cycles(20)
+
+    failures = []
+    phases_kept = []
+    for index, listener in enumerate(listeners):
+        model = listener.model
+        offset = pulse_offsets.get(index)
+        if offset is None or offset < 0:
+            model.tb_sync(load=True)
+            assert model.start_listen(), f"{listener.name}: the model refused {config}"
+        else:
+            assert model.start_listen(), f"{listener.name}: the model refused {config}"
+            model.tb_sync(load=True)
+        outcome = model.finish_listen(bits[index], timings[index])
+        phases_kept.append(on_new(outcome.result.phase_time, index))
+        failures += await check_listen_status(listener)
+        sweep_step = None if offset is None or offset < 0 else step
+        check_strobes(listener.name, config, timings[index], await listener.antenna.strobes(), sweep_step)
+        times, data = await check_listen_on(listener, config, timings[index], sweep_step)
+        irq_rises, _ = event_edges(times, data, 3)
+        result = wait_cycles(config, timings[index], outcome.result.max_index)[1]
+        wanted = [cycle_time(timings[index], result + RESULT_SLACK_CYCLES)]
+        if list(irq_rises) != wanted:
+            failures.append(f"{listener.name}: irq rose at {[hex(time) for time in irq_rises]}, expected "
+                            f"{[hex(time) for time in wanted]}")
+        await check_result(listener, config, timings[index])
+        where = "the listen started by it" if offset is None else f"s{offset:+d}"
+        dut._log.info(f"{listener.name}: tb_sync load in {where}, T0 {timings[index].start_time:#x}, "
+                      f"hand-off {'valid' if model.listen_phase().valid else 'dropped'}")
+    assert not failures, "; ".join(failures)
+
+    await tb.cycles(STEP_RECEIVE_GAP_CYCLES)
+    failures = await receive_with_window(tb, listeners, new_arrival, 50, phases_kept)
+    assert not failures, "; ".join(failures)
+
+
 WAIT_TESTS = [
     "result_cycle_exact",
     "abort_in_result_wait",
@@ -2081,6 +2167,7 @@ STEP_TESTS = [
     "tb_jump_drops_handoff",
     "tb_sync_keeps_handoff",
     "tb_sync_load_drops_handoff",
+    "tb_sync_load_at_start",
 ]
 EXPECTED_FAILURES: dict[str, str] = {}
 
