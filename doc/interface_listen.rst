@@ -84,11 +84,11 @@ A timebase step is a cycle j in which tb_time differs from its value in cycle j 
    * - Step in cycle
      - Outcome
    * - c or earlier
-     - The sweep is not affected. A step without tb_sync while the listen waits for its start time or tb_sync ends it without a start pulse, so no listen fires in the cycle of a TB_JUMP
+     - The sweep is not affected. A step without tb_sync while a listen waits for tb_sync ends it without a start pulse, so no listen fires in the cycle of a TB_JUMP. A timed listen gets its start pulse in c + 1 and waits for START_TIME in the listen unit, so a step during that wait belongs to the rows below
    * - c + 1 to r − 1, without tb_sync
      - The listen ends with TB_JUMP and without a result, as in the table above. Nothing is handed off
    * - c + 1 to r − 1, with tb_sync
-     - The listen continues with its strobes on the old timebase, and TS_INVALID is set. The group commits in cycle r with LISTEN_DONE, and nothing is handed off
+     - The listen continues and TS_INVALID is set. Its strobes stay on the timebase on which its start was decided, which is the new one only when the load comes before a timed start is decided. The group commits in cycle r with LISTEN_DONE, and nothing is handed off in either case
    * - r
      - The group commits with LISTEN_DONE, and TB_JUMP or TS_INVALID is set as well. Nothing is handed off, so led_acq_phase.valid never rises
    * - r + 1 or later

@@ -254,9 +254,9 @@ Timebase steps
 
 phase_time is a time on the timebase, so the hand-off is only valid while the timebase counts on from the cycle in which the sweep started. A timebase step is a cycle j in which tb_time differs from ctl_unit_tb + 192, modulo 2^40, whether tb_sync is high or not. The unit checks every cycle from the second cycle after the reset release, as the control unit does for TB_JUMP, and does not read tb_sync. A tb_sync that continues the count is therefore no step.
 
-A step in cycle j clears led_acq_phase.valid at the end of cycle j, so it is low from cycle j + 1. Let s be the cycle of an accepted start and r the report cycle of its result. A step in any cycle from s to r, both inclusive, keeps the hand-off of that sweep low, and the result, the ADE memory and the report are not affected. A step in cycle s counts because the start decision reads ctl_unit_tb of cycle s, which is still on the old timebase, while a step in cycle s − 1 or earlier does not affect the sweep. A step in cycle r blocks the hand-off that the result would set at the end of that cycle, so led_acq_phase.valid never rises.
+A step in cycle j clears led_acq_phase.valid at the end of cycle j, so it is low from cycle j + 1. Let s be the cycle of an accepted start and r the report cycle of its result. A step in any cycle from s to r, both inclusive, keeps the hand-off of that sweep low. The step itself does not affect the result, the ADE memory or the report. A step in cycle s counts because the start decision reads ctl_unit_tb of cycle s, which is still on the old timebase, while a step in cycle s − 1 or earlier does not affect the sweep. A step in cycle r blocks the hand-off that the result would set at the end of that cycle, so led_acq_phase.valid never rises.
 
-A step without tb_sync while the listen runs also ends it through the control unit, which then aborts the sweep, and the hand-off stays low as for every abort. A step with tb_sync does not end the listen, which then completes with its strobes off the new timebase and hands nothing off.
+A step without tb_sync while the listen runs also ends it through the control unit, which then aborts the sweep, and the hand-off stays low as for every abort. A step with tb_sync does not end the listen. Its strobes stay on the timebase on which the start was decided, which is the new one only when the step comes before a timed start is decided, and the sweep hands nothing off in either case because the unit does not track which one applies.
 
 A tb_sync that loads another value moves the time axis of every instance on the shared timebase at once, so every instance drops its hand-off, and a sync that continues the count leaves each found phase in line with the pulses it was measured on and keeps it.
 
