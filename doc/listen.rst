@@ -345,7 +345,7 @@ Every register that carries a valid flag, a count, a loop state or a result from
      - Cleared by an accepted start and by a timebase step. Set at the end of the report cycle with handoff unless an abort or a step comes in that cycle or a step came in the sweep, so an aborted or stepped sweep leaves no hand-off
    * - tb_checked, sweep_stepped
      - Step check enabled, and a step since the accepted start
-     - tb_checked is set in the first cycle after reset. sweep_stepped is loaded at an accepted start with the step of that cycle and set by a step while the unit is not idle
+     - tb_checked is set at the first clock edge after the reset release. sweep_stepped is loaded at an accepted start with the step of that cycle and set by a step while the unit is not idle
 
 Latencies and constants
 -----------------------
