@@ -23,7 +23,7 @@ Itchen-UWB is an impulse-radio ultra-wideband ranging baseband for one transmit 
 - Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths, for codes of 16 chips or more.
 - Payload: CRC-32, rate-1/2 convolutional code (133, 171) and burst-position BPSK in the transmitter, and channel combining, decision-directed carrier phase, soft values, 64-state soft Viterbi decoding and the CRC check in the receiver.
 - Transmit: start of the first pulse at an exact time to 1/64 ns with a late check that never sends late, immediate start, preamble, start-of-frame, sequence and payload chips, fine delay, the TX timestamp, and a turnaround receive at an exact delay.
-- Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition.
+- Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition that a timebase step drops.
 - Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
 
 The register map and the port behaviour are given in the [Interface](doc/interface.rst) specification, and each unit has a specification of its own in doc/. Synthesis, layout and gate-level simulation are described in [Synthesis, layout and gate-level sign-off](doc/signoff.rst).
@@ -142,12 +142,10 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 14. .ci/run is just over the half-hour aim of the requirements on eight cores (30.2 minutes idle, 32.8 minutes for this state of the design on a shared machine), and lint, test and elab take 15.5 minutes against the ten-minute aim, because the run needs about 150 CPU-minutes (sign-off chapter, CI run time).
 15. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
-17. A DE sample delay of 0 or 1 ns is accepted, although at that delay none of the comparator models of the listen specification shows the bit by its capture edge in every lane, so the block captures the value that led_de held before (test_listen.py de_delay_below_comparator_limit).
-18. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
-19. A start at tb_sync, a receive with RX_FRAME_TIMEOUT 0 and RX_PRE_TIMEOUT 0 (waiting for a preamble) or RX_SFD_TIMEOUT 0 (waiting for the pattern after any detection, a false one included), and a receive with RX_FRAME_TIMEOUT 0 whose sequence or payload group never comes wait without a bound in the block, until an abort, a reset, a timebase jump or, for a running receive, another error (interface specification, Operations and Receive sequencing). The specification leaves these bounds to firmware, which sets RX_FRAME_TIMEOUT for every receive with a sequence or a payload.
-20. The control unit pulses a receive abort at every end of a receive and starts no unit in the cycle of an abort or the one after it (control specification, Ends and restarts), which itc_ctl_chk asserts in every test. The faults of a start without an abort in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) therefore cannot be reached through itc_top and are tested on the unit testbenches only.
-21. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the specification's bound, compares no result group of a receive that locks onto the rest of an aborted frame, and would miss a lost ABORTED when a restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort. Its random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
-22. make test runs the cases of its short files in groups of up to six per pytest process, so state that one case leaves in Python could reach the next case of its group. A new long file has to be added to SLOW_TESTS in the Makefile to run one case per process.
-23. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because it accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short, and no top-level latency case has owed symbols.
-24. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
-25. A timebase jump without tb_sync after a listen result has committed leaves the hand-off valid, with its phase on the old timebase, until the next listen start, because the control unit does not tell the idle listen unit of the jump, so a receive started with the listen window is expected to end by a timeout. The listen specification does not say what a jump does to a committed hand-off, the case was found by reading the RTL and no test runs it, and firmware that sees TB_JUMP has to listen again before a receive with the window.
+17. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
+18. A start at tb_sync, a receive with RX_FRAME_TIMEOUT 0 and RX_PRE_TIMEOUT 0 (waiting for a preamble) or RX_SFD_TIMEOUT 0 (waiting for the pattern after any detection, a false one included), and a receive with RX_FRAME_TIMEOUT 0 whose sequence or payload group never comes wait without a bound in the block, until an abort, a reset, a timebase jump or, for a running receive, another error (interface specification, Operations and Receive sequencing). The specification leaves these bounds to firmware, which sets RX_FRAME_TIMEOUT for every receive with a sequence or a payload.
+19. The control unit pulses a receive abort at every end of a receive and starts no unit in the cycle of an abort or the one after it (control specification, Ends and restarts), which itc_ctl_chk asserts in every test. The faults of a start without an abort in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) therefore cannot be reached through itc_top and are tested on the unit testbenches only.
+20. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the specification's bound, compares no result group of a receive that locks onto the rest of an aborted frame, and would miss a lost ABORTED when a restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort. Its random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
+21. make test runs the cases of its short files in groups of up to six per pytest process, so state that one case leaves in Python could reach the next case of its group. A new long file has to be added to SLOW_TESTS in the Makefile to run one case per process.
+22. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because it accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short, and no top-level latency case has owed symbols.
+23. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
