@@ -648,6 +648,36 @@ The listen result used to commit a few cycles after the last DE bit, 31 ns befor
      - A read set up in cycle r or later returns the new counts, and one set up earlier completes with PSLVERR.
      - test_listen.py end_near_result case ade_read_at_commit (make test), itc_led_chk a_read_refused_unless_valid
 
+Hand-off at a timebase step and the DE sample delay bound
+---------------------------------------------------------
+
+A committed listen hand-off used to stay valid across a timebase jump, so a later receive with the listen window looked for a phase on the old time axis, and a DE sample delay of 0 or 1 ns was accepted although no comparator model of the listen specification shows the bit by then. A step of the timebase (a jump, or a tb_sync that loads another value) now drops the hand-off from the cycle after the step, a sweep that sees a step hands nothing off, and a DE sample delay below 5 ns is refused at start. The changed listen and interface specifications went to a reader who had no part in the change and was given only the requirements and the changed text. The reader worked a jump in cycles r − 2 to r + 40 of the report cycle r, at the start pulse and while a timed start waits, a load with tb_sync at the same places, a tb_sync that continues the count, a step during a receive that took the window, and the DE table of the three comparator models at 4 and 5 ns. No behaviour was left undefined. The faults found are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A timed listen (WHEN 1) with START_TIME 1,000 cycles ahead and a TB_JUMP 500 cycles after the command. The step table said that a step while a listen waits for its start time ends it without a start pulse, but the start pulse came in c + 1 and the listen waits inside the listen unit.
+     - low
+     - The row covers only a listen that waits for tb_sync, and a timed listen that waits in the listen unit falls under the rows from c + 1.
+     - test_listen.py timebase_step case tb_jump_drops_handoff (make test)
+   * - P2
+     - A timed listen with a tb_sync load 500 cycles after the command. The text said the strobes stay on the old timebase, but the start is decided on the new one.
+     - low
+     - The strobes follow the timebase on which the start was decided, and nothing is handed off in either case.
+     - test_listen.py timebase_step cases tb_sync_load_drops_handoff and tb_sync_load_at_start (make test)
+   * - P3
+     - TB_JUMP in r − 2. The text said that a step from s to r leaves the result, the ADE memory and the report unaffected, but the jump ends the listen through the control unit and cancels all three.
+     - low
+     - They are not affected by the step itself, and a step without tb_sync also ends the listen.
+     - test_listen.py end_near_result (make test)
+
 Findings while building
 -----------------------
 
