@@ -6,6 +6,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from itc_env import CYCLE_STEP, run, time_add, time_difference
 from model import regs
+from model.listen import LedConfig
 from model.regs import BY_NAME, RegisterFile, command_word, status
 from model.tx import CHIP_UNITS, TxConfig, frame_chips, immediate_chip0
 from test_regs import (
@@ -727,6 +728,9 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("Tw 101", listen, False, {"TS": 200, "TW": 101}, None),
         ("PG 0", listen, False, {"PG": 0}, None),
         ("PG 63", listen, False, {"PG": 63, "TS": 20}, None),
+        # DE sample delay bound
+        ("DE delay 4", listen, False, {"DE_DELAY": 4}, None),
+        ("DE delay 5", listen, False, {"DE_DELAY": 5}, None),
         # Ts - Tw - 2 tstep against DE delay + reset + 3
         ("downward gap equal", listen, False, {"TS": 50, "TW": 10, "TSTEP": 5, "DE_DELAY": 20, "RESET": 7}, None),
         ("downward gap short", listen, False, {"TS": 50, "TW": 10, "TSTEP": 5, "DE_DELAY": 21, "RESET": 7}, None),
@@ -1008,7 +1012,8 @@ async def frame_numbers_and_listen(dut):
     instance = instances[2]
     keep_adc_valid(tb, instance)
     cfg = tx_config()
-    await instance.load({**rx_values(cfg), **tx_values(cfg), **led_values(gain=2),
+    sweep = led_values(gain=2)
+    await instance.load({**rx_values(cfg), **tx_values(cfg), **sweep,
                              "TURN_DELAY": 2000 * CYCLE_STEP}, cfg.code_words())
     trace = Trace(tb, instance.antenna).start()
 
@@ -1032,10 +1037,12 @@ async def frame_numbers_and_listen(dut):
     await wait_status(tb, instance, status("LISTEN_DONE"))
     await instance.expect_status("LISTEN_DONE", "OP_END")
     assert (await instance.read("LED_INFO")).data == (1 << 16 | 2)
-    counts = [(await instance.read(0x1000 + 4 * index)).data for index in range(8)]
-    positions = 4
+    positions = LedConfig.from_registers(sweep["LED_CFG0"], sweep["LED_CFG1"], sweep["LED_CFG2"]).positions
+    # through the end of the last word, whose counts above N read as zero
+    locations = -(-(positions + 1) // 8) * 8
+    counts = [(await instance.read(0x1000 + 4 * index)).data for index in range(locations)]
     assert all(count <= 2 for count in counts[:positions]), counts
-    assert counts[positions:] == [0] * (8 - positions), counts
+    assert counts[positions:] == [0] * (locations - positions), counts
     await instance.check(0x1FFC, 0)
     result = (await instance.read("LED_RESULT")).data
     maximum = max(counts)

@@ -52,7 +52,7 @@ def chi_square(counts, probabilities, samples):
 
 
 def run_sweeps(pg, x, seed):
-    cfg = listen.LedConfig(TS_NS, TSTEP_NS, TW_NS, pg, de_delay_ns=4, dump_ns=2, reset_ns=2, sb_window=6)
+    cfg = listen.LedConfig(TS_NS, TSTEP_NS, TW_NS, pg, de_delay_ns=5, dump_ns=2, reset_ns=2, sb_window=6)
     top = ItcTop()
     top.write_listen_config(cfg)
     rng = np.random.default_rng(seed)

@@ -299,7 +299,7 @@ def rx_values(cfg: TxConfig | None = None, accumulate: int = 64, peak: int = 10,
     return values
 
 
-def led_values(period: int = 20, step: int = 5, width: int = 4, gain: int = 1, de_delay: int = 1, dump: int = 1,
+def led_values(period: int = 20, step: int = 1, width: int = 4, gain: int = 1, de_delay: int = 5, dump: int = 1,
                reset: int = 1) -> dict[str, int]:
     return {"LED_CFG0": period | step << 10 | width << 16 | gain << 24,
             "LED_CFG1": de_delay | dump << 8 | reset << 16,
