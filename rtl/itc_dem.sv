@@ -148,6 +148,7 @@ module itc_dem
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (clear),
+      .active        (active),
       .code_len      (ctl_rx_cfg.code.len),
       .burst         (ctl_rx_cfg.pay.burst),
       .burst_code    (ctl_rx_cfg.pay.burst_code),

@@ -5,6 +5,7 @@ module itc_dem_comb
     input logic rst_n,
 
     input logic                      clear,
+    input logic                      active,
     input logic     [CODE_LEN_W-1:0] code_len,
     input logic     [   BURST_W-1:0] burst,
     input logic     [ BURST_MAX-1:0] burst_code,
@@ -104,6 +105,7 @@ module itc_dem_comb
   logic done_any;
   logic half_open;
 
+  logic take_any;
   logic [LANES-1:0] take_s3;
   logic [LANES-1:0][REL_LOW_W-1:0] rel_s3;
   dsp_t [LANES-1:0] dsp_s3;
@@ -112,18 +114,22 @@ module itc_dem_comb
 
   dem_tap_t [LANES-1:0] tap_s4;
   dsp_t [LANES-1:0] dsp_s4;
+  logic valid_s4;
   logic done_s4;
   logic half_s4;
 
   prod_t [LANES-1:0] prod_s5;
+  logic valid_s5;
   logic done_s5;
   logic half_s5;
 
   lane_sum_t [LANES-1:0] lane_s6;
+  logic valid_s6;
   logic done_s6;
   logic half_s6;
 
   cycle_sum_t cycle_s7;
+  logic valid_s7;
   logic done_s7;
   logic half_s7;
 
@@ -133,19 +139,24 @@ module itc_dem_comb
 
   // burst weights, term m takes the sample 8m before the newest
   always_ff @(posedge clk) begin
-    for (int m = 0; m < TERMS; m++) begin
-      weight_use[m] <= BURST_W'(m) < burst;
-      weight_neg[m] <= burst_code[4'(burst-BURST_W'(m+1))];
+    if (active || clear) begin
+      for (int m = 0; m < TERMS; m++) begin
+        weight_use[m] <= BURST_W'(m) < burst;
+        weight_neg[m] <= burst_code[4'(burst-BURST_W'(m+1))];
+      end
     end
   end
 
+  // the history stops between receives, because no position reaches back across a start
   always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      smp_s0[k] <= trk_dem_stream.lane[k].smp;
-    end
-    history[1] <= smp_s0;
-    for (int c = 2; c < HIST_CYCLES; c++) begin
-      history[c] <= history[c-1];
+    if (active || clear) begin
+      for (int k = 0; k < LANES; k++) begin
+        smp_s0[k] <= trk_dem_stream.lane[k].smp;
+      end
+      history[1] <= smp_s0;
+      for (int c = 2; c < HIST_CYCLES; c++) begin
+        history[c] <= history[c-1];
+      end
     end
   end
 
@@ -201,10 +212,12 @@ module itc_dem_comb
   // despreading, first two adder levels
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      for (int g = 0; g < QUADS; g++) begin
-        quad_s1[k][g] <= quad_sum(k, g);
+      if (lane_has[k]) begin
+        for (int g = 0; g < QUADS; g++) begin
+          quad_s1[k][g] <= quad_sum(k, g);
+        end
+        pos_s1[k] <= lane_pos[k];
       end
-      pos_s1[k] <= lane_pos[k];
     end
   end
 
@@ -221,11 +234,13 @@ module itc_dem_comb
   // despreading, last two adder levels
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      dsp_s2[k].i <= DSP_W'(quad_s1[k][0].i) + DSP_W'(quad_s1[k][1].i) + DSP_W'(quad_s1[k][2].i)
-          + DSP_W'(quad_s1[k][3].i);
-      dsp_s2[k].q <= DSP_W'(quad_s1[k][0].q) + DSP_W'(quad_s1[k][1].q) + DSP_W'(quad_s1[k][2].q)
-          + DSP_W'(quad_s1[k][3].q);
-      pos_s2[k] <= pos_s1[k];
+      if (has_s1[k]) begin
+        dsp_s2[k].i <= DSP_W'(quad_s1[k][0].i) + DSP_W'(quad_s1[k][1].i) + DSP_W'(quad_s1[k][2].i)
+            + DSP_W'(quad_s1[k][3].i);
+        dsp_s2[k].q <= DSP_W'(quad_s1[k][0].q) + DSP_W'(quad_s1[k][1].q) + DSP_W'(quad_s1[k][2].q)
+            + DSP_W'(quad_s1[k][3].q);
+        pos_s2[k] <= pos_s1[k];
+      end
     end
   end
 
@@ -248,6 +263,8 @@ module itc_dem_comb
       done_any = done_any || (half_open && at_end[k]);
     end
   end
+
+  assign take_any = |take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,49 +294,95 @@ module itc_dem_comb
     end
   end
 
-  always_ff @(posedge clk) begin
-    take_s3 <= take;
-    for (int k = 0; k < LANES; k++) begin
-      rel_s3[k] <= rel[k][REL_LOW_W-1:0];
+  // product pipeline, a lane outside the window contributes a zero tap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_s3  <= '0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
+    end else begin
+      take_s3  <= take;
+      valid_s4 <= |take_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
     end
-    dsp_s3  <= dsp_s2;
-    half_s3 <= half_index;
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_any) begin
+      for (int k = 0; k < LANES; k++) begin
+        rel_s3[k] <= rel[k][REL_LOW_W-1:0];
+      end
+      dsp_s3 <= dsp_s2;
+    end
   end
 
   // contributing window taps
   always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      tap_s4[k] <= take_s3[k] ? window[rel_s3[k]] : '0;
+    if (|take_s3) begin
+      for (int k = 0; k < LANES; k++) begin
+        tap_s4[k] <= take_s3[k] ? window[rel_s3[k]] : '0;
+      end
+      dsp_s4 <= dsp_s3;
     end
-    dsp_s4  <= dsp_s3;
-    half_s4 <= half_s3;
   end
 
   // conj(h) * D
   always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      prod_s5[k].ii <= PROD_W'(tap_s4[k].i) * PROD_W'(dsp_s4[k].i);
-      prod_s5[k].qq <= PROD_W'(tap_s4[k].q) * PROD_W'(dsp_s4[k].q);
-      prod_s5[k].iq <= PROD_W'(tap_s4[k].i) * PROD_W'(dsp_s4[k].q);
-      prod_s5[k].qi <= PROD_W'(tap_s4[k].q) * PROD_W'(dsp_s4[k].i);
+    if (valid_s4) begin
+      for (int k = 0; k < LANES; k++) begin
+        prod_s5[k].ii <= PROD_W'(tap_s4[k].i) * PROD_W'(dsp_s4[k].i);
+        prod_s5[k].qq <= PROD_W'(tap_s4[k].q) * PROD_W'(dsp_s4[k].q);
+        prod_s5[k].iq <= PROD_W'(tap_s4[k].i) * PROD_W'(dsp_s4[k].q);
+        prod_s5[k].qi <= PROD_W'(tap_s4[k].q) * PROD_W'(dsp_s4[k].i);
+      end
     end
-    half_s5 <= half_s4;
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      lane_s6[k].i <= LANE_SUM_W'(prod_s5[k].ii) + LANE_SUM_W'(prod_s5[k].qq);
-      lane_s6[k].q <= LANE_SUM_W'(prod_s5[k].iq) - LANE_SUM_W'(prod_s5[k].qi);
+    if (valid_s5) begin
+      for (int k = 0; k < LANES; k++) begin
+        lane_s6[k].i <= LANE_SUM_W'(prod_s5[k].ii) + LANE_SUM_W'(prod_s5[k].qq);
+        lane_s6[k].q <= LANE_SUM_W'(prod_s5[k].iq) - LANE_SUM_W'(prod_s5[k].qi);
+      end
     end
-    half_s6 <= half_s5;
   end
 
+  // the cycle sum returns to zero after its last product, because a half can end in a cycle
+  // without one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_s7 <= '0;
+    end else if (valid_s6) begin
+      cycle_s7.i <= CYCLE_SUM_W'(lane_s6[0].i) + CYCLE_SUM_W'(lane_s6[1].i)
+          + CYCLE_SUM_W'(lane_s6[2].i);
+      cycle_s7.q <= CYCLE_SUM_W'(lane_s6[0].q) + CYCLE_SUM_W'(lane_s6[1].q)
+          + CYCLE_SUM_W'(lane_s6[2].q);
+    end else if (valid_s7) begin
+      cycle_s7 <= '0;
+    end
+  end
+
+  // half index of the completing lane, read with the done flag only
   always_ff @(posedge clk) begin
-    cycle_s7.i <= CYCLE_SUM_W'(lane_s6[0].i) + CYCLE_SUM_W'(lane_s6[1].i)
-        + CYCLE_SUM_W'(lane_s6[2].i);
-    cycle_s7.q <= CYCLE_SUM_W'(lane_s6[0].q) + CYCLE_SUM_W'(lane_s6[1].q)
-        + CYCLE_SUM_W'(lane_s6[2].q);
-    half_s7 <= half_s6;
+    if (done_any) begin
+      half_s3 <= half_index;
+    end
+    if (done_s3) begin
+      half_s4 <= half_s3;
+    end
+    if (done_s4) begin
+      half_s5 <= half_s4;
+    end
+    if (done_s5) begin
+      half_s6 <= half_s5;
+    end
+    if (done_s6) begin
+      half_s7 <= half_s6;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -365,7 +428,7 @@ module itc_dem_comb
         end else begin
           half0_z <= acc_next;
         end
-      end else begin
+      end else if (valid_s7) begin
         acc <= acc_next;
       end
     end
