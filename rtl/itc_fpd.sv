@@ -22,11 +22,21 @@ module itc_fpd
 
   localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD);
   localparam int unsigned INDEX_W = CODE_LEN_W + 1;
+  localparam int unsigned NOISE_LOG2_W = $bits(ctl_rx_cfg.fpd.noise_log2);
   localparam int unsigned SUM_W = MAG_W + 3;
   localparam int unsigned NOISE_W = MAG_W + 8;
   localparam int unsigned FLIGHT = CIR_RD_LATENCY + 4;
   localparam int unsigned WINDOW_LEAD = 4;
-  localparam int unsigned INTERP_WAIT = 73;
+  // interpolator start to done: an I and a Q cycle per position, the product pipeline, the divide
+  // steps, and one cycle each to leave idle, flag the search, set up and finish
+  localparam int unsigned INTERP_POSITIONS = 26;
+  localparam int unsigned INTERP_PIPE_STAGES = 8;
+  localparam int unsigned INTERP_DIVIDE_STEPS = 4;
+  localparam int unsigned INTERP_LATENCY = 2 * INTERP_POSITIONS + INTERP_PIPE_STAGES
+      + INTERP_DIVIDE_STEPS + 4;
+  // the result cycle of the timing rule leaves four spare cycles after the refined tap is written
+  localparam int unsigned INTERP_SPARE = 4;
+  localparam int unsigned INTERP_WAIT = INTERP_LATENCY + 1 + INTERP_SPARE;
   localparam int unsigned WAIT_W = $clog2(INTERP_WAIT + 1);
   localparam logic BANK_PREAMBLE = 1'b0;
   localparam logic BANK_SEQUENCE = 1'b1;
@@ -73,13 +83,13 @@ module itc_fpd
   tap_t                                           taps;
   tap_t                                           taps_half;
   tap_t                                           peak_tap_cfg;
-  logic        [             3:0]                 noise_shift;
-  logic        [             3:0]                 len_msb;
+  logic        [NOISE_LOG2_W-1:0]                 noise_shift;
+  logic        [NOISE_LOG2_W-1:0]                 len_msb;
   tap_t                                           sb_window;
   logic        [  CHAN_LEN_W-1:0]                 chan_length;
 
   // pass parameters
-  logic        [             2:0]                 offset;
+  logic        [      SLOT_W-1:0]                 offset;
   tap_t                                           window_last;
 
   // reductions
@@ -157,12 +167,12 @@ module itc_fpd
     len_msb = '0;
     for (int b = 0; b < CODE_LEN_W; b++) begin
       if (ctl_rx_cfg.code.len[b]) begin
-        len_msb = 4'(b);
+        len_msb = NOISE_LOG2_W'(b);
       end
     end
   end
 
-  assign noise_shift = (ctl_rx_cfg.fpd.noise_log2 > len_msb + 4'd2) ? len_msb + 4'd2
+  assign noise_shift = (ctl_rx_cfg.fpd.noise_log2 > len_msb + NOISE_LOG2_W'(2)) ? len_msb + NOISE_LOG2_W'(2)
       : ctl_rx_cfg.fpd.noise_log2;
   assign noise_block = (TAP_W + 1)'(1) << noise_shift;
 
@@ -404,7 +414,6 @@ module itc_fpd
       peak_mag  <= '0;
       peak_tap  <= '0;
       noise_sum <= '0;
-      found     <= 1'b0;
     end
     if (word_valid && state == FPD_PEAK && (half_mag > peak_mag || word_addr == '0)) begin
       peak_mag <= half_mag;
@@ -414,12 +423,21 @@ module itc_fpd
       noise_sum <= noise_sum + NOISE_W'(word_sum[0] + word_sum[1]);
     end
     if (state == FPD_THRESHOLD) begin
-      found  <= 1'b0;
       sb_tap <= peak_tap;
     end
     if (word_valid && state == FPD_SEARCH && word_above && !found) begin
-      found  <= 1'b1;
       sb_tap <= {word_addr, word_above_slot};
+    end
+  end
+
+  // first tap above the threshold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found <= 1'b0;
+    end else if (state inside {FPD_WAIT, FPD_THRESHOLD, FPD_CHAN, FPD_STS_WAIT}) begin
+      found <= 1'b0;
+    end else if (word_valid && state == FPD_SEARCH && word_above) begin
+      found <= 1'b1;
     end
   end
 
@@ -518,7 +536,8 @@ module itc_fpd
     end
   end
 
-  // results hold until the next start, because the sequence check reads the preamble one later
+  // results hold until the next result on the same output, because the sequence check reads the
+  // preamble one later
   always_ff @(posedge clk) begin
     if (state == FPD_OFFSET && bank == BANK_PREAMBLE) begin
       unit_result <= result_next;

@@ -1,7 +1,8 @@
 module itc_fpd_word
   import itc_pkg::*;
 #(
-    parameter int unsigned SUM_W = MAG_W + 3
+    parameter  int unsigned SUM_W  = MAG_W + 3,
+    localparam int unsigned SLOT_W = $clog2(CIR_TAPS_PER_WORD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,51 +11,51 @@ module itc_fpd_word
     input logic                       valid_m0,
     input cir_word_t                  data_m0,
     input logic      [CIR_ADDR_W-1:0] addr_m0,
-    input logic      [           6:0] index_m0,
-    input logic      [           2:0] offset,
+    input logic      [CODE_LEN_W-1:0] index_m0,
+    input logic      [    SLOT_W-1:0] offset,
     input tap_t                       window_last,
     input logic      [     MAG_W-1:0] threshold,
 
-    output logic                             valid_m4,
-    output logic [CIR_ADDR_W-1:0]            addr_m4,
-    output logic [           1:0][MAG_W-1:0] max_mag_m4,
-    output logic [           1:0][      2:0] max_slot_m4,
-    output logic [           1:0][SUM_W-1:0] sum_m4,
-    output logic                             above_m4,
-    output logic [           2:0]            above_slot_m4
+    output logic                              valid_m4,
+    output logic [CIR_ADDR_W-1:0]             addr_m4,
+    output logic [           1:0][ MAG_W-1:0] max_mag_m4,
+    output logic [           1:0][SLOT_W-1:0] max_slot_m4,
+    output logic [           1:0][ SUM_W-1:0] sum_m4,
+    output logic                              above_m4,
+    output logic [    SLOT_W-1:0]             above_slot_m4
 );
 
   localparam int unsigned TAPS = CIR_TAPS_PER_WORD;
   localparam int unsigned POS_W = TAP_W + 2;
 
-  logic                             valid_m1;
-  logic                             valid_m2;
-  logic                             valid_m3;
-  logic [CIR_ADDR_W-1:0]            addr_m1;
-  logic [CIR_ADDR_W-1:0]            addr_m2;
-  logic [CIR_ADDR_W-1:0]            addr_m3;
+  logic                              valid_m1;
+  logic                              valid_m2;
+  logic                              valid_m3;
+  logic [CIR_ADDR_W-1:0]             addr_m1;
+  logic [CIR_ADDR_W-1:0]             addr_m2;
+  logic [CIR_ADDR_W-1:0]             addr_m3;
 
-  logic [      TAPS-1:0][CIR_W-1:0] abs_i_m1;
-  logic [      TAPS-1:0][CIR_W-1:0] abs_q_m1;
-  logic [      TAPS-1:0]            window_m1;
-  logic [      TAPS-1:0][CIR_W-1:0] high_m2;
-  logic [      TAPS-1:0][CIR_W-3:0] low_m2;
-  logic [      TAPS-1:0]            window_m2;
-  logic [      TAPS-1:0][MAG_W-1:0] mag_m3;
-  logic [      TAPS-1:0]            window_m3;
+  logic [      TAPS-1:0][ CIR_W-1:0] abs_i_m1;
+  logic [      TAPS-1:0][ CIR_W-1:0] abs_q_m1;
+  logic [      TAPS-1:0]             window_m1;
+  logic [      TAPS-1:0][ CIR_W-1:0] high_m2;
+  logic [      TAPS-1:0][ CIR_W-3:0] low_m2;
+  logic [      TAPS-1:0]             window_m2;
+  logic [      TAPS-1:0][ MAG_W-1:0] mag_m3;
+  logic [      TAPS-1:0]             window_m3;
 
-  logic [      TAPS-1:0][CIR_W-1:0] abs_i;
-  logic [      TAPS-1:0][CIR_W-1:0] abs_q;
-  logic [      TAPS-1:0]            window;
-  logic [           3:0][MAG_W-1:0] pair_mag;
-  logic [           3:0][      2:0] pair_slot;
-  logic [           1:0][MAG_W-1:0] quad_mag;
-  logic [           1:0][      2:0] quad_slot;
-  logic [      TAPS-1:0][MAG_W-1:0] masked;
-  logic [           1:0][SUM_W-1:0] quad_sum;
-  logic [      TAPS-1:0]            above;
-  logic                             above_any;
-  logic [           2:0]            above_slot;
+  logic [      TAPS-1:0][ CIR_W-1:0] abs_i;
+  logic [      TAPS-1:0][ CIR_W-1:0] abs_q;
+  logic [      TAPS-1:0]             window;
+  logic [           3:0][ MAG_W-1:0] pair_mag;
+  logic [           3:0][SLOT_W-1:0] pair_slot;
+  logic [           1:0][ MAG_W-1:0] quad_mag;
+  logic [           1:0][SLOT_W-1:0] quad_slot;
+  logic [      TAPS-1:0][ MAG_W-1:0] masked;
+  logic [           1:0][ SUM_W-1:0] quad_sum;
+  logic [      TAPS-1:0]             above;
+  logic                              above_any;
+  logic [    SLOT_W-1:0]             above_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +77,7 @@ module itc_fpd_word
       logic signed [POS_W-1:0] position;
       abs_i[k]  = data_m0[k].i[CIR_W-1] ? CIR_W'(-data_m0[k].i) : CIR_W'(data_m0[k].i);
       abs_q[k]  = data_m0[k].q[CIR_W-1] ? CIR_W'(-data_m0[k].q) : CIR_W'(data_m0[k].q);
-      position  = POS_W'({index_m0, 3'(k)}) - POS_W'(offset);
+      position  = POS_W'({index_m0, SLOT_W'(k)}) - POS_W'(offset);
       window[k] = !position[POS_W-1] && position <= $signed({2'b00, window_last});
     end
   end
@@ -118,15 +119,16 @@ module itc_fpd_word
     end
   end
 
-  // m4: half-word reductions, a later slot winning only when strictly larger
+  // m4: half-word reductions
   always_comb begin
+    // a tie keeps the earlier slot
     for (int p = 0; p < 4; p++) begin
       if (mag_m3[2*p+1] > mag_m3[2*p]) begin
         pair_mag[p]  = mag_m3[2*p+1];
-        pair_slot[p] = 3'(2 * p + 1);
+        pair_slot[p] = SLOT_W'(2 * p + 1);
       end else begin
         pair_mag[p]  = mag_m3[2*p];
-        pair_slot[p] = 3'(2 * p);
+        pair_slot[p] = SLOT_W'(2 * p);
       end
     end
     for (int h = 0; h < 2; h++) begin
@@ -150,7 +152,7 @@ module itc_fpd_word
     above_slot = '0;
     for (int k = TAPS - 1; k >= 0; k--) begin
       if (above[k]) begin
-        above_slot = 3'(k);
+        above_slot = SLOT_W'(k);
       end
     end
   end

@@ -28,35 +28,42 @@ module itc_fpd_chk
     input logic        threshold_write,
     input logic        around_write,
     input logic        interp_start,
-    input logic        interp_flush
+    input logic        interp_flush,
+    input int unsigned interp_latency
 );
 
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned WORD_STAGES = 4;
+  localparam int unsigned AGE_W = 8;
 
-  logic                       started;
-  logic                       sequence_done;
-  logic                       reported;
-  logic                       sts_reported;
-  logic                       interpolated;
-  logic        [CHAN_LEN_W:0] chan_sent;
-  tap_t                       ahead;
+  logic                         started;
+  logic                         sequence_done;
+  logic                         reported;
+  logic                         sts_reported;
+  logic                         interpolated;
+  logic        [  CHAN_LEN_W:0] chan_sent;
+  tap_t                         ahead;
+  tap_t                         taps_run;
+  tap_t                         peak_tap_run;
+  logic        [           7:0] peak_frac_run;
+  logic        [CHAN_LEN_W-1:0] chan_window_run;
   // verilator lint_off UNUSEDSIGNAL
-  fpd_result_t                result;
+  fpd_result_t                  result;
   // verilator lint_on UNUSEDSIGNAL
 
   // operation tags, a new epoch at every start and abort
-  logic        [ EPOCH_W-1:0] epoch;
-  logic        [ EPOCH_W-1:0] read_tag        [CIR_RD_LATENCY];
-  logic        [ EPOCH_W-1:0] word_tag        [   WORD_STAGES];
-  logic        [ EPOCH_W-1:0] chan_tag;
-  logic                       interp_running;
-  logic        [ EPOCH_W-1:0] interp_tag;
-  logic                       peak_fresh;
-  logic                       noise_fresh;
-  logic                       threshold_fresh;
-  logic                       around_fresh;
-  logic                       fp_fresh;
+  logic        [   EPOCH_W-1:0] epoch;
+  logic        [   EPOCH_W-1:0] read_tag        [CIR_RD_LATENCY];
+  logic        [   EPOCH_W-1:0] word_tag        [   WORD_STAGES];
+  logic        [   EPOCH_W-1:0] chan_tag;
+  logic                         interp_running;
+  logic        [   EPOCH_W-1:0] interp_tag;
+  logic        [     AGE_W-1:0] interp_age;
+  logic                         peak_fresh;
+  logic                         noise_fresh;
+  logic                         threshold_fresh;
+  logic                         around_fresh;
+  logic                         fp_fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,6 +112,22 @@ module itc_fpd_chk
     end
   end
 
+  // configuration of the running receive, because a result of the one before can come in the cycle
+  // of a start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_run        <= '0;
+      peak_tap_run    <= '0;
+      peak_frac_run   <= '0;
+      chan_window_run <= '0;
+    end else if (ctl_rx_cmd.start) begin
+      taps_run        <= taps;
+      peak_tap_run    <= ctl_rx_cfg.cir.peak_tap;
+      peak_frac_run   <= ctl_rx_cfg.fpd.peak_frac;
+      chan_window_run <= ctl_rx_cfg.fpd.chan_window;
+    end
+  end
+
   // pipeline tag shadows
   always_ff @(posedge clk) begin
     read_tag[0] <= epoch;
@@ -123,13 +146,17 @@ module itc_fpd_chk
     if (!rst_n) begin
       interp_running <= 1'b0;
       interp_tag     <= '0;
+      interp_age     <= '0;
     end else if (interp_flush) begin
       interp_running <= 1'b0;
     end else if (interp_start && !interp_running) begin
       interp_running <= 1'b1;
       interp_tag     <= epoch;
+      interp_age     <= AGE_W'(1);
     end else if (interp_done) begin
       interp_running <= 1'b0;
+    end else if (interp_running) begin
+      interp_age <= interp_age + 1'b1;
     end
   end
 
@@ -157,7 +184,7 @@ module itc_fpd_chk
   end
 
   // distance of the refined tap after the searchback tap, modulo N
-  assign ahead  = (fp_tap >= sb_tap) ? fp_tap - sb_tap : fp_tap + taps - sb_tap;
+  assign ahead  = (fp_tap >= sb_tap) ? fp_tap - sb_tap : fp_tap + taps_run - sb_tap;
   assign result = fpd_unit_result.valid ? fpd_unit_result : fpd_sts_result;
 
   default clocking cb @(posedge clk);
@@ -178,24 +205,24 @@ module itc_fpd_chk
   a_interpolated :
   assert property (offset_state |-> interpolated);
   a_refined_near :
-  assert property (offset_state |-> ahead <= 10'd3 || ahead == taps - 1'b1);
+  assert property (offset_state |-> ahead <= 10'd3 || ahead == taps_run - 1'b1);
   a_taps_in_range :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
-                   |-> result.fp_tap < taps && result.peak_tap < taps);
+                   |-> result.fp_tap < taps_run && result.peak_tap < taps_run);
   a_offset_range :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid |-> $signed(
       result.fp_offset
   ) >= -$signed(
-      {1'b0, taps >> 1}
+      {1'b0, taps_run >> 1}
   ) && $signed(
       result.fp_offset
   ) < $signed(
-      {1'b0, taps >> 1}
+      {1'b0, taps_run >> 1}
   ));
   a_offset_tap :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
-                   |-> (int'(result.fp_offset) + int'(ctl_rx_cfg.cir.peak_tap) + int'(taps))
-                   % int'(taps) == int'(result.fp_tap));
+                   |-> (int'(result.fp_offset) + int'(peak_tap_run) + int'(taps_run))
+                   % int'(taps_run) == int'(result.fp_tap));
   a_fraction_range :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid |-> $signed(
       result.fp_frac
@@ -205,12 +232,12 @@ module itc_fpd_chk
   a_threshold_floor :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
                    |-> ((MAG_W + 8)'(result.threshold) << 8) + (MAG_W + 8)'(8'hff)
-                   >= (MAG_W + 8)'(result.peak_mag) * ctl_rx_cfg.fpd.peak_frac);
+                   >= (MAG_W + 8)'(result.peak_mag) * peak_frac_run);
   a_chan_count :
-  assert property (fpd_dem_chan.valid |-> chan_sent < (CHAN_LEN_W + 1)'(ctl_rx_cfg.fpd.chan_window));
+  assert property (fpd_dem_chan.valid |-> chan_sent < (CHAN_LEN_W + 1)'(chan_window_run));
   a_chan_last :
   assert property (fpd_dem_chan.valid |-> fpd_dem_chan.last
-                   == (chan_sent == (CHAN_LEN_W + 1)'(ctl_rx_cfg.fpd.chan_window) - 1'b1));
+                   == (chan_sent == (CHAN_LEN_W + 1)'(chan_window_run) - 1'b1));
   a_chan_after_result :
   assert property (fpd_dem_chan.valid |-> reported);
 
@@ -225,6 +252,8 @@ module itc_fpd_chk
   assert property (interp_start |-> !interp_running);
   a_interp_current :
   assert property (interp_done |-> interp_running && interp_tag == epoch);
+  a_interp_latency :
+  assert property (interp_done |-> int'(interp_age) == interp_latency);
   a_result_current :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
                    |-> peak_fresh && noise_fresh && threshold_fresh && around_fresh && fp_fresh);
@@ -255,5 +284,6 @@ bind itc_fpd itc_fpd_chk u_fpd_chk (
     .threshold_write(state == FPD_THRESHOLD),
     .around_write   (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY] && state == FPD_VALUE),
     .interp_start   (interp_start),
-    .interp_flush   (rx_flush)
+    .interp_flush   (rx_flush),
+    .interp_latency (INTERP_LATENCY)
 );
