@@ -34,6 +34,7 @@ module itc_dem_chk
 
   localparam int unsigned SYMBOL_CYCLES_MIN = 16;
   localparam int unsigned SURVIVOR_WORDS = 128;
+  localparam int unsigned SURVIVOR_ADDR_W = $clog2(SURVIVOR_WORDS);
   localparam int unsigned GAP_W = 5;
 
   logic [GAP_W-1:0] since_pair;
@@ -131,7 +132,7 @@ module itc_dem_chk
       step_tag <= epoch;
     end
     if (survivor_write) begin
-      survivor_tag[written_steps[6:0]] <= step_tag;
+      survivor_tag[written_steps[SURVIVOR_ADDR_W-1:0]] <= step_tag;
     end
     if (due) begin
       queue_tag <= epoch;
@@ -155,13 +156,13 @@ module itc_dem_chk
   a_soft_follows_pair :
   assert property (pair_valid && !clear ##1 !clear [* 10] |-> soft_valid);
 
-  // traceback
+  // traceback, a step written as many words back shares the address of the word written now
   a_queue_free :
   assert property (due |-> !queue_valid || take_queue);
   a_read_written :
   assert property (reading |-> read_step < written_steps);
   a_read_not_overwritten :
-  assert property (reading |-> written_steps - read_step <= PAY_STEP_W'(SURVIVOR_WORDS));
+  assert property (reading |-> written_steps - read_step < PAY_STEP_W'(SURVIVOR_WORDS));
 
   // outputs
   a_byte_order :
@@ -183,7 +184,7 @@ module itc_dem_chk
   a_soft_current :
   assert property (soft_valid |-> soft_tag[SOFT_STAGES-1] == epoch);
   a_survivor_current :
-  assert property (reading && !clear |-> survivor_tag[read_step[6:0]] == epoch);
+  assert property (reading && !clear |-> survivor_tag[read_step[SURVIVOR_ADDR_W-1:0]] == epoch);
   a_byte_current :
   assert property (vit_byte_valid || dem_ctl_result.valid |-> byte_tag == epoch);
 

@@ -6,7 +6,7 @@ import numpy as np
 
 import cocotb
 
-from dem_cases import BLOCK_STEPS, SEED, SOFT_LATENCY, TRACE_LEAD, Scenario, check, expected, run
+from dem_cases import BLOCK_STEPS, SEED, SOFT_LATENCY, TRACE_LEAD, Scenario, build, check, expected, run
 from model.tx import PayConfig
 
 NOISE = 1.0
@@ -74,3 +74,22 @@ async def final_traceback_waits(dut):
         assert seen["result"] == (int(crc_ok), count) and crc_ok, f"result {seen['result']}"
         want = result_cycle_with_waits(cycles, pay.symbols, count)
         assert seen["result_row"] == want, f"dem_ctl_result in cycle {seen['result_row']}, expected {want}"
+
+
+@cocotb.test()
+async def restart_sweep(dut):
+    """A start without an abort at 83 points spread over a receive and in 22 cycles in a row, one of which
+    meets a symbol start of the old stream, each followed by a whole payload bit-exact with the model."""
+    rng = np.random.default_rng(SEED + 22)
+    layout = PayConfig(sym_ns=90, burst=2, bytes=4, burst_code=2, gap_ns=900)
+    rows = build(Scenario(b"", layout), np.random.default_rng(0)).rows
+    middle = rows // 2
+    stops = list(np.linspace(0.02, 1.03, 83)) + [(middle + cycle + 0.5) / rows for cycle in range(22)]
+    for number, stop_at in enumerate(stops):
+        first = bytes(rng.integers(0, 256, layout.bytes, dtype=np.uint8))
+        sc = Scenario(first, layout, amplitude=8.0, noise=NOISE)
+        await run(dut, sc, rng, fresh=number == 0, stop_at=float(stop_at))
+        second = bytes(rng.integers(0, 256, layout.bytes, dtype=np.uint8))
+        sc = Scenario(second, layout, amplitude=9.0, noise=NOISE, phase=0.1)
+        seen = await run(dut, sc, rng, fresh=False)
+        check(sc, seen, expect_clean=True)

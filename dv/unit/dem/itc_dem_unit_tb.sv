@@ -39,6 +39,7 @@ module itc_dem_unit_tb
   cir_val_t taps[CHAN_TAPS];
   logic [ROW_W-1:0] word;
   logic [CHAN_LEN_W-1:0] tap_index;
+  logic unframed;
 
   rx_cfg_t ctl_rx_cfg;
   cmd_t ctl_rx_cmd;
@@ -51,6 +52,7 @@ module itc_dem_unit_tb
     playing   = 1'b0;
     row       = '0;
     tap_index = '0;
+    unframed  = 1'b0;
   end
 
   // stimulus files come from the case, written before load_request
@@ -71,6 +73,13 @@ module itc_dem_unit_tb
       end
       row <= row + 1'b1;
     end
+    // the old stream and its results stop from the cycle after a start until row 0, as the tracking
+    // and the units before itc_dem give them
+    if (start_request) begin
+      unframed <= 1'b1;
+    end else if (go_request) begin
+      unframed <= 1'b0;
+    end
     if (go_request) begin
       tap_index <= '0;
     end else if (fpd_dem_chan.valid) begin
@@ -78,7 +87,7 @@ module itc_dem_unit_tb
     end
   end
 
-  assign word = playing ? memory[row[DEPTH_LOG2-1:0]] : '0;
+  assign word = playing && !unframed ? memory[row[DEPTH_LOG2-1:0]] : '0;
 
   always_comb begin
     ctl_rx_cfg                 = '0;
@@ -96,7 +105,7 @@ module itc_dem_unit_tb
 
     trk_dem_stream             = '0;
     trk_dem_stream.valid       = playing;
-    trk_dem_stream.framed      = playing;
+    trk_dem_stream.framed      = playing && !unframed;
     for (int k = 0; k < LANES; k++) begin
       trk_dem_stream.lane[k].use_lag   = 1'b1;
       trk_dem_stream.lane[k].sym_start = word[k*(1+2*CORR_IN_W)+2*CORR_IN_W];

@@ -13,7 +13,7 @@ BENCH = UnitBench(
     name="dem_top",
     rtl=["itc_pkg.sv", "itc_rxin_sin_pkg.sv", "itc_sincos_pkg.sv", "itc_ram_1r1w.sv", "itc_dem_comb.sv",
          "itc_dem_soft.sv", "itc_dem_vit.sv", "itc_dem.sv"],
-    checkers=["itc_dem_chk.sv"],
+    checkers=["itc_dem_chk.sv", "itc_dem_vit_chk.sv"],
     toplevel="itc_dem_unit_tb",
     cases_module="dem_cases",
     seed_variable="DEM_SEED",
