@@ -302,9 +302,12 @@ Start and abort act alike on every register below (the clear of the unit), excep
    * - acc, half0_z, comb_soft_pair (itc_dem_comb)
      - Half sums
      - Cleared by the clear. Products taken in the cycle of the clear still reach acc in the five cycles after it, which does no harm because the arming clears acc again before any half of the new payload opens
-   * - take_s3 to cycle_s7, the sample history, the burst weights (itc_dem_comb)
-     - Products in flight, old samples
-     - Data stages. Every product that joins a half sum is taken while the half is open, and the history holds only samples of the receive when the first half opens
+   * - take_s3, valid_s4 to valid_s7, cycle_s7 (itc_dem_comb)
+     - Products in flight
+     - Reset. cycle_s7 returns to zero in the cycle after its last product, so acc stays known from reset on
+   * - rel_s3 to lane_s6, half_s3 to half_s7, the despreading stages, the sample history, the burst weights (itc_dem_comb)
+     - Data of the stages, old samples
+     - Data stages, each written only with the valid or done flag of its stage. The history and the weights are written only while a receive runs or in the cycle of the clear. Every product that joins a half sum is taken while the half is open, and the history holds only samples of the receive when the first half opens
    * - stage_valid, first_pending, amplitude, rate, theta, cos_theta, sin_theta, soft_vit_pair (itc_dem_soft)
      - Soft pipeline, amplitude estimate, phase loop
      - Cleared by the clear
@@ -331,7 +334,7 @@ rtl/chk/itc_dem_vit_chk.sv is bound to itc_dem_vit. It checks that the decoded b
 Unit testbenches
 ----------------
 
-dv/unit/dem holds two testbenches, both checked against the project model (dv/model/dem.py).
+dv/unit/dem holds two testbenches, both checked against the project model (dv/model/dem.py). itc_dem_vit_chk is bound in both, and itc_dem_chk in the itc_dem one.
 
 .. list-table::
    :header-rows: 1
@@ -343,5 +346,7 @@ dv/unit/dem holds two testbenches, both checked against the project model (dv/mo
      - itc_dem_vit alone: noisy payloads at the shortest and at random symbol spacing, the longest payload, all-zero and all-one data, an empty payload, random soft values, and a full-scale codeword whose path metrics are compared with the model at every step, wrap and reach a spread above 500
    * - test_dem
      - itc_dem from a synthetic stream with symbol starts, a multipath channel and the window and marker inputs: half values, soft pairs and their cycles, bytes, CRC outcome and the cycle of dem_ctl_result, for a clean short payload, an empty payload, noise with a carrier phase ramp, B = 16 at the shortest half-symbol, 127 bytes at the narrowest layout, slips of both signs inside the payload, a payload whose CRC fails, two receives in a row, a start without an abort at five points of a payload (before the arming, in the combining and decoding, in the last traceback) followed by a whole payload, and a gap of 70,011 ns that needs all 20 bits of pay.gap_ns
+   * - test_dem_limits
+     - The itc_dem testbench at the limits of its layout: W = 63 with B = 16 and B = 1 at the narrowest half-symbol, W = 1 with d at both ends of its range, p = 0 with a negative d, L = 127 with d = −508 and a large positive d, and a marker at symbol 500 with an empty payload (extreme_layouts), even byte counts whose final traceback waits for the last regular one (final_traceback_waits), and a start without an abort at 83 points spread over a receive and in 22 cycles in a row, each followed by a whole payload (restart_sweep)
 
-The streams of test_dem carry no invalid or hold cycles, and the carrier phase ramp is the only impairment of the tracking loops, so the interplay with itc_trk is left to the top-level tests.
+The stream of the itc_dem testbench drops framed, the samples and the result inputs from the cycle after a start until its row 0, as itc_trk and the units before itc_dem do. The streams carry no invalid or hold cycles, and the carrier phase ramp is the only impairment of the tracking loops, so the interplay with itc_trk is left to the top-level tests.

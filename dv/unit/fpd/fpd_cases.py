@@ -440,7 +440,7 @@ async def abort_every_phase(dut):
 async def start_while_running(dut):
     """A start without abort in every phase, with acc_done of the new receive right after it: the
     new result is exact and on time, whatever the old passes and interpolation left in flight. The
-    window length stays, because the bound checker counts the old window against the new one."""
+    window length is the same for both receives."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 6)

@@ -73,7 +73,7 @@ async def extreme_configurations(dut):
 async def start_in_every_cycle(dut):
     """A start without abort in every cycle from acc_done to after the sequence result, with a channel window
     and an early sts_done, then a receive whose preamble and sequence results and window are exact and on time.
-    p, b, L and W stay, because the bound checker reads them from the configuration of the cycle."""
+    p, b, L and W are the same for both receives."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 22)
