@@ -88,8 +88,8 @@ The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corne
      - 19,653
      - +997 ps
    * - itc_led
-     - 8,894 (8,611 before the result waited for the sweep end)
-     - +1,167 ps
+     - 8,884 (8,894 before the hand-off drop at a timebase step, 8,611 before the result waited for the sweep end)
+     - +1,093 ps
    * - itc_tx
      - 6,994
      - +689 ps
@@ -251,10 +251,10 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - every control output known
    * - itc_led
      - synthesized
-     - 8,894
+     - 8,884
      - 1 s
      - 1 s
-     - 115 MB
+     - 114 MB
      - every control output known
    * - itc_rxin
      - synthesized
@@ -392,7 +392,7 @@ Top-level cases on a unit netlist
      - synthesized (``make synth UNIT=itc_led``)
      - test_listen.py target_one_decision_time
      - passed
-     - 227 s
+     - 373 s
    * - itc_rxin
      - synthesized (``make synth UNIT=itc_rxin``)
      - test_rx.py single_path
