@@ -67,11 +67,11 @@ The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corne
      - 74,152 (79,032 before the shared DLL multiplier and the iterated CORDIC)
      - +267 ps
    * - itc_dem
-     - 49,841 (54,418 before the add-compare-select was shared over four cycles)
-     - +976 ps
+     - 55,996 (49,841 before the flop enables of the combining pipeline, 54,418 before the add-compare-select was shared over four cycles)
+     - +990 ps
    * - itc_fpd
-     - 47,559 (64,206 before the shared upsampling and threshold multipliers)
-     - +622 ps
+     - 48,798 (47,559 before the reset of the searchback flag, 64,206 before the shared upsampling and threshold multipliers)
+     - +669 ps
    * - itc_sfd
      - 43,161 (56,570 before its multipliers were shared and its dividers trimmed)
      - +224 ps
@@ -293,17 +293,17 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - every control output known
    * - itc_fpd
      - synthesized
-     - 47,559
-     - 5 s
+     - 48,798
      - 7 s
-     - 492 MB
+     - 6 s
+     - 499 MB
      - every control output known
    * - itc_dem
      - synthesized
-     - 49,841
-     - 7 s
-     - 8 s
-     - 589 MB
+     - 55,996
+     - 9 s
+     - 9 s
+     - 637 MB
      - every control output known
    * - itc_trk
      - synthesized
