@@ -79,8 +79,8 @@ The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corne
      - 41,087 (39,694 before the owed lanes of tap p − 1 and the start flush)
      - +653 ps
    * - itc_ctl
-     - 37,943
-     - +765 ps
+     - 37,775 (37,943 before the DE sample delay bound)
+     - +624 ps
    * - itc_rxin
      - 20,622
      - +661 ps
@@ -272,10 +272,10 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - every control output known
    * - itc_ctl
      - synthesized
-     - 37,943
-     - 24 s
-     - 24 s
-     - 546 MB
+     - 37,775
+     - 8 s
+     - 9 s
+     - 545 MB
      - every control output known
    * - itc_cir
      - synthesized
