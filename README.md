@@ -98,7 +98,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl and itc_led | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. No layout of itc_cir, itc_sfd, itc_fpd, itc_dem and itc_acq_line (known issue 10) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout (known issue 10) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.4 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,390 of 1,405), 98.6% of branches (1,510 of 1,532), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 4.0 minutes, 3.9 minutes of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -124,7 +124,7 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because itc_cir, itc_sfd, itc_fpd, itc_dem and itc_acq_line have no layout yet (known issue 10).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a restart inside the start-of-frame pattern can commit a wrong timestamp (known issue 3) and the layouts of itc_cir, itc_sfd, itc_fpd, itc_dem and itc_acq_line are missing or miss the target (known issue 10).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -135,7 +135,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 9. The listen hand-off window is tested at L = 31 only, because a listen Ts of at most 1,000 ns is shorter than the 1,016 ns symbol of L = 127 and the specification does not say how a hand-off lines up there.
-10. itc_cir, itc_sfd, itc_fpd and itc_dem were not laid out and the itc_acq_line layout has not finished, and itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+10. The layout sign-off is not complete. itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout. The first attempt at itc_cir met setup with +575 ps at WC after global routing and was stopped for time in detailed routing, with 12,317 violations left in the router's second pass after 2 h 40 min on a machine shared with other runs, and the first attempt at itc_sfd was stopped in global routing for memory. itc_dem now has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. The itc_ctl layout predates the DE sample delay bound of its configuration check. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 11. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd.
@@ -149,3 +149,5 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 21. make test runs the cases of its short files in groups of up to six per pytest process, so state that one case leaves in Python could reach the next case of its group. A new long file has to be added to SLOW_TESTS in the Makefile to run one case per process.
 22. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because it accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short, and no top-level latency case has owed symbols.
 23. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
+24. A model probe at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols lost 6 of 400 packets (L = 8 and 127), 3 as CIR short on the negated pattern and 3 without a pattern match. They were not examined, and no make target runs that setting.
+25. In the same probe, three noiseless receives with an accumulation of one symbol, seeded one or two symbols before the pattern, committed the right marker 8 units from the arrival, outside the 3-unit invariant. They were not examined.
