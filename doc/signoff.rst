@@ -427,7 +427,7 @@ Top-level cases on a unit netlist
      - synthesized (``make synth UNIT=itc_fpd``)
      - test_rx.py single_path
      - passed
-     - 1,131 s
+     - 977 s
    * - itc_trk
      - synthesized (``make synth UNIT=itc_trk``)
      - test_rx.py single_path

@@ -108,7 +108,7 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
-| itc_led | 9,228 of 9,228 | 0 | +1,271 ps | +48 ps | +1,716 ps | +5 ps | 9,693 | 1,673 µm² | make pnr UNIT=itc_led |
+| itc_led | 9,318 of 9,318 | 0 | +1,188 ps | +48 ps | +1,675 ps | +2 ps | 9,729 | 1,666 µm² | make pnr UNIT=itc_led |
 | itc_rxin | 20,295 of 20,295 | 0 | +367 ps | +48 ps | +1,279 ps | +11 ps | 21,169 | 2,650 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,481 of 19,481 | 0 | +712 ps | +64 ps | +1,418 ps | +19 ps | 19,848 | 2,368 µm² | make pnr UNIT=itc_sts |
 | itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
