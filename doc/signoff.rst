@@ -417,7 +417,7 @@ Top-level cases on a unit netlist
      - synthesized (``make synth UNIT=itc_dem``)
      - test_payload.py loop_back_short_payloads
      - passed
-     - 1,293 s
+     - 1,349 s
    * - itc_sfd
      - synthesized (``make synth UNIT=itc_sfd``)
      - test_rx.py single_path
@@ -482,7 +482,7 @@ CI run time
      - 11 s
      - 4.9 min
      - 20.2 min
-   * - Eight cores shared with two layouts in detailed routing, this state of the design
+   * - Eight cores shared with two layouts in detailed routing, an earlier state
      - 32.8 min
      - —
      - 10 s
@@ -491,7 +491,16 @@ CI run time
      - 7 s
      - 3.2 min
      - 6.9 min
+   * - Four cores (taskset -c 4-7) of a machine running layouts, synthesis and gate-level runs on the other cores at a load average of 13 to 22, this state of the design
+     - 62.0 min
+     - 150 min
+     - 13 s
+     - 47.2 min (426 cases)
+     - 12 s
+     - 8 s
+     - 3.1 min
+     - 11.1 min
 
-The run needs about 150 CPU-minutes, so on two cores it finishes 41 minutes inside the two-hour limit, and on eight cores it is just over the half-hour aim. Lint, test and elab together took 15.5 minutes on eight cores. The two timed runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to ``make test``, and the present state has not been timed on an idle machine.
+The run needs about 150 CPU-minutes, so on two cores it finishes 41 minutes inside the two-hour limit, and on eight cores it is just over the half-hour aim. Lint, test and elab together took 15.5 minutes on eight cores. The two timed runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to ``make test``, and the present state has not been timed on an idle machine. Its run on four loaded cores took 62.0 minutes, so two idle cores, with half the CPU, are expected near the 79 minutes measured before, inside the two-hour limit.
 
 The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split. The two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it is not used.

@@ -100,9 +100,9 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout (known issue 10) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.4 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
-| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,390 of 1,405), 98.6% of branches (1,510 of 1,532), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
+| Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,402 of 1,417), 98.7% of branches (1,547 of 1,568), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 4.0 minutes, 3.9 minutes of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | 30.2 minutes on eight idle cores and 79.3 minutes on two cores. This state of the design, 413 cases in make test, in 32.8 minutes on eight cores shared with two layouts. Lint, test and elab 15.5 minutes on eight cores | .ci/run |
+| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | 30.2 minutes on eight idle cores and 79.3 minutes on two cores. This state of the design, 426 cases in make test, in 62.0 minutes on four cores of a loaded machine (150 CPU-minutes), not timed on eight idle cores. Lint, test and elab 15.5 minutes on eight cores in an earlier state | .ci/run |
 
 The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization (35% for itc_acq_line).
 
@@ -139,7 +139,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 11. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 12. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd.
-14. .ci/run is just over the half-hour aim of the requirements on eight cores (30.2 minutes idle, 32.8 minutes for this state of the design on a shared machine), and lint, test and elab take 15.5 minutes against the ten-minute aim, because the run needs about 150 CPU-minutes (sign-off chapter, CI run time).
+14. .ci/run is just over the half-hour aim of the requirements on eight cores (30.2 minutes idle in an earlier state, and this state was timed only on four loaded cores), and lint, test and elab take 15.5 minutes against the ten-minute aim, because the run needs about 150 CPU-minutes (sign-off chapter, CI run time).
 15. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 17. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
