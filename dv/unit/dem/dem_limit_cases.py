@@ -1,5 +1,3 @@
-"""Cocotb cases of the itc_dem unit testbench at the limits of the window, the burst and the first path."""
-
 from __future__ import annotations
 
 import numpy as np

@@ -1,5 +1,3 @@
-"""itc_dem at the limits of its layout, on the unit testbench of test_dem.py."""
-
 from __future__ import annotations
 
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""Cocotb cases of itc_fpd over extreme configurations and a start in every cycle of a receive."""
-
 from __future__ import annotations
 
 import numpy as np

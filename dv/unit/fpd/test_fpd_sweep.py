@@ -1,5 +1,3 @@
-"""itc_fpd over extreme configurations and restarts, on the unit testbench of test_fpd.py."""
-
 from __future__ import annotations
 
 from pathlib import Path
