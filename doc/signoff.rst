@@ -407,7 +407,7 @@ Top-level cases on a unit netlist
      - synthesized (``make synth UNIT=itc_ctl``)
      - test_regs.py read_write_strobes, test_rx.py single_path
      - passed since the start-up fix of the checkers, failed at power-on before
-     - 424 s wall-clock
+     - 927 s
    * - itc_cir
      - synthesized (``make synth UNIT=itc_cir``)
      - test_rx.py single_path
