@@ -47,9 +47,9 @@ The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every
 Synthesis
 ---------
 
-The whole block is mapped module by module, because ABC ran past an hour on the flattened block. Before placement, ``make synth`` gives the whole block +872 ps of setup slack on the data paths (clk path group) at the slow corner and +1,644 ps at the fast corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision (37 cell levels). Yosys maps 485,923 cells (69,889 µm²), of which the floorplan keeps 478,181. The hold at flop data pins is +11 ps.
+The whole block is mapped module by module, because ABC ran past an hour on the flattened block. Before placement, ``make synth`` on this state of the design gives the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
 
-Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,682 ps of slack, because the reset net drives 13,039 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair. This run was made on the RTL before the listen result waited for the sweep end, which adds about 480 cells to itc_led.
+Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,702 ps of slack, because the reset net drives about 13,000 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair.
 
 The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corner before placement. The figures in parentheses are earlier states of the design.
 
