@@ -321,16 +321,16 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - every control output known
    * - itc_top (whole block)
      - synthesized, mapped module by module
-     - 485,923
-     - 40 s
-     - 33 s
+     - 492,513
+     - 61 s
+     - 56 s
      - 5.3 GB
      - every control output known
    * - itc_top, inputs unknown in reset
      - synthesized
-     - 485,923
-     - 38 s
-     - 32 s
+     - 492,513
+     - 68 s
+     - 65 s
      - 5.3 GB
      - every control output known
    * - itc_tx
