@@ -178,7 +178,7 @@ A report of a group that the receive does not expect (a sequence result with K =
    * - ADC_GAP
      - The cycle in which the ingest reports a gap in the ADC stream
    * - CIR_SHORT
-     - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol, or in which the result of a negated start-of-frame match arrives. No group commits
+     - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol, or in which the result of a refused start-of-frame search arrives (receive interface, CIR short). No group commits
 
 A timeout register of zero disables that timeout. A receive with RX_PRE_TIMEOUT and RX_FRAME_TIMEOUT both zero therefore waits for a preamble until an abort or an error such as ADC_GAP ends it, and one with RX_SFD_TIMEOUT and RX_FRAME_TIMEOUT both zero waits in the same way for the start-of-frame pattern after acquisition, also after a false detection on noise. The receive pipeline events that these rules refer to are defined in the receive sections of the specification.
 
@@ -233,11 +233,13 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; the accumulation count is 0 or above 1,024; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; the pattern has SFD_MATCH or more 0 symbols; a window of the preamble running into the pattern agrees with the pattern in SFD_MATCH or more symbols (below); the accumulation count is 0 or above 1,024; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
      - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; DE delay < 5; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
+
+The two pattern rules keep the start-of-frame search from taking a window of silence or of the preamble for the pattern. A window of the preamble running into the pattern is W_j(m) = +1 for m < M − j and s(m − M + j) otherwise, for 0 ≤ j < M, with s the pattern as given in the start-of-frame section. W_0 is the preamble alone. The agreement of W_j is the number of m with W_j(m) = s(m), so a pattern of four +1 symbols followed by four −1 symbols agrees with W_4 in 4 symbols and with W_7 in 7, so it needs SFD_MATCH = 8.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

@@ -73,7 +73,7 @@ The reference is a complex sum S = (S_I, S_Q) of REF_W = 21 bits signed per comp
 
 so S is the running sum of the decision-weighted prompt values over the first 64 weighted symbols and then a moving average with the same scale (64 times the prompt amplitude). >>> is an arithmetic shift right, and no update can leave the 21-bit range because no prompt component exceeds 8,128 in magnitude. From the ranging marker on the reference is frozen.
 
-The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and the receive ends as CIR short or by the SFD timeout, as described under Pattern match.
+The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and when it is 0 the reference starts from noise. The run of the pattern match keeps either from committing a marker.
 
 A framed, valid and held cycle of acq_sfd_stream before the match clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
 
@@ -100,9 +100,26 @@ sfd_trk_decision carries valid for one cycle, the symbol number and d (TERN_PLUS
 Pattern match
 -------------
 
-Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first. After the decision of symbol k, with at least M decisions issued in the receive, the match count is the number of m for which the decision of symbol k − M + 1 + m equals s(m). The pattern is found at the first k whose count is at least match_min. sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. No further match is searched in the receive, and the ranging marker is symbol marker_sym = k + 1.
+Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first.
 
-The negated count over the same window is the number of m for which the decision equals −s(m), so a 0 decision agrees with a 0 pattern symbol in both counts. It is taken only over a window whose first decision, that of symbol k − M + 1, was made at or after the seeded restart and after the last clear of a held cycle. The seeded restart counts its own decision as the first of the window, while a held cycle clears the reference after the decision of its own prompt, so the count starts again with the next decision. Decisions made before the seed come from prompts that may turn from symbol to symbol, so they never count towards the negated pattern. A receive without a seeded restart before the match never finds the negated pattern. The negated pattern is found at the first such k whose negated count is at least T_neg.
+The search counts decisions from the restarts of the reference. The seeded restart is one, and every clear of a held cycle after it is another. The decision i = 0 is the restart's own: the decision of the prompt that the seeded restart clears the reference for, or the first decision after a held clear. Later decisions are numbered i = 1, 2 and so on until the next restart. Decisions made before the seeded restart have no number and never count, because they come from prompts that may turn from symbol to symbol. A receive without a seeded restart never finds the pattern.
+
+Windows
+~~~~~~~
+
+After the decision of symbol k with number i ≥ M − 1, the window is the last M decisions, numbers i − M + 1 to i, and the run is the decisions before it without the restart's own, numbers 1 to i − M. For the window:
+
+.. code-block:: text
+
+   count     = number of m with decision(i - M + 1 + m) =  s(m)
+   negated   = number of m with decision(i - M + 1 + m) = -s(m)
+   R         = i - M                         run length
+   X         = decisions of the run other than +1
+   qualified = R >= RUN_MIN  and  16*X <= R  (RUN_MIN = 16)
+
+A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run.
+
+The search stops at the first window whose count is at least match_min or whose negated count is at least T_neg. When the count reaches match_min and the run is qualified, the pattern is found: sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, and the ranging marker is symbol marker_sym = k + 1. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. Otherwise the frame is refused: the count reached match_min over a run that is too short or holds too many other decisions, or the negated count reached T_neg. A refusal sets no marker, sfd_ctl_match does not pulse, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision of the refused window is on sfd_trk_decision. When both counts reach their thresholds in one window, the count decides. After a refusal, decisions are still issued and the reference still follows them until control ends the receive. Control resolves a race of a refusal with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
 
 T_neg is formed from the pattern and match_min at start:
 
@@ -115,9 +132,29 @@ T_neg is formed from the pattern and match_min at start:
 
 W_j is the noiseless window of M − j preamble symbols decided +1 followed by pattern symbols 0 to j − 1. T_neg therefore lies above every window that a clean preamble running into the pattern produces, including the preamble alone (c_0 is the number of −1 pattern symbols). The unit forms it one window per cycle, and it is final M + 4 cycles after start, long before the M-th decision of the receive. When T_neg > M the negated pattern is never found.
 
-When the count and the negated count reach their thresholds on the same decision, the pattern wins and the receive goes on as a normal match. A negated match ends the search without a match. sfd_ctl_match does not pulse, no marker is set, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision that completed the negated match is on sfd_trk_decision. Decisions are still issued after it, and the reference still follows them, until control ends the receive. Control resolves a race of this result with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
+Why the run
+~~~~~~~~~~~
 
-A restart on pattern symbol 0 with s(0) = −1 inverts the reference, so the pattern window is decided −s(m) throughout. Its negated count is M, and the receive ends as CIR short whenever T_neg ≤ M and no earlier window has matched the pattern. A restart on a later pattern symbol m0 with s(m0) = −1 counts only windows that begin at m0 or later. These hold M − m0 pattern symbols decided −s(m) followed by the symbols after the pattern, and the receive ends as CIR short only when one of them reaches T_neg. A pattern of −1 symbols only has T_neg = M + 1, because its negation is the preamble itself, so a restart inside it is never caught. A receive that is not caught ends by the SFD timeout, unless the symbols after the pattern, decided against the inverted reference, match the pattern and give a wrong marker (+1 symbols after a pattern of −1 symbols do so). The pattern itself is still searched over windows that straddle the restart, so decisions from before the seed together with the inverted pattern symbols can also complete a match with a wrong marker. s = [−1, −1, +1, −1, +1, +1, −1, +1] with match_min = 7 can do so four symbols after a restart on its symbol 0, which match_min = 8 avoids. A pattern of −1 and 0 symbols with at least one of each has every c_j below M, so T_neg ≤ M when match_min ≤ M (s = [−1, −1, −1, −1, −1, −1, −1, 0] with match_min = 6 gives T_neg = 8), and a restart on its symbol 0 ends as CIR short. A restart on a 0 pattern symbol builds the reference from a prompt of noise, so the decisions that follow are random, and the receive can end normally with a wrong marker, as CIR short or by the SFD timeout. The same thresholds hold in noise. The preamble must hold the acquisition, the seed and the accumulation, and the pattern and match_min must be chosen so that no window of the preamble, or of the preamble followed by the first pattern symbols, reaches either threshold.
+A reference that was started inside the pattern or after the frame is not the code symbol. A restart on a −1 pattern symbol inverts it, and one on a 0 pattern symbol, in the silence after the frame or on a false detection builds it from noise. The decisions against such a reference can form the pattern anywhere in the frame or after it, and the accumulation taken after the restart lies in the same symbols, so the CIR-short rule, which compares the accumulation with the marker, cannot see the fault. The run asks for the evidence that only a preamble gives: at least 16 decisions of +1 between the restart and the window, with at most one other decision in every 16.
+
+The run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so a qualified run after it reaches past the end of the pattern and its window lies wholly after the frame. Noiseless symbols after the frame are silence, which is decided 0 against every reference, so that window agrees with the pattern only on its 0 symbols. The configuration check (interface specification, Configuration checks) refuses a pattern with match_min or more 0 symbols, which silence would match, and a pattern that one of the windows W_0 to W_{M−1} of the preamble running into the pattern matches with match_min or more, which the search would take ahead of the true pattern. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
+
+The run starts again at every held clear, because the new reference is taken from whichever symbol follows the gain step. A gain step can come only before lock, and the accumulation restarts after it, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last gain step. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run.
+
+The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the two pattern checks needs neither.
+
+Noise
+~~~~~
+
+In noise alone a decision against any reference is +1 with probability at most 1/2, and any one nonzero value with at most 1/2, whatever the earlier decisions, because the projection z of a prompt of noise is symmetric about 0 and both thresholds lie at ±P/(2n) ≥ 0. A restart in noise (a false detection, or a seed on a 0 pattern symbol followed by silence) commits a marker only when some run qualifies and the window after it reaches match_min. With N1 the number of nonzero pattern symbols, Z = M − N1 and A = match_min − Z agreements needed on them, the probability of a wrong marker per receive is at most
+
+.. code-block:: text
+
+   P_run  = sum over R >= 16 of  sum over x <= floor(R/16) of  C(R, x) * 2^-(R - x)   = 1.07e-3
+   P_win  = C(N1, A) * 2^-A
+   P      <= P_run * P_win
+
+For s = +1 +1 0 0 with match_min = 4 (A = 2) this gives 2.7e-4, for eight nonzero symbols with match_min = 8 it gives 4.2e-6, and for sixteen with match_min = 14 it gives 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only. The chips of a sequence block or of a payload burst, despread with the preamble code, give prompts whose values depend on the key and the data, and the model run of the start-of-frame robustness measures them (test plan).
 
 Timestamp
 ---------
@@ -206,7 +243,7 @@ with d = fp_offset and fraction = fp_frac of the preamble first-path result. Wit
 CIR short
 ~~~~~~~~~
 
-At a negated match the frame has a short CIR. At the match, the frame has a short CIR when accumulation has not signalled acc_done in an earlier cycle of this receive, or when bank 0 took a lane from the first pattern symbol or later. final_sym of the CIR status is the last symbol from which bank 0 took a lane, which includes the owed lanes of tap p − 1 after the accumulated symbols:
+A refused frame is reported as a short CIR. At the match, the frame has a short CIR when accumulation has not signalled acc_done in an earlier cycle of this receive, or when bank 0 took a lane from the first pattern symbol or later. final_sym of the CIR status is the last symbol from which bank 0 took a lane, which includes the owed lanes of tap p − 1 after the accumulated symbols:
 
 .. code-block:: text
 
@@ -221,7 +258,7 @@ An accumulation that runs into the pattern cannot have ended before the match, s
 Result
 ~~~~~~
 
-sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. After a negated match it pulses in cycle m + 8, with m the cycle of the decision that completed it, because no marker record is needed. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
+sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. After a refusal it pulses in cycle m + 8, with m the cycle of the decision of the refused window, because no marker record is needed. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
 
 .. list-table::
    :header-rows: 1
@@ -236,9 +273,9 @@ sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match,
    * - centre_time, centre_phase, centre_freq
      - As above, 0 when cir_short is set
    * - marker_sym
-     - k + 1, 0 after a negated match
+     - k + 1, 0 after a refusal
    * - marker
-     - The marker symbol record as received from tracking, 0 after a negated match
+     - The marker symbol record as received from tracking, 0 after a refusal
 
 Latency
 ~~~~~~~
