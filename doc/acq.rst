@@ -324,6 +324,8 @@ Listen window
 
 The window is active when window_enable is set, led_acq_phase.valid is set and period_ns is not 0. led_acq_phase is taken while the unit is idle and held from the start cycle on, like the configuration, which is no restriction because a listen operation never runs during a receive. With P = 64 · period_ns and H = 64 · window_ns, a lane is inside the window when δ = (τ − phase_time) mod P satisfies δ ≤ H or δ ≥ P − H. Here τ − phase_time is first taken modulo 2^40 as an unsigned value, so the found phase must lie less than 2^40 units before the lag. A lane is always inside when the window is not active.
 
+P is the listen period, not the symbol, so the window admits the same taps in every symbol only when 64·N is a multiple of P. The listen interface specification gives the pairing (Listen then receive).
+
 The unit keeps δ as a running phase that advances by 192 per returned cycle, so no divider is needed. The phase is derived serially from the first returned cycle of an operation and again from any returned cycle whose tag is not 192 above the tag of the previous returned cycle. The derivation takes 18 cycles, and during it no lane is inside the window. The fill before arming lasts at least 32 cycles, so every armed lane of a contiguous return stream sees the exact test.
 
 Search, peak scan and dwell

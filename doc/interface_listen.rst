@@ -75,6 +75,8 @@ Listen then receive
 
 With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts are handed to acquisition when the listen group commits. They stay valid until the next listen start or the next timebase step, and a receive with the ACQ_CFG1 listen window enabled uses them to limit detections to a window around the predicted phase. Acquisition takes the hand-off in the cycle of the receive's start pulse, c + 1 for a receive that fires in cycle c, and keeps that copy until the receive ends. A receive that takes no hand-off runs without the window.
 
+The found phase is a phase within the pulse period, so the window repeats every Ts. It admits every lag that lies within the ACQ_CFG1 half-width of the found phase plus a whole number of periods (acquisition specification, Listen window). The window therefore lines up with the preamble symbol of N = 8·L ns exactly when Ts divides N. It then admits the same N/Ts stretches of every symbol, Ts apart, and the stretch that holds the arrivals holds them in every symbol. A symbol longer than the longest Ts lines up in the same way, for example the 1,016 ns symbol of L = 127 with a Ts of 508, 254 or 127 ns, and the arrivals can then lie one or more periods after the found phase. With a Ts that does not divide N, the stretches move by N mod Ts from one symbol to the next. The arrivals are then inside the window only in the symbols in which a stretch passes over them, so acquisition comes late or not at all. The block does not check the pairing, and a receive with the window enabled must follow a listen whose Ts divides N.
+
 A timebase step is a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, counted from the second cycle after the reset release. It is a step whether tb_sync is high (a load) or low (TB_JUMP). A tb_sync that continues the count is no step and keeps the hand-off, because it leaves the found phase in line with the pulses on the shared timebase, whereas a load moves the time axis of every instance on the shared timebase at once and drops the hand-off in each. A step in cycle j drops a valid hand-off at the end of cycle j, so a receive whose start pulse comes in cycle j + 1 or later runs without the window until another listen hands a phase off. This includes a receive started at the same tb_sync (WHEN 2), which fires in cycle j. A listen that sees a step hands nothing off. The cases near the commit cycle r, for a listen whose start pulse came in cycle c + 1, are listed below.
 
 .. list-table::

@@ -50,7 +50,7 @@ Tests in place
      - every slot and fine delay, timebase wrap, lead boundary on both sides, targets half a wrap away, far targets that must wait, leading zero chips, refused codes, immediate and tb_sync starts, timebase steps while armed, abort and reset mid-frame, loop-back into four receivers, turnaround, K = 1, 4 and 64 sequence blocks at L = 8 and 127 against AES-128, payloads of 0, 1 and 127 bytes with bursts of 1 and 16 pulses
      - dv/tests/test_tx.py
    * - Listen
-     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, late timed starts, sweeps at PG 1, 2, 7 and 63, hand-off to acquisition, a hand-off window against a stronger reflection, the smallest accepted DE sample delay of 5 ns with each comparator model of the listen specification, int_minus ending in every lane and the downward gap rule met with equality (shortest_de_delay), and DE sample delays of 4, 3, 2, 1 and 0 ns refused with CFG_ERR beside the same shapes run at 5 ns (de_delay_below_comparator_limit)
+     - decision time target, 20 sweeps bit-exact, range ends, both gap rules, abort and reset mid-sweep, timed and tb_sync starts, late timed starts, sweeps at PG 1, 2, 7 and 63, hand-off to acquisition, a hand-off window against a stronger reflection, hand-offs at L = 127 whose 1,016 ns symbol is longer than the longest Ts, with Ts of 508 and 254 ns on the arrivals, 508 ns on a phase 128 ns away and 500 ns, which does not divide the symbol and must acquire later than the aligned windows or not at all, each receive against the model in STATUS, the timestamp group and CIR0 (handoff_longer_symbol), the smallest accepted DE sample delay of 5 ns with each comparator model of the listen specification, int_minus ending in every lane and the downward gap rule met with equality (shortest_de_delay), and DE sample delays of 4, 3, 2, 1 and 0 ns refused with CFG_ERR beside the same shapes run at 5 ns (de_delay_below_comparator_limit)
 
        The wait between the end of the search and the result is covered by these cases: the exact result cycle at start lanes 0, 1 and 2, set by the sweep end or by the search, and at N = 64 with m = 63 against the 16-cycle limit (result_cycle_exact), aborts in the wait and one in the result cycle (abort_in_result_wait), ADE window reads in the wait (ade_read_in_result_wait), a reset in the wait with an access in the first cycle out of reset (reset_in_result_wait), and receives written in the result cycle of a hand-off sweep, after an abort in the wait and one cycle before the result (receive_right_after_result)
 

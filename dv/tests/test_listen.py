@@ -836,9 +836,10 @@ def handoff_bits(config, found):
     return np.array([int(position == found) for position in positions])
 
 
-async def hand_phases(tb, listeners, found, handoff):
+async def hand_phases(tb, listeners, found, handoff, configs=None):
     """One sweep per instance, started by tb_sync, whose found position is found[i]; returns the phases."""
-    configs = [cfg(HANDOFF_PERIOD_NS, HANDOFF_TSTEP_NS, 30, 2, window=0, handoff=flag) for flag in handoff]
+    if configs is None:
+        configs = [cfg(HANDOFF_PERIOD_NS, HANDOFF_TSTEP_NS, 30, 2, window=0, handoff=flag) for flag in handoff]
     bits = [handoff_bits(config, index) for config, index in zip(configs, found)]
     for listener, config, sweep_bits in zip(listeners, configs, bits):
         await listener.configure(config)
@@ -863,14 +864,15 @@ async def hand_phases(tb, listeners, found, handoff):
 class Preamble:
     """Preamble and pattern whose first path arrives HANDOFF_OFFSET units after a handed phase."""
 
-    def __init__(self, tb, phase, link, player_time=None):
-        period = UNITS_PER_NS * HANDOFF_PERIOD_NS
+    def __init__(self, tb, phase, link, player_time=None, code=HANDOFF_CODE):
+        period = UNITS_PER_NS * 8 * len(code)
+        self.period = period
         self.player_time = time_add(tb.time, 200 * TB_STEP) if player_time is None else player_time
         self.start_time = time_add(self.player_time, RECEIVE_LEAD_CYCLES * TB_STEP)
         arrival = time_add(self.start_time, 4 * period)
         self.arrival = time_add(arrival, (time_difference(phase, arrival) + HANDOFF_OFFSET) % period)
         first_chip = time_add(self.arrival, -int(link.delay))
-        code = np.asarray(HANDOFF_CODE)
+        code = np.asarray(code)
         chips = np.concatenate([np.tile(code, 48), *[code * sign for sign in HANDOFF_PATTERN]])
         chip_times = first_chip + 512 * np.arange(chips.size, dtype=np.int64)
         self.cycles = time_difference(int(chip_times[-1]) & TIME_MASK, self.player_time) // TB_STEP + 1500
@@ -878,15 +880,14 @@ class Preamble:
 
     def lag_offset(self, time: int) -> int:
         """Time after the first-path arrival, folded into one symbol, in units."""
-        period = UNITS_PER_NS * HANDOFF_PERIOD_NS
-        return (time_difference(time, self.arrival) + period // 2) % period - period // 2
+        return (time_difference(time, self.arrival) + self.period // 2) % self.period - self.period // 2
 
 
-def handoff_config(window_enable: bool) -> RxConfig:
-    return RxConfig(code=HANDOFF_CODE, preamble=48, pattern=HANDOFF_PATTERN, match_min=len(HANDOFF_PATTERN),
+def handoff_config(window_enable: bool, code=HANDOFF_CODE, pre_timeout=PRE_TIMEOUT_CYCLES) -> RxConfig:
+    return RxConfig(code=code, preamble=48, pattern=HANDOFF_PATTERN, match_min=len(HANDOFF_PATTERN),
                     acc_symbols=16, lock_symbols=4, peak_tap=40, noise_mult=0x30, peak_frac=0xF0, noise_log2=4,
                     sb_window=16, agc_enable=False, gain_init=12, window_ns=HANDOFF_WINDOW_NS,
-                    window_enable=window_enable, pre_timeout=PRE_TIMEOUT_CYCLES)
+                    window_enable=window_enable, pre_timeout=pre_timeout)
 
 
 async def receive_after_listen(tb, listeners, receive_configs, preamble: Preamble):
@@ -908,14 +909,14 @@ async def receive_after_listen(tb, listeners, receive_configs, preamble: Preambl
     await ClockCycles(tb.clk, time_difference(preamble.player_time, tb.time) // TB_STEP + preamble.cycles + 100)
 
 
-def handoff_model(receive_config, preamble: Preamble, index, phase, flag):
-    handed = ListenPhase(valid=flag, phase_time=phase, period_ns=HANDOFF_PERIOD_NS)
+def handoff_model(receive_config, preamble: Preamble, index, phase, flag, period_ns=HANDOFF_PERIOD_NS):
+    handed = ListenPhase(valid=flag, phase_time=phase, period_ns=period_ns)
     ports = port_stream_from_reception(preamble.reception, index)
     return ReceiveChain().run(receive_config, ports, RECEIVE_LEAD_CYCLES + 1, frame=RECEIVE_FRAME, settle_cycles=8,
                               listen=handed)
 
 
-async def compare_receive(listener, model, full: bool = False) -> list[str]:
+async def compare_receive(listener, model, full: bool = False, taps: int = HANDOFF_PERIOD_NS) -> list[str]:
     """STATUS and the timestamp against the model, and with full the whole group and CIR0."""
     failures = []
     status = await listener.read("STATUS")
@@ -933,7 +934,7 @@ async def compare_receive(listener, model, full: bool = False) -> list[str]:
         seen = await listener.antenna.read_address(address)
         if seen != value:
             failures.append(f"{listener.name}: 0x{address:04x} reads {seen:#010x}, model {value:#010x}")
-    for tap in range(HANDOFF_PERIOD_NS):
+    for tap in range(taps):
         seen = (await listener.antenna.read_address(CIR0 + 8 * tap),
                 await listener.antenna.read_address(CIR0 + 8 * tap + 4))
         wanted = (int(model.cir_i[tap]) & 0xFFFFFFFF, int(model.cir_q[tap]) & 0xFFFFFFFF)
@@ -1016,6 +1017,49 @@ async def window_against_reflection(dut):
     failures = []
     for listener, model in zip(listeners, models):
         failures += await compare_receive(listener, model, full=True)
+    assert not failures, "; ".join(failures)
+
+
+LONG_CODE = msequence(7)
+LONG_SYMBOL_NS = 8 * len(LONG_CODE)
+LONG_FOUND = 3
+LONG_PRE_TIMEOUT_CYCLES = 36 * LONG_SYMBOL_NS // LANES
+
+
+def longer_symbol_models(preamble, phases, periods, receive_config):
+    return [handoff_model(receive_config, preamble, index, phase, True, period_ns=period)
+            for index, (phase, period) in enumerate(zip(phases, periods))]
+
+
+@cocotb.test()
+async def handoff_longer_symbol(dut):
+    """L = 127, whose 1,016 ns symbol is longer than the longest Ts. A Ts of 508 or 254 ns divides the symbol, so the
+    window admits the arrivals one and two periods after the found phase in every symbol, and a phase 128 ns away
+    keeps acquisition off them. A Ts of 500 ns moves the window by 16 ns per symbol, so acquisition comes later or
+    not at all, as the model gives."""
+    tb, listeners = await setup(dut)
+    periods = [508, 254, 508, 500]
+    found = [LONG_FOUND, LONG_FOUND, LONG_FOUND + 8, LONG_FOUND]
+    configs = [cfg(period, HANDOFF_TSTEP_NS, 30, 2, window=0, handoff=True) for period in periods]
+    phases = await hand_phases(tb, listeners, found, [True] * len(listeners), configs)
+
+    # the arrivals lie half a symbol after the phase handed by antenna 0
+    link = channel.Channel(delay=1000.0, antenna_delays=(0.0, 0.0, 0.0, 0.0), snr_db=30.0, seed=46)
+    preamble = Preamble(tb, time_add(phases[0], UNITS_PER_NS * LONG_SYMBOL_NS // 2), link, code=LONG_CODE)
+    receive_config = handoff_config(True, code=LONG_CODE, pre_timeout=LONG_PRE_TIMEOUT_CYCLES)
+    models = longer_symbol_models(preamble, phases, periods, receive_config)
+    wanted = ["RX_TS", "RX_TS", "PRE_TIMEOUT", None]
+    for listener, model, name in zip(listeners, models, wanted):
+        dut._log.info(f"{listener.name}: model {model.events}, detection in port cycle {model.detect_cycle}")
+        assert name is None or name in model.events, f"{listener.name}: the model gives {model.events}, the spec {name}"
+    moving = models[3].detect_cycle
+    assert moving is None or moving > models[0].detect_cycle, (
+        f"the model detects through the moving window in cycle {moving}, before the aligned one")
+
+    await receive_after_listen(tb, listeners, [receive_config] * len(listeners), preamble)
+    failures = []
+    for listener, model in zip(listeners, models):
+        failures += await compare_receive(listener, model, full=True, taps=LONG_SYMBOL_NS)
     assert not failures, "; ".join(failures)
 
 
@@ -2226,6 +2270,10 @@ def test_handoff_to_acquisition():
 
 def test_window_against_reflection():
     run_case("window_against_reflection")
+
+
+def test_handoff_longer_symbol():
+    run_case("handoff_longer_symbol")
 
 
 @pytest.mark.parametrize(
