@@ -73,9 +73,9 @@ The reference is a complex sum S = (S_I, S_Q) of REF_W = 21 bits signed per comp
 
 so S is the running sum of the decision-weighted prompt values over the first 64 weighted symbols and then a moving average with the same scale (64 times the prompt amplitude). >>> is an arithmetic shift right, and no update can leave the 21-bit range because no prompt component exceeds 8,128 in magnitude. From the ranging marker on the reference is frozen.
 
-The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed that comes only after the match leaves the frozen reference as it is. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and when it is 0 the reference starts from noise. The run of the pattern match keeps either from committing a marker.
+The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and when it is 0 the reference starts from noise. The run of the pattern match keeps either from committing a marker.
 
-A framed, valid and held cycle of acq_sfd_stream before the match clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
+A framed, valid and held cycle of acq_sfd_stream before the match, up to the cycle in which acc_done is first seen, clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
 
 Decision
 --------
@@ -102,7 +102,9 @@ Pattern match
 
 Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first.
 
-The search counts decisions from the restarts of the reference. The seeded restart is one, and every clear of a held cycle after it is another. The decision i = 0 is the restart's own: the decision of the prompt that the seeded restart clears the reference for, or the first decision after a held clear. Later decisions are numbered i = 1, 2 and so on until the next restart. Decisions made before the seeded restart have no number and never count, because they come from prompts that may turn from symbol to symbol. A receive without a seeded restart never finds the pattern.
+The search counts decisions from the restarts of the reference. The seeded restart is one, and every clear of a held cycle after it is another, up to the cycle in which acc_done is first seen. The decision i = 0 is the restart's own: the decision of the prompt that the seeded restart clears the reference for, or the first decision after a held clear. Later decisions are numbered i = 1, 2 and so on until the next restart. Decisions made before the seeded restart have no number and never count, because they come from prompts that may turn from symbol to symbol. A receive without a seeded restart never finds the pattern.
+
+A held cycle from the cycle after acc_done is first seen on cir_sfd_status neither clears the reference nor restarts the count, and its prompt is decided 0 as in every held cycle. Such a cycle comes only from a gain step that was decided before lock and reaches the correlator after the last accumulated symbol. The gain is frozen from lock on, so the reference keeps its scale within one gain step, and restarting the count there would refuse a frame whose accumulation lies wholly in the preamble.
 
 Windows
 ~~~~~~~
@@ -115,11 +117,12 @@ After the decision of symbol k with number i ≥ M − 1, the window is the last
    negated   = number of m with decision(i - M + 1 + m) = -s(m)
    R         = i - M                         run length
    X         = decisions of the run other than +1
-   qualified = R >= RUN_MIN  and  16*X <= R  (RUN_MIN = 16)
+   H         = decisions 1 to 16 other than +1
+   qualified = R >= 16  and  H <= 1  and  16*X <= R
 
-A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run.
+A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run. R and X stop at 2^16 − 1, and a run is not qualified once either has stopped. No frame needs more, because a preamble holds at most 4,095 symbols.
 
-The search stops at the first window whose count is at least match_min or whose negated count is at least T_neg. When the count reaches match_min and the run is qualified, the pattern is found: sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, and the ranging marker is symbol marker_sym = k + 1. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. Otherwise the frame is refused: the count reached match_min over a run that is too short or holds too many other decisions, or the negated count reached T_neg. A refusal sets no marker, sfd_ctl_match does not pulse, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision of the refused window is on sfd_trk_decision. When both counts reach their thresholds in one window, the count decides. After a refusal, decisions are still issued and the reference still follows them until control ends the receive. Control resolves a race of a refusal with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
+The search stops at the first window whose count is at least match_min or whose negated count is at least T_neg. When the count reaches match_min and the run is qualified, the pattern is found: sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, and the ranging marker is symbol marker_sym = k + 1. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. Otherwise the frame is refused: the count reached match_min over a run that is not qualified, or the negated count reached T_neg. A refusal sets no marker, sfd_ctl_match does not pulse, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision of the refused window is on sfd_trk_decision. When both counts reach their thresholds in one window, the count decides. After a refusal, decisions are still issued and the reference still follows them until control ends the receive. Control resolves a race of a refusal with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
 
 T_neg is formed from the pattern and match_min at start:
 
@@ -135,18 +138,22 @@ W_j is the noiseless window of M − j preamble symbols decided +1 followed by p
 Why the run
 ~~~~~~~~~~~
 
-A reference that was started inside the pattern or after the frame is not the code symbol. A restart on a −1 pattern symbol inverts it, and one on a 0 pattern symbol, in the silence after the frame or on a false detection builds it from noise. The decisions against such a reference can form the pattern anywhere in the frame or after it, and the accumulation taken after the restart lies in the same symbols, so the CIR-short rule, which compares the accumulation with the marker, cannot see the fault. The run asks for the evidence that only a preamble gives: at least 16 decisions of +1 between the restart and the window, with at most one other decision in every 16.
+A reference that was started inside the pattern or after the frame is not the code symbol. A restart on a −1 pattern symbol inverts it, and one on a 0 pattern symbol, in the silence after the frame or on a false detection builds it from noise. The decisions against such a reference can form the pattern anywhere in the frame or after it, and the accumulation taken after the restart lies in the same symbols, so the CIR-short rule, which compares the accumulation with the marker, cannot see the fault. The run asks for the evidence that only a preamble gives: 16 decisions of +1 right after the restart with at most one other, and at most one other decision in every 16 of the whole run.
 
-The run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so a qualified run after it reaches past the end of the pattern and its window lies wholly after the frame. Noiseless symbols after the frame are silence, which is decided 0 against every reference, so that window agrees with the pattern only on its 0 symbols. The configuration check (interface specification, Configuration checks) refuses a pattern with match_min or more 0 symbols, which silence would match, and a pattern that one of the windows W_0 to W_{M−1} of the preamble running into the pattern matches with match_min or more, which the search would take ahead of the true pattern. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
+The head of the run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so the first 16 decisions of the run reach past the end of the pattern, and a qualified window lies wholly after the frame. The symbols right after the pattern are silence, a sequence block or, after the gap, a payload burst. Silence is decided 0 against every reference. A sequence block is despread with the preamble code, so its projection is a sum of L chips of random sign, and it passes half of the reference only by chance. The head therefore fails for every restart inside the pattern that meets silence within its first 16 decisions, and the window after a head that does not fail lies in silence, where it agrees with the pattern only on its 0 symbols.
 
-The run starts again at every held clear, because the new reference is taken from whichever symbol follows the gain step. A gain step can come only before lock, and the accumulation restarts after it, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last gain step. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run.
+The configuration check (interface specification, Configuration checks) refuses the patterns that a window of the preamble, of silence, or of the preamble or the pattern running into either, matches with match_min or more, or with match_min − 1 and one decision off by one step (a +1 or −1 decided 0, or a 0 decided +1 or −1). Such a window would be taken ahead of the true pattern or after it, in a noiseless frame or after one small decision error. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
 
-The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the two pattern checks needs neither.
+The run starts again at every held clear before acc_done, because the new reference is taken from whichever symbol follows the gain step. The accumulation also restarts at a held cycle, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last held clear. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run. With fewer, a frame whose last gain step lies fewer than 17 symbols before the pattern is refused.
+
+The rule cannot tell a payload from a preamble when the payload repeats the code at the symbol period. A payload of constant data whose bursts, despread with the preamble code, reach more than half of the projection of a code symbol can form a head for a restart on one of the last pattern symbols when the gap before the payload is shorter than 15 symbols, and for a restart inside the payload itself, and the data that follows then decides whether a window matches. This needs more than half of the nonzero chips of the code within the burst length B.
+
+The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the pattern checks needs neither.
 
 Noise
 ~~~~~
 
-In noise alone a decision against any reference is +1 with probability at most 1/2, and any one nonzero value with at most 1/2, whatever the earlier decisions, because the projection z of a prompt of noise is symmetric about 0 and both thresholds lie at ±P/(2n) ≥ 0. A restart in noise (a false detection, or a seed on a 0 pattern symbol followed by silence) commits a marker only when some run qualifies and the window after it reaches match_min. With N1 the number of nonzero pattern symbols, Z = M − N1 and A = match_min − Z agreements needed on them, the probability of a wrong marker per receive is at most
+In noise alone a decision against any reference is +1 with probability at most 1/2, and any one nonzero value with at most 1/2, whatever the earlier decisions, because the projection z of a prompt of noise is symmetric about 0 and both thresholds lie at ±P/(2n) ≥ 0. A restart in noise (a false detection, or a seed on a 0 pattern symbol followed by silence) commits a marker only when some run qualifies and the window after it reaches match_min. With N1 the number of nonzero pattern symbols, Z = M − N1 and A = match_min − Z agreements needed on them, the probability of a wrong marker per restart is at most
 
 .. code-block:: text
 
@@ -154,7 +161,9 @@ In noise alone a decision against any reference is +1 with probability at most 1
    P_win  = C(N1, A) * 2^-A
    P      <= P_run * P_win
 
-For s = +1 +1 0 0 with match_min = 4 (A = 2) this gives 2.7e-4, for eight nonzero symbols with match_min = 8 it gives 4.2e-6, and for sixteen with match_min = 14 it gives 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only. The chips of a sequence block or of a payload burst, despread with the preamble code, give prompts whose values depend on the key and the data, and the model run of the start-of-frame robustness measures them (test plan).
+P_run uses the ratio of the run alone, and the head only lowers it. A receive restarts at the seed and at each held clear before acc_done, so its bound is P times the number of restarts. For eight nonzero symbols with match_min = 8 P is 4.2e-6, and for sixteen with match_min = 14 it is 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only.
+
+A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble, the pattern and the silence after it at least two one-step errors from match_min, or one decision of the wrong sign. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
 
 Timestamp
 ---------
