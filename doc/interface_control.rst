@@ -239,14 +239,14 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - listen
      - Ts outside 20 to 1,000; tstep outside 1 to 20 or not below Ts; Tw outside 4 to 100; PG = 0; DE delay < 5; Ts − Tw − 2·tstep < DE delay + reset pulse + 3; Ts + tstep − Tw < dump pulse (all in ns)
 
-The pattern rule keeps the start-of-frame search from taking a window of the preamble or of silence for the pattern, in a noiseless frame or after one small decision error. With s the pattern as given in the start-of-frame section, the windows are
+The pattern rule keeps the start-of-frame search from taking a window of the preamble or of silence for the pattern. With s the pattern as given in the start-of-frame section, the windows are
 
 .. code-block:: text
 
    W_j(m) = +1 for m < M - j,   s(m - M + j) otherwise      0 <= j < M   preamble running into the pattern
    V_j(m) = s(m + j) for m < M - j,   0 otherwise           1 <= j <= M  pattern running into silence
 
-W_0 is the preamble alone and V_M is silence alone. The agreement of a window is the number of m with window(m) = s(m), and a window is one step off at m when window(m) and s(m) differ by one (a 0 against +1 or −1). The receive is refused when some window agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with at least one position one step off. For example, +1 +1 0 0 with SFD_MATCH 4 is refused, because W_3 = +1 +1 +1 0 agrees in 3 and is one step off at m = 2, while eight −1 with SFD_MATCH 8 starts, because W_7 agrees in 7 but differs only in sign at m = 0.
+W_0 is the preamble alone and V_M is silence alone. The agreement of a window is the number of m with window(m) = s(m), and a window is one step off at m when window(m) and s(m) differ by one (a 0 against +1 or −1). The receive is refused when some W_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with at least one position one step off, or when some V_j agrees in SFD_MATCH or more symbols. The W_j come before the true pattern, so one small decision error must not bring them to SFD_MATCH. The V_j come after it and are searched only when noise has already made the true window miss. For example, +1 +1 0 0 with SFD_MATCH 4 is refused, because W_3 = +1 +1 +1 0 agrees in 3 and is one step off at m = 2, while eight −1 with SFD_MATCH 8 starts, because W_7 agrees in 7 but differs only in sign at m = 0, and V_1 agrees in 7.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

@@ -142,7 +142,7 @@ A reference that was started inside the pattern or after the frame is not the co
 
 The head of the run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so the first 16 decisions of the run reach past the end of the pattern, and a qualified window lies wholly after the frame. The symbols right after the pattern are silence, a sequence block or, after the gap, a payload burst. Silence is decided 0 against every reference. A sequence block is despread with the preamble code, so its projection is a sum of L chips of random sign, and it passes half of the reference only by chance. The head therefore fails for every restart inside the pattern that meets silence within its first 16 decisions, and the window after a head that does not fail lies in silence, where it agrees with the pattern only on its 0 symbols.
 
-The configuration check (interface specification, Configuration checks) refuses the patterns that a window of the preamble, of silence, or of the preamble or the pattern running into either, matches with match_min or more, or with match_min − 1 and one decision off by one step (a +1 or −1 decided 0, or a 0 decided +1 or −1). Such a window would be taken ahead of the true pattern or after it, in a noiseless frame or after one small decision error. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
+The configuration check (interface specification, Configuration checks) refuses the patterns that a window of the preamble running into the pattern matches with match_min or more, or with match_min − 1 and one decision off by one step (a +1 or −1 decided 0, or a 0 decided +1 or −1), and those that a window of the pattern running into silence, or of silence alone, matches with match_min or more. The first would be taken ahead of the true pattern in a noiseless frame or after one small decision error, and the second after noise has made the true window miss. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
 
 The run starts again at every held clear before acc_done, because the new reference is taken from whichever symbol follows the gain step. The accumulation also restarts at a held cycle, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last held clear. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run. With fewer, a frame whose last gain step lies fewer than 17 symbols before the pattern is refused.
 
@@ -163,7 +163,7 @@ In noise alone a decision against any reference is +1 with probability at most 1
 
 P_run uses the ratio of the run alone, and the head only lowers it. A receive restarts at the seed and at each held clear before acc_done, so its bound is P times the number of restarts. For eight nonzero symbols with match_min = 8 P is 4.2e-6, and for sixteen with match_min = 14 it is 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only.
 
-A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble, the pattern and the silence after it at least two one-step errors from match_min, or one decision of the wrong sign. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
+A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble running into the pattern at least two one-step errors from match_min, or one decision of the wrong sign, and a window after the true one is searched only when noise has made the true window miss, which takes at least one further error. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
 
 Timestamp
 ---------
