@@ -161,7 +161,7 @@ A symbol with an early slip has no lane for tap t_o = (p − 1) mod N, where p i
      - any lane
      - Not engaged
 
-When RUN enters DONE directly, final_sym ← last_sym. A sequence cycle or a cycle without valid in OWE enters DONE without acc_done, and the frame is then short (see the CIR-short rule of the start-of-frame specification). RUN and OWE also end when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
+When RUN enters DONE directly, final_sym ← last_sym. A sequence cycle or a cycle without valid in OWE enters DONE without acc_done, and the frame is then short (see the CIR-short rule of the start-of-frame specification). Bank 0 then keeps the owed lanes taken before that cycle, and no later lane is taken. Through itc_top a sequence cycle never reaches OWE, because an accumulation that still owes lanes at the match makes the frame short, and the short result ends the receive before the first lane of block 0 comes. RUN and OWE also end when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
 
 For an updated lane with correlator output y (14-bit signed I and Q) the tap becomes
 
@@ -173,7 +173,7 @@ For an updated lane with correlator output y (14-bit signed I and Q) the tap bec
 
 where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it. Tap t_o holds the same count, taken from the C accumulated symbols and the D owed symbols after them. The lags ahead of the slip point of a slip symbol also take their chips across the slip, as the tracking specification describes.
 
-A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
+A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A sequence cycle that ends OWE only ends the engagement, so the visit of word w_o in progress at it is written with the owed lanes it took. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
 
 Lock
 ~~~~

@@ -70,7 +70,7 @@ Tests in place
      - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, a start without an abort with returns still in flight, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
-     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap
+     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap
      - dv/unit/cir
    * - Tracking and timestamp
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
@@ -79,7 +79,7 @@ Tests in place
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units
      - dv/tests/test_invariant_codes.py
    * - Slips forced by a clock offset
-     - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model
+     - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model; at L = 127 with two sequence blocks, a frame that still owes tap p − 1 at the match in every instance ends as CIR short before the first sequence lane, with STATUS, the end, CIR0 and the Trigg-Leach state in CIR1 equal to the model in every instance
      - dv/tests/test_rx_slip.py
    * - Preamble too short
      - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated match, a pattern starting with +1, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart

@@ -161,6 +161,8 @@ class Accumulation:
     final_sym: int | None = None
     owed: int = 0
     owed_lanes: list[int] = field(default_factory=list)
+    cut: str | None = None
+    cut_cycle: int | None = None
     restarts: list[int] = field(default_factory=list)
     count_events: list[tuple[int, int]] = field(default_factory=list)
 
@@ -234,8 +236,12 @@ class ItcCir:
         hold = acq.hold
         framed = acq.framed
         seeded = acq.seeded
-        starts_flat = np.flatnonzero(acq.sym_start.reshape(-1))
-        held_rows = np.flatnonzero(valid & hold)
+        sequence = np.zeros(valid.size, dtype=bool) if acq.sts is None else acq.sts.any(axis=1)
+
+        # a sequence cycle changes no accumulation state, apart from ending OWE
+        plain = np.repeat((valid & ~sequence)[:, None], LANES, axis=1).reshape(-1)
+        starts_flat = np.flatnonzero(acq.sym_start.reshape(-1) & plain)
+        held_rows = np.flatnonzero(valid & hold & ~sequence)
 
         state = WAIT
         count = 0
@@ -254,33 +260,41 @@ class ItcCir:
 
         tap_flat = acq.tap.reshape(-1)
         use_flat = acq.use_lag.reshape(-1)
-        sequence = None if acq.sts is None else acq.sts.any(axis=1)
         before = owed_tap(cfg)
         word = before // TAPS_PER_WORD
         owed = 0
         owed_lanes: list[int] = []
         final_sym = None
+        cut = None
+        cut_cycle = None
 
         def hit(lane):
-            return bool(valid[lane // LANES] and use_flat[lane] and tap_flat[lane] == before)
+            return bool(plain[lane] and use_flat[lane] and tap_flat[lane] == before)
 
         def owed_symbols(low, high):
             """Accumulated symbols in [low, high) without a lane of tap p - 1."""
             bounds = starts_flat[(starts_flat >= low) & (starts_flat <= high)]
             lanes = np.arange(low, high)
-            hits = lanes[valid[lanes // LANES] & use_flat[lanes] & (tap_flat[lanes] == before)]
+            hits = lanes[plain[lanes] & use_flat[lanes] & (tap_flat[lanes] == before)]
             return int(bounds.size - 1 - np.unique(np.searchsorted(bounds, hits, side="right")).size)
 
         def owe(lane, owed_left):
             """Scan from the lane that completed the count; returns (WAIT, held lane), (DONE, DONE lane, owed
-            lanes, final_sym) or (None,) when the stream or a gap ends it."""
+            lanes, final_sym), (cut, cut lane, owed lanes) when a sequence cycle or a gap ends it, or (None,)
+            at the end of the stream."""
             taken = []
             last = None
             total = tap_flat.size
             while lane < total:
                 row = lane // LANES
-                if not valid[row] or (sequence is not None and sequence[row]):
-                    return (None,)
+                if sequence[row]:
+                    return ("sequence", lane, taken)
+                if not valid[row]:
+                    # the visit of word w_o that runs into the gap is not written
+                    visit = lane - 1
+                    while visit >= 0 and tap_flat[visit] // TAPS_PER_WORD == word:
+                        visit -= 1
+                    return ("gap", lane, [taken_lane for taken_lane in taken if taken_lane <= visit])
                 if hold[row]:
                     return (WAIT, lane)
                 inside = tap_flat[lane] // TAPS_PER_WORD == word
@@ -373,18 +387,23 @@ class ItcCir:
                     _, done_lane, owed_lanes, final_sym = outcome
                     done_cycle = acq.offset + done_lane // LANES + DONE_DELAY
                     running_to = next_start
+                elif outcome[0] is not None:
+                    cut, cut_lane, owed_lanes = outcome
+                    cut_cycle = acq.offset + cut_lane // LANES
+                    running_to = next_start
                 break
             symbols.append(int(sym_flat[next_start]))
             cursor = next_start + 1
 
+        # bank 0 as the engine leaves it once the count is complete, also after a cut OWE, which gives no acc_done
         bank_i = np.zeros(period, dtype=np.int64)
         bank_q = np.zeros(period, dtype=np.int64)
-        if done_cycle is not None:
+        if running_to is not None:
             # every lane from the start that entered RUN up to the start that completed the count, and the
             # owed lanes of tap p - 1 after it
             span = np.concatenate([np.arange(running_from, running_to), np.array(owed_lanes, dtype=np.int64)])
             taps = acq.tap.reshape(-1)[span]
-            update = acq.use_lag.reshape(-1)[span] & valid[span // LANES] & (taps < period)
+            update = acq.use_lag.reshape(-1)[span] & plain[span] & (taps < period)
             np.add.at(bank_i, taps[update], acq.y_i.reshape(-1)[span][update] >> shift)
             np.add.at(bank_q, taps[update], acq.y_q.reshape(-1)[span][update] >> shift)
             bank_i = wrap24(bank_i)
@@ -392,4 +411,4 @@ class ItcCir:
         return Accumulation(bank_i=bank_i, bank_q=bank_q, count=count, done_cycle=done_cycle,
                             lock_cycle=lock_cycle, last_sym=last_sym, first_sym=first_sym, symbols=symbols,
                             restarts=restarts, count_events=count_events, final_sym=final_sym,
-                            owed=owed, owed_lanes=owed_lanes)
+                            owed=owed, owed_lanes=owed_lanes, cut=cut, cut_cycle=cut_cycle)

@@ -10,7 +10,7 @@ import numpy as np
 from . import acq as acq_unit
 from . import sts
 from .acq import ItcAcq
-from .cir import ItcCir
+from .cir import DONE_DELAY, ItcCir
 from .fpd import ItcFpd
 from .rxin import ItcRxin, PortStream
 from .sfd import ItcSfd
@@ -392,14 +392,33 @@ class ReceiveChain:
             fpd = self.fpd.run(cfg, accumulation.bank_i, accumulation.bank_q, accumulation.done_cycle)
         units["fpd"] = fpd
         units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
-        if loops_on(cfg):
-            marker = units["sfd"].marker_sym
-            if sts_codes and marker is not None:
+        marker = units["sfd"].marker_sym
+        if sts_codes and marker is not None:
+            lanes = sts.sequence_lanes(cfg, acq, trk, marker, list(sts_codes)[:sts_blocks])
+            acq.sts = lanes.sts
+            again = loops_on(cfg)
+            if again:
                 # the prompts of the blocks are despread with the block codes
-                lanes = sts.sequence_lanes(cfg, acq, trk, marker, list(sts_codes)[:sts_blocks])
                 acq.y_i = np.where(lanes.sts, lanes.y_i, acq.y_i)
                 acq.y_q = np.where(lanes.sts, lanes.y_q, acq.y_q)
+
+            # a sequence cycle ends OWE and is skipped by RUN, so an accumulation that reaches the first one is
+            # taken again
+            rows = np.flatnonzero(lanes.sts.any(axis=1))
+            done = accumulation.done_cycle
+            if rows.size and (done is None or done - acq.offset - DONE_DELAY >= rows[0]):
+                again = True
+                accumulation = self.cir.accumulate(cfg, acq)
+                units["accumulation"] = accumulation
+                fpd = None
+                if accumulation.done_cycle is not None:
+                    fpd = self.fpd.run(cfg, accumulation.bank_i, accumulation.bank_q, accumulation.done_cycle)
+                units["fpd"] = fpd
+            if again:
                 units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
+                if units["sfd"].marker_sym != marker:
+                    raise AssertionError("the sequence lanes moved the marker that placed them")
+        if loops_on(cfg):
             check_decisions(framing, units["sfd"], rxin.gap_cycle)
         return units
 

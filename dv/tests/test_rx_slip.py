@@ -5,7 +5,8 @@ import numpy as np
 import pytest
 
 from itc_env import run, time_difference
-from model.cir import accumulation_shift, wrap24
+from model import sts, tx
+from model.cir import COUNT_DELAY, DONE_DELAY, TAPS_PER_WORD, ItcCir, accumulation_shift, owed_tap, wrap24
 from model.receive import ReceiveChain, search_receptions
 from model.timebase import LANES
 from test_rx import (
@@ -21,18 +22,35 @@ from test_rx import (
     make_frame,
     model_receive,
     player_start,
+    read_cir,
     report,
     require,
 )
 from test_rx_track import (
     INVARIANT_UNITS,
     LEAD_SYMBOLS,
+    TRACKING,
     check_physics,
     position_link,
     position_of,
     run_frame,
     track_config,
 )
+from test_sts import (
+    CIR1,
+    KEY,
+    STS_DEFAULT,
+    check_instance,
+    compare_taps,
+    link_of,
+    model_air,
+    receive_frame_of,
+)
+from test_sts import PATTERN as STS_PATTERN
+from test_sts import configure as configure_sequence
+from test_sts import expect as expect_sequence
+from test_sts import rx_config as sts_rx_config
+from test_sts import run_receive as run_sequence_receive
 
 OFFSET_PPM = 40.0
 MIN_SLIPS = 3
@@ -70,6 +88,11 @@ RTL_POSITIONS = {
 # symbol at a delay of -1 when the pattern starts at 91, and a preamble symbol when it starts at 92
 WRAP_SHORT_PREAMBLE = 97
 WRAP_PATTERN = (-1, 1, -1, 1, 1, -1, 1, -1)
+
+# +40 ppm at L = 127 with two sequence blocks: the 36 symbols from symbol 7 end two symbols before the marker and
+# owe tap p - 1 once or twice, so that the marker symbol would supply the last owed lane; in one instance the last
+# pattern symbol has an early slip of its own and supplies none
+OWED_SEQUENCE = dict(preamble=40, acc_symbols=36, peak_tap=762, blocks=2, counter=9, delay=1040.0)
 
 
 def slip_config(length: int, ppm: float, **changes):
@@ -310,6 +333,44 @@ def test_wrap_short_model(preamble, short):
     assert outcome.committed != short, outcome.events
 
 
+def owed_sequence_config():
+    settings = OWED_SEQUENCE
+    cfg = sts_rx_config(code=CODE_127, peak_tap=settings["peak_tap"], acc_symbols=settings["acc_symbols"],
+                        lock_symbols=4, preamble=settings["preamble"], **TRACKING)
+    return cfg, sts.StsConfig(settings["blocks"], **STS_DEFAULT)
+
+
+def owed_sequence_frame(player_time: int):
+    settings = OWED_SEQUENCE
+    cfg, sts_cfg = owed_sequence_config()
+    config = tx.TxConfig(code=CODE_127, preamble_symbols=settings["preamble"], pattern=STS_PATTERN, sts=sts_cfg,
+                         key=KEY, counter=settings["counter"])
+    link = link_of(delay=settings["delay"], clock_offset_ppm=OFFSET_PPM)
+    return receive_frame_of(cfg, model_air(config, 0), link, player_time)
+
+
+def first_sequence_cycle(outcome) -> int:
+    acq = outcome.units["acq"]
+    return acq.offset + int(np.flatnonzero(acq.sts.any(axis=1))[0])
+
+
+def bank0_written(cfg, outcome) -> int:
+    """Cycle by which the engine has written its last word of bank 0, 9 cycles after the completing symbol start,
+    the lane after the closing visit or the last lane of the visit of word w_o that took the last owed lane."""
+    accumulation = outcome.units["accumulation"]
+    acq = outcome.units["acq"]
+    last = max(when for when, count in accumulation.count_events if count == cfg.acc_symbols) - COUNT_DELAY
+    if accumulation.done_cycle is not None:
+        last = max(last, accumulation.done_cycle - DONE_DELAY)
+    elif accumulation.owed_lanes:
+        taps = acq.tap.reshape(-1)
+        lane = accumulation.owed_lanes[-1]
+        while taps[lane + 1] // TAPS_PER_WORD == owed_tap(cfg) // TAPS_PER_WORD:
+            lane += 1
+        last = max(last, acq.offset + lane // LANES)
+    return last + DONE_DELAY - 1
+
+
 # through itc_top
 
 async def slip_run(dut, name: str, length: int, ppm: float, read_cir_taps: bool):
@@ -396,7 +457,47 @@ async def wrap_short_l127(dut):
     report(failures)
 
 
-SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127"]
+@cocotb.test()
+async def owed_at_sequence_l127(dut):
+    """Tap p - 1 is still owed at the match, so the frame is CIR short and its receive ends before the first
+    sequence lane reaches the CIR engine. STATUS, the end, CIR0 with the owed lanes taken by then and CIR1 with the
+    Trigg-Leach state equal the model's, whose OWE ends at the first sequence cycle."""
+    tb = await boot(dut)
+    cfg, sts_cfg = owed_sequence_config()
+    counter = OWED_SEQUENCE["counter"]
+    await each(tb.antennas, lambda antenna: configure_sequence(antenna, cfg, sts_cfg, KEY, 0, counter))
+    frame = owed_sequence_frame(player_start(tb))
+    expectations = expect_sequence(frame, [sts_cfg] * ANTENNAS, [KEY] * ANTENNAS, [counter] * ANTENNAS)
+    frame.outcomes = [expected.outcome for expected in expectations]
+
+    require(frame, lambda outcome: outcome.events == ["CIR_SHORT", "OP_END"], "the model frame is not CIR short")
+    require(frame, lambda outcome: outcome.units["accumulation"].cut == "sequence",
+            "the model's OWE does not end at the first sequence cycle")
+    require(frame, lambda outcome: first_sequence_cycle(outcome) > outcome.end + 1,
+            "the first sequence lane comes before the abort")
+    require(frame, lambda outcome: bank0_written(cfg, outcome) <= outcome.end,
+            "a bank 0 write is still in flight at the abort")
+    kept = {len(outcome.units["accumulation"].owed_lanes) for outcome in frame.outcomes}
+    assert kept == {0, 1}, f"owed lanes kept {kept}, the case is built for none in one instance and one in others"
+
+    await run_sequence_receive(tb, frame, expectations)
+    failures = []
+    for index in range(ANTENNAS):
+        failures += await check_instance(tb, frame, index, expectations[index], cir1=False, end_edge=True)
+        outcome = frame.outcomes[index]
+        accumulation = outcome.units["accumulation"]
+        values_i, values_q = await read_cir(tb[index], cfg.period)
+        failures += compare_taps(index, "CIR0", values_i, values_q, accumulation.bank_i, accumulation.bank_q)
+        state = ItcCir().trigg_leach(cfg, outcome.units["acq"]).bank
+        values_i, values_q = await read_cir(tb[index], cfg.period, base=CIR1)
+        failures += compare_taps(index, "CIR1", values_i, values_q, wrap24(state.ef), wrap24(state.ea))
+        dut._log.info(f"antenna {index}: {accumulation.owed} owed, {len(accumulation.owed_lanes)} taken, OWE ended "
+                      f"by {accumulation.cut or 'acc_done'}, receive end {outcome.end}, first sequence lane "
+                      f"{first_sequence_cycle(outcome)}")
+    report(failures)
+
+
+SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127", "owed_at_sequence_l127"]
 EXPECTED_FAILURES: dict[str, str] = {}
 
 

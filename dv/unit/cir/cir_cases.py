@@ -975,3 +975,79 @@ async def owed_restart(dut):
     assert expected.accumulation.done_cycle is not None, "the accumulation did not complete after the restart"
     dut._log.info("restart at %d, owed %d, final_sym %d", hold_at, expected.accumulation.owed,
                   expected.accumulation.final_sym)
+
+
+def marked_sums(stream: Stream, marked, period: int) -> tuple[list, list]:
+    want_i = [0] * period
+    want_q = [0] * period
+    for c, k in marked:
+        if stream.use_lag[c, k]:
+            want_i[stream.tap[c, k]] += int(stream.y_i[c, k])
+            want_q[stream.tap[c, k]] += int(stream.y_q[c, k])
+    return want_i, want_q
+
+
+def compare_words(dut, name: str, words, want_i, want_q) -> int:
+    errors = 0
+    for w, value in enumerate(words):
+        got = unpack_word(value)
+        for k in range(TAPS_PER_WORD):
+            tap = TAPS_PER_WORD * w + k
+            want = (int(want_i[tap]) & CIR_MASK, int(want_q[tap]) & CIR_MASK)
+            if got[k] != want:
+                errors += 1
+                if errors <= 4:
+                    dut._log.error("%s tap %d: expected %s, seen %s", name, tap, want, got[k])
+    return errors
+
+
+# (p, early slips, first block symbol and switch tap or None, gap after the owed lane, owed lanes kept);
+# symbols 3 to 8 are accumulated
+OWE_CUTS = [
+    (100, (8,), (9, 32), False, 0),
+    (100, (7, 8), (10, 32), False, 1),
+    (100, (7, 8), (9, 104), False, 1),
+    (3, (5, 8), (10, 8), False, 2),
+    (100, (8,), None, True, 0),
+]
+
+
+@cocotb.test()
+async def owed_cut(dut):
+    """A sequence cycle or a gap in OWE ends it without acc_done or a first path. Bank 0 keeps the owed lanes
+    taken before a sequence cycle, also in the visit of word w_o that it cuts, and drops the visit that runs
+    into a gap; the sequence pass still fills bank 1."""
+    rng = np.random.default_rng(seed() + 32)
+    bench = await start_bench(dut)
+    for peak_tap, early, sequence, gap, kept in OWE_CUTS:
+        cfg = config(16, acc_symbols=6, lock_symbols=2, rho_shift=2, peak_tap=peak_tap)
+        plan = Plan(tl_cycles=40, symbols=14, early=early)
+        stream = generate(rng, cfg, plan)
+        marked, end_cycle = [], None
+        if sequence is not None:
+            marked, end_cycle = mark_sequence(stream, cfg.period, sequence[0], sequence[1], 1)
+        if gap:
+            owed = (peak_tap - 1) % cfg.period
+            lanes = np.flatnonzero((stream.tap.reshape(-1) == owed) & (np.repeat(stream.sym, LANES) == 9))
+            stream.valid[int(lanes[0]) // LANES + 1] = 0
+        accumulation = ItcCir().accumulate(cfg, model_stream(stream, 0))
+        assert accumulation.cut == ("gap" if gap else "sequence"), f"OWE ends by {accumulation.cut}"
+        assert accumulation.done_cycle is None and len(accumulation.owed_lanes) == kept, (
+            f"{len(accumulation.owed_lanes)} owed lanes kept of {accumulation.owed}, the case is built for {kept}")
+        seen = {}
+
+        async def read_banks():
+            seen["bank0"] = await bench.read_words(0, cfg.code_len)
+            seen["bank1"] = await bench.read_words(1, cfg.code_len)
+
+        expected = await run_receive(bench, rng, cfg, plan, check_apb=False, stream=stream, before_abort=read_banks)
+        errors = compare_words(dut, "bank 0", seen["bank0"], expected.accumulation.bank_i,
+                               expected.accumulation.bank_q)
+        assert errors == 0, f"{errors} taps of bank 0 differ after OWE ended by {accumulation.cut}"
+        if marked:
+            done = read_sts_done("cir_out.txt")
+            assert done == [end_cycle + 10], f"sts_done at {done}, expected cycle {end_cycle + 10}"
+            errors = compare_words(dut, "bank 1", seen["bank1"], *marked_sums(stream, marked, cfg.period))
+            assert errors == 0, f"{errors} taps of bank 1 differ"
+        dut._log.info("p = %d: %d owed, %d kept, OWE ended by %s at cycle %d", peak_tap, accumulation.owed, kept,
+                      accumulation.cut, accumulation.cut_cycle)
