@@ -97,7 +97,7 @@ Tests in place
      - the three later-path packets of the ranging target with an early slip in a pattern symbol, their timestamps within half a nanosecond of the first path on the model, every wrongly decided pattern symbol lying on an early slip, the same packets without noise and with another noise draw, and each packet through the RTL against the model
      - dv/tests/test_rx_twopath.py
    * - Timestamp latency
-     - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol one symbol before the last preamble symbol, the latest that commits with the searchback through tap 0 and at L = 127 with the first path almost a symbol ahead of the peak, against 600 cycles
+     - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol one symbol before the last preamble symbol, the latest that commits with the searchback through tap 0, at L = 127 with the first path almost a symbol ahead of the peak, and the same L = 127 frame at +40 ppm whose accumulation owes tap p − 1 and takes it from that latest symbol, against 600 cycles
      - dv/tests/test_ts_latency.py
    * - Clock offset
      - CLOCK_OFFSET on the model at 0, ±10 and ±40 ppm at 30 dB with L = 127, and packets at +10 and −40 ppm through the RTL

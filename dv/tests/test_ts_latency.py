@@ -27,6 +27,7 @@ from test_rx import (
     rx_config,
     single_link,
 )
+from test_rx_track import TRACKING
 
 SNR_DB = 20.0
 SEED = 3
@@ -40,6 +41,13 @@ CASES = {
     "latency_l127": dict(cfg=rx_config(code=CODE_127, peak_tap=1014, preamble=32, sb_window=1023, noise_log2=8,
                                        noise_mult=0x30, peak_frac=0xA0),
                          later_ns=1012.5, searchback_words=128, delays=(0.0, 58.0, 0.0, 58.0), last_gap=None),
+    # at +40 ppm an early slip in the 17 accumulated symbols owes tap p - 1, and the owed lane comes from the
+    # symbol two before the pattern, the latest that commits with the first-path taps wrapped
+    "latency_l127_owed": dict(cfg=rx_config(code=CODE_127, peak_tap=1014, preamble=32, acc_symbols=17,
+                                            sb_window=1023, noise_log2=8, noise_mult=0x30, peak_frac=0xA0,
+                                            **TRACKING),
+                              later_ns=1012.5, searchback_words=128, delays=(0.0, 58.0, 0.0, 58.0), last_gap=None,
+                              clock_offset_ppm=40.0, owed_gap=10),
 }
 LATER_POWER_DB = 2.0
 
@@ -64,11 +72,19 @@ async def measure(dut, name: str):
     tb = await boot(dut)
     await each(tb.antennas, configure, cfg)
     link = single_link(delays=case["delays"], paths=channel.two_path(case["later_ns"], LATER_POWER_DB),
-                       snr_db=SNR_DB, seed=SEED)
+                       snr_db=SNR_DB, seed=SEED, clock_offset_ppm=case.get("clock_offset_ppm", 0.0))
     frame = make_frame(cfg, link, player_start(tb))
     model_receive(frame)
     require(frame, far_first_path(cfg, case["searchback_words"], case["last_gap"]),
             "the searchback does not run the widest window back through tap 0 to a far first path")
+    if "owed_gap" in case:
+        def owed_late(outcome) -> bool:
+            accumulation = outcome.units["accumulation"]
+            gap = outcome.units["sfd"].marker_sym - accumulation.final_sym
+            owed_last = accumulation.final_sym != accumulation.last_sym
+            return accumulation.owed >= 1 and owed_last and gap == case["owed_gap"]
+
+        require(frame, owed_late, f"no owed lane {case['owed_gap']} symbols before the marker")
     await receive_frame(tb, frame, configure_first=False)
     failures = await check_receive(tb, frame, range(ANTENNAS), read_cir_taps=False, end_edges=True)
 
@@ -108,6 +124,13 @@ async def latency_l127(dut):
     """L = 127, p = 1014, W = 1015: the later path sits at p and the first path at tap 2, almost a symbol
     earlier, so the end of the pattern is that far ahead of the last prompt."""
     await measure(dut, "latency_l127")
+
+
+@cocotb.test()
+async def latency_l127_owed(dut):
+    """The L = 127 case at +40 ppm with the loops on: acc_done follows an owed lane of tap p - 1 taken two symbols
+    before the pattern."""
+    await measure(dut, "latency_l127_owed")
 
 
 @pytest.mark.parametrize("case", list(CASES))
