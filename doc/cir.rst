@@ -161,7 +161,7 @@ A symbol with an early slip has no lane for tap t_o = (p − 1) mod N, where p i
      - any lane
      - Not engaged
 
-When RUN enters DONE directly, final_sym ← last_sym. A sequence cycle or a cycle without valid in OWE enters DONE without acc_done, and the frame is then short (see the CIR-short rule of the start-of-frame specification). Bank 0 then keeps the owed lanes taken before that cycle, and no later lane is taken. Through itc_top a sequence cycle never reaches OWE, because an accumulation that still owes lanes at the match makes the frame short, and the short result ends the receive before the first lane of block 0 comes. RUN and OWE also end when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
+When RUN enters DONE directly, final_sym ← last_sym. A sequence cycle or a cycle without valid in OWE enters DONE without acc_done, and the frame is then short (see the CIR-short rule of the start-of-frame specification). Bank 0 then keeps the owed lanes taken before that cycle, and no later lane is taken. A sequence cycle in RUN takes no lane either, so a block inside the accumulation leaves the taps of the lanes without sts in its first and last cycles one symbol short. Through itc_top neither case arises, because an accumulation that has not ended or still owes lanes at the match makes the frame short, and the short result ends the receive before the first lane of block 0 comes. RUN and OWE also end when the receive ends. Held cycles restart the accumulation whether or not lock has been declared. After lock the gain and DC estimate are frozen, so only a settle period that started before lock and is still in flight through the correlator can arrive, and the restart keeps the count exact. When acc_symbols is 0 (refused at start by the control unit) the engine ends after one symbol.
 
 For an updated lane with correlator output y (14-bit signed I and Q) the tap becomes
 

@@ -1002,14 +1002,21 @@ def compare_words(dut, name: str, words, want_i, want_q) -> int:
 
 
 # (p, early slips, first block symbol and switch tap or None, gap after the owed lane, owed lanes kept);
-# symbols 3 to 8 are accumulated
+# symbols 3 to 8 are accumulated, and a switch tap of None starts the block on a later lane of the cycle that
+# holds tap p + 2, inside the visit of word w_o
 OWE_CUTS = [
     (100, (8,), (9, 32), False, 0),
     (100, (7, 8), (10, 32), False, 1),
-    (100, (7, 8), (9, 104), False, 1),
+    (100, (7, 8), (9, None), False, 1),
     (3, (5, 8), (10, 8), False, 2),
     (100, (8,), None, True, 0),
 ]
+
+
+def inside_visit_tap(stream: Stream, cfg: RxConfig, symbol: int) -> int:
+    row = int(np.flatnonzero(((stream.tap == cfg.peak_tap + 2) & (stream.sym[:, None] == symbol)).any(axis=1))[0])
+    word = (cfg.peak_tap - 1) // TAPS_PER_WORD
+    return max(int(tap) for tap in stream.tap[row] if tap // TAPS_PER_WORD == word)
 
 
 @cocotb.test()
@@ -1025,7 +1032,12 @@ async def owed_cut(dut):
         stream = generate(rng, cfg, plan)
         marked, end_cycle = [], None
         if sequence is not None:
-            marked, end_cycle = mark_sequence(stream, cfg.period, sequence[0], sequence[1], 1)
+            symbol, switch_tap = sequence
+            inside = switch_tap is None
+            if inside:
+                switch_tap = inside_visit_tap(stream, cfg, symbol)
+            marked, end_cycle = mark_sequence(stream, cfg.period, symbol, switch_tap, 1)
+            assert not inside or marked[0][1] > 0, "the block starts on lane 0 of its cycle, outside the visit"
         if gap:
             owed = (peak_tap - 1) % cfg.period
             lanes = np.flatnonzero((stream.tap.reshape(-1) == owed) & (np.repeat(stream.sym, LANES) == 9))
@@ -1051,3 +1063,27 @@ async def owed_cut(dut):
             assert errors == 0, f"{errors} taps of bank 1 differ"
         dut._log.info("p = %d: %d owed, %d kept, OWE ended by %s at cycle %d", peak_tap, accumulation.owed, kept,
                       accumulation.cut, accumulation.cut_cycle)
+
+
+@cocotb.test()
+async def sequence_in_run(dut):
+    """A block marked inside the accumulation: its lanes go to bank 1 only, and RUN neither counts the symbol start
+    nor takes a lane of its cycles, so the symbols on both sides of it make one accumulated symbol."""
+    rng = np.random.default_rng(seed() + 33)
+    bench = await start_bench(dut)
+    cfg = config(16, acc_symbols=6, lock_symbols=2, rho_shift=2, peak_tap=72)
+    plan = Plan(tl_cycles=40, symbols=14)
+    stream = generate(rng, cfg, plan)
+    marked, end_cycle = mark_sequence(stream, cfg.period, 5, 40, 1)
+    accumulation = ItcCir().accumulate(cfg, model_stream(stream, 0))
+    assert accumulation.symbols == [3, 4, 5, 7, 8, 9], f"accumulated symbols {accumulation.symbols}"
+    seen = {}
+
+    async def read_bank1():
+        seen["bank1"] = await bench.read_words(1, cfg.code_len)
+
+    await run_receive(bench, rng, cfg, plan, check_apb=False, stream=stream, before_abort=read_bank1)
+    done = read_sts_done("cir_out.txt")
+    assert done == [end_cycle + 10], f"sts_done at {done}, expected cycle {end_cycle + 10}"
+    errors = compare_words(dut, "bank 1", seen["bank1"], *marked_sums(stream, marked, cfg.period))
+    assert errors == 0, f"{errors} taps of bank 1 differ"
