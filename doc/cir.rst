@@ -308,6 +308,6 @@ A start ends a running receive in the unit even when no abort came before it, so
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D = 0, that every tap below N has been updated exactly acc_symbols times in bank 0 when acc_done pulses (a_tap_count), that OWE holds a completed count and engages only lanes of word w_o and updates only tap t_o, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D = 0, that every tap below N has been updated exactly acc_symbols times in bank 0 when acc_done pulses unless a sequence pass has begun in the receive (a_tap_count), that OWE holds a completed count and engages only lanes of word w_o and updates only tap t_o, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
 
 The same checker also holds the ownership properties that make formal proves with the RAMs cut: a window read reaches a bank only while no receive owns the banks and no start is pulsed, it reads the addressed word and shares its cycle with no other access to that bank, and a window request while the banks are owned is answered with err and zero data two cycles later. Under the stream rules listed in Formal properties of the test plan, make formal also proves by induction that no bank sees two accesses of the engine, first-path detection and the windows in one cycle.
