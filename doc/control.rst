@@ -227,7 +227,7 @@ The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as nam
 
 code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code, the start-of-frame, the sequence and the payload fields with the receive configuration.
 
-The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Two checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The payload layout check is one stage.
+The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Three checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The payload layout check is one stage. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on.
 
 KEY window and high-water mark
 ------------------------------

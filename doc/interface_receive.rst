@@ -57,6 +57,11 @@ The timestamp and first-path group commits as one. The CIR taps and magnitudes b
 
 The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], at most N − 1) whose magnitude is strictly above THRESHOLD. An 8x upsampling FIR around that tap and a parabola through the peak of the first-path lobe then place the first path to 1/64 ns. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
 
+Timestamp accuracy
+~~~~~~~~~~~~~~~~~~
+
+With a noiseless single-path input the timestamp minus the receive antenna delay lies within 3 units of the true arrival at the ADC when the configuration passes the checks of the control interface and the peak of one received pulse lies between 29 and 31 ADC steps in magnitude (the modulus of I + jQ). The gain ahead of the ADC and the gain code must place the input in that range. At lower levels the CIR of a short accumulation holds few steps, and the first-path interpolation loses fraction precision. Above 31 steps I or Q clips at some carrier phases, which distorts the pulse. Note that a fixed rms level places a sparse code higher, because the same power is carried by fewer pulses. The range is measured on the model at the boundary of the chip rule (L = 8 with two, three and four nonzero chips) by make test, as listed in the test plan under Chip minimum of the accumulation.
+
 CIR short
 ~~~~~~~~~
 

@@ -78,6 +78,9 @@ Tests in place
    * - Invariant at other code lengths
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units
      - dv/tests/test_invariant_codes.py
+   * - Chip minimum of the accumulation
+     - the receive check of RX_ACC[10:0] times the nonzero chips against 8 for 1 to 8 chips, with a 10 chip, with chips from L on and with TURN; on the model, L = 8 with four, three and two nonzero chips at RX_ACC[10:0] = 2, 3 and 4 within 3 units at 32 fractions on three lanes, four instances to a frame, at pulse peaks of 25, 27 and 29 ADC steps and at 31; through itc_top, RX_ACC[10:0] = 1 refused with CFG_ERR in all four instances, then RX_ACC[10:0] = 2 bit-exact with the model and within 3 units at the four positions of largest model error at a peak of 31 steps
+     - dv/tests/test_control.py
    * - Slips forced by a clock offset
      - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model; at L = 127 with two sequence blocks, a frame that still owes tap p − 1 at the match in every instance ends as CIR short before the first sequence lane, with STATUS, the end, CIR0 and the Trigg-Leach state in CIR1 equal to the model in every instance
      - dv/tests/test_rx_slip.py

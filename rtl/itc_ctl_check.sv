@@ -32,6 +32,11 @@ module itc_ctl_check
   localparam int unsigned SEQ_NS_W = PAY_GAP_W + 3;
   localparam int unsigned SPLIT = LED_TS_W / 2;
   localparam int unsigned STS_CODE_LEN_MIN = 16;
+  localparam int unsigned CIR_CHIPS_MIN = 8;
+  localparam int unsigned CHIP_GROUP = 16;
+  localparam int unsigned CHIP_GROUPS = (CODE_LEN_MAX + CHIP_GROUP - 1) / CHIP_GROUP;
+  localparam int unsigned GROUP_COUNT_W = $clog2(CHIP_GROUP + 1);
+  localparam int unsigned CHIP_COUNT_W = $clog2(CODE_LEN_MAX + 1);
 
   logic                          rx_code_ok;
   logic                          rx_sfd_ok;
@@ -150,6 +155,57 @@ module itc_ctl_check
   assign led_gap_high_need = signed'(GAP_W'(reg_chk_led_cfg.dump_ns));
   assign led_gap_ok = led_gap_low >= led_gap_low_need && led_gap_high >= led_gap_high_need;
 
+  // nonzero chips, counted in groups and summed in the second stage
+  logic [CHIP_GROUPS*CHIP_GROUP-1:0] rx_code_nonzero;
+  logic [CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0] rx_group_chips;
+  logic [CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0] rx_group_chips_s1;
+  logic [CHIP_COUNT_W-1:0] rx_code_chips;
+  logic [ACC_SYM_W-1:0] rx_acc_need;
+  logic rx_cir_ok;
+
+  assign rx_code_nonzero = (CHIP_GROUPS * CHIP_GROUP)'(reg_chk_rx_cfg.code.pos | reg_chk_rx_cfg.code.neg);
+
+  always_comb begin
+    rx_group_chips = '0;
+    for (int g = 0; g < CHIP_GROUPS; g++) begin
+      for (int k = 0; k < CHIP_GROUP; k++) begin
+        rx_group_chips[g] = rx_group_chips[g] + GROUP_COUNT_W'(rx_code_nonzero[g*CHIP_GROUP+k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_group_chips_s1 <= '0;
+    end else begin
+      rx_group_chips_s1 <= rx_group_chips;
+    end
+  end
+
+  always_comb begin
+    rx_code_chips = '0;
+    for (int g = 0; g < CHIP_GROUPS; g++) begin
+      rx_code_chips = rx_code_chips + CHIP_COUNT_W'(rx_group_chips_s1[g]);
+    end
+  end
+
+  // smallest RX_ACC for CIR_CHIPS_MIN accumulated chips
+  // a count of 0 takes the default, because the code check refuses an all-zero code
+  always_comb begin
+    if (rx_code_chips >= CHIP_COUNT_W'(CIR_CHIPS_MIN)) begin
+      rx_acc_need = ACC_SYM_W'(1);
+    end else begin
+      unique case (rx_code_chips[2:0])
+        3'd1:    rx_acc_need = ACC_SYM_W'(8);
+        3'd2:    rx_acc_need = ACC_SYM_W'(4);
+        3'd3:    rx_acc_need = ACC_SYM_W'(3);
+        default: rx_acc_need = ACC_SYM_W'(2);
+      endcase
+    end
+  end
+
+  assign rx_cir_ok = reg_chk_rx_cfg.cir.acc_symbols >= rx_acc_need;
+
   // registered, since a command is judged three cycles after the last staging write at the earliest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +213,8 @@ module itc_ctl_check
       chk_seq_tx_ok  <= 1'b0;
       chk_seq_led_ok <= 1'b0;
     end else begin
-      chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_blocks_ok && rx_pay_ok;
+      chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_blocks_ok && rx_pay_ok
+                        && rx_cir_ok;
       chk_seq_tx_ok <= tx_code_ok && tx_sfd_ok && tx_npre_ok && tx_blocks_ok && tx_pay_ok;
       chk_seq_led_ok <= led_range_ok && led_gap_ok;
     end

@@ -21,6 +21,7 @@ TRK_DELAY = 14
 PROMPTS_FOR_SEED = 2
 SEARCH_CHUNK = 4096
 LOCK_ITERATIONS = 4
+CIR_CHIPS_MIN = 8
 
 # register offsets of the receive configuration and results
 CODE_CFG = 0x0100
@@ -258,6 +259,9 @@ def config_errors(cfg: RxConfig) -> list[str]:
         errors.append(f"accumulation count {cfg.acc_symbols} outside 1 to 1,024")
     if cfg.peak_tap >= cfg.period:
         errors.append(f"peak tap {cfg.peak_tap} not below N = {cfg.period}")
+    chips = sum(1 for chip in cfg.code if chip)
+    if chips and 1 <= cfg.acc_symbols and cfg.acc_symbols * chips < CIR_CHIPS_MIN:
+        errors.append(f"{cfg.acc_symbols} accumulated symbols of {chips} nonzero chips below 8 chips")
     return errors
 
 

@@ -286,7 +286,12 @@ def code_is_zero(code_words, length: int) -> bool:
     return all(chip_field(code_words, index) in (0b00, 0b10) for index in range(length))
 
 
+def nonzero_chips(code_words, length: int) -> int:
+    return sum(chip_field(code_words, index) in (0b01, 0b11) for index in range(length))
+
+
 DEM_PIPE_NS = 24
+CIR_CHIPS_MIN = 8
 FIRST_PATH_BUDGET_NS = 1200
 MAX_BLOCKS = 64
 COUNTER_LIMIT = 1 << 128
@@ -381,6 +386,9 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append("accumulation count outside 1 to 1,024")
     if field(values, "PEAK") >= 8 * length:
         errors.append("peak tap at or above 8·L")
+    chips = nonzero_chips(code_words, length)
+    if chips and 1 <= field(values, "ACC") and field(values, "ACC") * chips < CIR_CHIPS_MIN:
+        errors.append("fewer than 8 accumulated chips")
     if field(values, "K") > MAX_BLOCKS:
         errors.append("more than 64 sequence blocks")
     if field(values, "K") > 0 and length < 16:

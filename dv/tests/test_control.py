@@ -7,7 +7,9 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from itc_env import CYCLE_STEP, run, time_add, time_difference
 from model import regs
 from model.listen import LedConfig
+from model.receive import RX_ACC
 from model.regs import BY_NAME, RegisterFile, command_word, status
+from model.timebase import LANES
 from model.tx import CHIP_UNITS, TxConfig, frame_chips, immediate_chip0
 from test_regs import (
     Instance,
@@ -21,6 +23,26 @@ from test_regs import (
     tx_values,
     until_cycle,
 )
+from test_rx import (
+    ANTENNAS,
+    BOOT_TIME,
+    CODE_8,
+    INVARIANT_UNITS,
+    PATTERN,
+    arrival_error,
+    boot,
+    check_physics,
+    check_receive,
+    configure,
+    each,
+    make_frame,
+    model_receive,
+    player_start,
+    receive_frame,
+    report,
+    require,
+)
+from test_rx_track import GRID_FRACTIONS, LEAD_SYMBOLS, position_link, position_of, track_config
 
 SEED = 5521
 LONG_LISTEN = {"period": 100, "step": 5, "width": 30, "gain": 10, "de_delay": 8, "dump": 2, "reset": 2}
@@ -685,6 +707,7 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
     receive, transmit, listen = regs.OP_RECEIVE, regs.OP_TRANSMIT, regs.OP_LISTEN
     long_code = code_with({k: 0b01 for k in range(127)})
     code_16 = code_with({k: 0b01 for k in range(16)})
+    code_8 = code_with({0: 0b01, 3: 0b01, 4: 0b11, 7: 0b01})
     cases = [
         ("L 7", receive, False, {"L": 7, "PEAK": 0}, None),
         ("L 8", receive, False, {"L": 8, "PEAK": 0}, None),
@@ -699,6 +722,32 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("accumulate 1", receive, False, {"ACC": 1}, None),
         ("accumulate 1024", receive, False, {"ACC": 1024}, None),
         ("accumulate 1025", receive, False, {"ACC": 1025}, None),
+        # accumulation count against the nonzero chips of the code
+        ("8 chips accumulate 1", receive, False, {"ACC": 1}, code_with({k: 0b01 for k in range(8)})),
+        ("5 chips accumulate 1", receive, False, {"ACC": 1}, None),
+        ("5 chips accumulate 2", receive, False, {"ACC": 2}, None),
+        ("4 chips accumulate 1", receive, False, {"ACC": 1}, code_8),
+        ("4 chips accumulate 2", receive, False, {"ACC": 2}, code_8),
+        ("1 chip accumulate 7", receive, False, {"ACC": 7}, code_with({3: 0b11})),
+        ("1 chip accumulate 8", receive, False, {"ACC": 8}, code_with({3: 0b11})),
+        ("2 chips accumulate 3", receive, False, {"ACC": 3}, code_with({0: 0b01, 5: 0b11})),
+        ("2 chips accumulate 4", receive, False, {"ACC": 4}, code_with({0: 0b01, 5: 0b11})),
+        ("3 chips accumulate 2", receive, False, {"ACC": 2}, code_with({0: 0b01, 1: 0b01, 7: 0b11})),
+        ("3 chips accumulate 3", receive, False, {"ACC": 3}, code_with({0: 0b01, 1: 0b01, 7: 0b11})),
+        ("7 chips and a 10 chip accumulate 1", receive, False, {"ACC": 1},
+         code_with({k: 0b10 if k == 4 else 0b11 for k in range(8)})),
+        ("7 chips accumulate 2", receive, False, {"ACC": 2}, code_with({k: 0b01 for k in range(1, 8)})),
+        ("chips from L on not counted", receive, False, {"ACC": 1},
+         code_with({**{k: 0b01 for k in range(8, 24)}, 0: 0b01})),
+        ("8 chips of 127 accumulate 1", receive, False, {"L": 127, "PEAK": 0, "ACC": 1},
+         code_with({k: 0b11 for k in range(119, 127)})),
+        ("7 chips of 127 accumulate 1", receive, False, {"L": 127, "PEAK": 0, "ACC": 1},
+         code_with({k: 0b11 for k in range(120, 127)})),
+        ("7 chips of 127 accumulate 2", receive, False, {"L": 127, "PEAK": 0, "ACC": 2},
+         code_with({k: 0b11 for k in range(120, 127)})),
+        ("transmit ignores the chip count", transmit, False, {"ACC": 1}, code_8),
+        ("turnaround 4 chips accumulate 1", transmit, True, {"ACC": 1}, code_8),
+        ("turnaround 4 chips accumulate 2", transmit, True, {"ACC": 2}, code_8),
         ("peak 63 at L 8", receive, False, {"PEAK": 63}, None),
         ("peak 64 at L 8", receive, False, {"PEAK": 64}, None),
         ("peak 1015 at L 127", receive, False, {"L": 127, "PEAK": 1015}, long_code),
@@ -857,6 +906,93 @@ async def config_checks_refuse(dut):
                 f"{label}: STATUS {regs.status_names(value)}, the model refuses: {', '.join(outcome.errors)}")
             assert state["op"] == 0 and state["frame"] == instance.model.frame, (label, state)
         await instance.clear_status()
+
+
+# pulse peak in ADC steps at the top of the level range of the invariant, and the model
+# positions of largest error there with four nonzero chips and two accumulated symbols
+CHIP_MINIMUM_PEAK = 31.0
+CHIP_MINIMUM_POSITIONS = [(0, 48), (0, 54), (1, 40), (2, 16)]
+# (code, accumulated symbols, lowest pulse peak) at the boundary of the chip rule
+CHIP_MINIMUM_CODES = {
+    "four chips": (CODE_8, 2, 25.0),
+    "three chips": ((1, 0, 0, 1, 0, 0, -1, 0), 3, 27.0),
+    "two chips": ((1, 0, 0, -1, 0, 0, 0, 0), 4, 29.0),
+}
+
+
+def chip_minimum_config(acc_symbols: int, code=CODE_8):
+    """L = 8, seeded about 30 symbols before the pattern."""
+    return track_config(code=code, peak_tap=20, preamble=45, pattern=PATTERN, match_min=len(PATTERN),
+                        acc_symbols=acc_symbols, warmup=2, dwell=1, noise_mult=0x40, peak_frac=0x60, noise_log2=6,
+                        sb_window=8, sfd_timeout=1400)
+
+
+@pytest.mark.parametrize("chips", list(CHIP_MINIMUM_CODES))
+@pytest.mark.parametrize("level", ["lowest", "top"])
+def test_chip_minimum_levels_model(chips, level):
+    code, acc_symbols, lowest = CHIP_MINIMUM_CODES[chips]
+    peak = lowest if level == "lowest" else CHIP_MINIMUM_PEAK
+    cfg = chip_minimum_config(acc_symbols, code)
+    spacing = GRID_FRACTIONS // ANTENNAS
+    failures = []
+    errors = []
+    for lane in range(LANES):
+        for first in range(0, spacing, 2):
+            positions = [(lane, first + spacing * index) for index in range(ANTENNAS)]
+            link = position_link(cfg, positions, adc_gain=peak)
+            frame = make_frame(cfg, link, BOOT_TIME, lead_symbols=LEAD_SYMBOLS)
+            for index, outcome in enumerate(model_receive(frame)):
+                if not outcome.committed:
+                    failures.append(f"lane {lane} fraction {positions[index][1]}: {outcome.events}")
+                    continue
+                error = arrival_error(frame, outcome.timestamp, index)
+                errors.append(error)
+                if abs(error) > INVARIANT_UNITS:
+                    failures.append(f"lane {lane} fraction {positions[index][1]}: {error:+.2f} units")
+    print(f"\n{chips}, pulse peak {peak}: {len(errors)} positions, "
+          f"error from {min(errors, default=0):+.2f} to {max(errors, default=0):+.2f} units")
+    report(failures)
+
+
+@cocotb.test()
+async def accumulation_chip_minimum(dut):
+    tb = await boot(dut)
+    short = chip_minimum_config(1)
+    enough = chip_minimum_config(2)
+
+    # one accumulated symbol of four nonzero chips is refused
+    model = RegisterFile()
+    for address, value in short.registers().items():
+        model.write(address, value)
+    outcome = model.judge(regs.Command(regs.OP_RECEIVE, regs.WHEN_NOW, False))
+    assert outcome.kind == "config", f"the model gives {outcome.kind} for RX_ACC 1"
+    await each(tb.antennas, configure, short)
+    await each(tb.antennas, lambda antenna: antenna.command("RECEIVE"))
+    failures = []
+    for index, antenna in enumerate(tb.antennas):
+        value = await antenna.read("STATUS")
+        if value != model.status:
+            failures.append(f"antenna {index}: STATUS {regs.status_names(value)}, "
+                            f"model {regs.status_names(model.status)}")
+        await antenna.clear_status()
+    report(failures)
+
+    # two are accepted and hold the invariant
+    model.reset()
+    for address, value in enough.registers().items():
+        model.write(address, value)
+    assert model.judge(regs.Command(regs.OP_RECEIVE, regs.WHEN_NOW, False)).kind == "accepted"
+    await each(tb.antennas, lambda antenna: antenna.write_address(RX_ACC, enough.registers()[RX_ACC]))
+    link = position_link(enough, CHIP_MINIMUM_POSITIONS, adc_gain=CHIP_MINIMUM_PEAK)
+    frame = make_frame(enough, link, player_start(tb), lead_symbols=LEAD_SYMBOLS)
+    model_receive(frame)
+    for index, position in enumerate(CHIP_MINIMUM_POSITIONS):
+        assert position_of(frame, index) == position, f"antenna {index} at {position_of(frame, index)}"
+    require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
+    await receive_frame(tb, frame, configure_first=False)
+    failures = await check_receive(tb, frame, range(ANTENNAS))
+    failures += await check_physics(dut, tb, frame, link, limit=INVARIANT_UNITS)
+    report(failures)
 
 
 KEY_BASE = regs.WINDOW_BY_NAME["KEY"].first
@@ -1333,6 +1469,7 @@ CONTROL_TESTS = [
     "timebase_jump_ends_operations",
     "sync_marks_running_operations",
     "config_checks_refuse",
+    "accumulation_chip_minimum",
     "key_window_marks",
     "shadow_and_captures",
     "frame_numbers_and_listen",
