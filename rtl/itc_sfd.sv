@@ -30,6 +30,10 @@ module itc_sfd
   localparam int unsigned HISTORY = SFD_LEN_MAX;
   localparam int unsigned MATCH_W = $clog2(SFD_LEN_MAX + 1);
   localparam logic [MATCH_W-1:0] FILL_FULL = MATCH_W'(SFD_LEN_MAX);
+  localparam int unsigned RUN_W = 16;
+  localparam int unsigned OTHERS_W = RUN_W - SFD_RUN_RATIO_LOG2 + 1;
+  localparam logic [RUN_W-1:0] RUN_FULL = '1;
+  localparam logic [OTHERS_W-1:0] OTHERS_FULL = OTHERS_W'(1 << (RUN_W - SFD_RUN_RATIO_LOG2));
   localparam int unsigned X_W = TB_W + 8;
   localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned DIST_W = SYM_W + 1;
@@ -108,11 +112,11 @@ module itc_sfd
   // decisions and match
   sfd_decision_t                     decision_out;
   tern_t         [      HISTORY-1:0] history;
-  logic          [      MATCH_W-1:0] history_count;
   tern_t         [  SFD_LEN_MAX-1:0] pattern;
   logic          [      MATCH_W-1:0] agree_next;
   logic          [      MATCH_W-1:0] agree_old;
-  logic          [      MATCH_W-1:0] count_next;
+  logic                              search_now;
+  logic                              count_hit;
   logic                              match_now;
   logic                              matched;
   logic                              match_pulse;
@@ -141,14 +145,22 @@ module itc_sfd
   logic          [      HISTORY-2:0] negated_hits;
   logic          [      MATCH_W-1:0] negated_next;
   logic          [      MATCH_W-1:0] negated_old;
-  logic                              negated_now;
-  logic                              negated_pulse;
-  logic                              negated;
+  logic                              negated_hit;
+  logic                              refuse_now;
+  logic                              refuse_pulse;
+  logic                              refused;
   sym_t                              marker_sym;
   logic                              cir_short;
   sym_t                              short_distance;
   tap_t                              back_window;
   logic                              taps_wrap;
+
+  // run since the restart
+  logic                              run_join;
+  tern_t                             run_entry;
+  logic          [        RUN_W-1:0] run_length;
+  logic          [     OTHERS_W-1:0] run_others;
+  logic                              run_qualified;
 
   // timestamp inputs
   trk_sym_t      [      RECORDS-1:0] records;
@@ -474,10 +486,7 @@ module itc_sfd
     end
   end
 
-  assign count_next = (history_count == MATCH_W'(HISTORY)) ? history_count : history_count + 1'b1;
-  assign match_now  = running && prompt_s2 && !matched && !negated
-      && count_next >= MATCH_W'(ctl_rx_cfg.sfd.len)
-      && agree_old + MATCH_W'(decision == pattern[ctl_rx_cfg.sfd.len - 1'b1])
+  assign count_hit = agree_old + MATCH_W'(decision == pattern[ctl_rx_cfg.sfd.len - 1'b1])
       >= MATCH_W'(ctl_rx_cfg.sfd.match_min);
 
   // negated pattern aligned with the history, newest decision at index 0
@@ -570,8 +579,7 @@ module itc_sfd
     end
   end
 
-  // decisions since the seeded restart or the last held clear after it, the restart decision
-  // included
+  // number of the next decision since the seeded restart or the last held clear after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_open <= 1'b0;
@@ -595,41 +603,77 @@ module itc_sfd
 
   assign fill_full = fill >= MATCH_W'(ctl_rx_cfg.sfd.len - 1'b1);
 
-  // the pattern wins a tie
-  assign negated_now = running && prompt_s2 && !matched && !negated && !match_now && negated_armed
-      && fill_full && !ref_restart
-      && negated_old + MATCH_W'(decision == negated_expect[0]) >= negated_threshold;
+  // decision i - M + 1 joins the run at decision i, so the run is complete one decision ahead of
+  // the window that reads it
+  assign run_join  = fill >= MATCH_W'(ctl_rx_cfg.sfd.len);
+  assign run_entry = history[ctl_rx_cfg.sfd.len-SFD_LEN_W'(2)];
+
+  // both counts saturate, and a saturated pair compares as not qualified
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_length <= '0;
+      run_others <= '0;
+    end else if (rx_start || rx_abort) begin
+      run_length <= '0;
+      run_others <= '0;
+    end else if (running) begin
+      if (clear_s2 || (prompt_s2 && ref_restart)) begin
+        run_length <= '0;
+        run_others <= '0;
+      end else if (prompt_s2 && run_join) begin
+        if (run_length != RUN_FULL) begin
+          run_length <= run_length + 1'b1;
+        end
+        if (run_entry != TERN_PLUS && run_others != OTHERS_FULL) begin
+          run_others <= run_others + 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history       <= '0;
-      history_count <= '0;
-      matched       <= 1'b0;
-      match_pulse   <= 1'b0;
-      negated_pulse <= 1'b0;
-      negated       <= 1'b0;
-      marker_sym    <= '0;
+      run_qualified <= 1'b0;
+    end else if (running) begin
+      run_qualified <= run_length >= RUN_W'(SFD_RUN_MIN)
+          && {run_others, SFD_RUN_RATIO_LOG2'(0)} <= {1'b0, run_length};
+    end
+  end
+
+  // the search takes only windows after the restart, and the pattern wins a tie
+  assign search_now = running && prompt_s2 && !matched && !refused && fill_full && !ref_restart;
+  assign negated_hit = negated_armed
+      && negated_old + MATCH_W'(decision == negated_expect[0]) >= negated_threshold;
+  assign match_now = search_now && count_hit && run_qualified;
+  assign refuse_now = search_now && (count_hit ? !run_qualified : negated_hit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history      <= '0;
+      matched      <= 1'b0;
+      match_pulse  <= 1'b0;
+      refuse_pulse <= 1'b0;
+      refused      <= 1'b0;
+      marker_sym   <= '0;
     end else if (rx_start || rx_abort) begin
-      history       <= '0;
-      history_count <= '0;
-      matched       <= 1'b0;
-      match_pulse   <= 1'b0;
-      negated_pulse <= 1'b0;
-      negated       <= 1'b0;
-      marker_sym    <= '0;
+      history      <= '0;
+      matched      <= 1'b0;
+      match_pulse  <= 1'b0;
+      refuse_pulse <= 1'b0;
+      refused      <= 1'b0;
+      marker_sym   <= '0;
     end else begin
-      match_pulse   <= match_now;
-      negated_pulse <= negated_now;
+      match_pulse  <= match_now;
+      refuse_pulse <= refuse_now;
       if (running && prompt_s2) begin
-        history       <= {history[HISTORY-2:0], decision};
-        history_count <= count_next;
+        history <= {history[HISTORY-2:0], decision};
       end
       if (match_now) begin
         matched    <= 1'b1;
         marker_sym <= sym_s2 + 1'b1;
       end
-      if (negated_pulse) begin
-        negated <= 1'b1;
+      if (refuse_pulse) begin
+        refused <= 1'b1;
       end
     end
   end
@@ -685,7 +729,7 @@ module itc_sfd
     end
     if (match_pulse) begin
       cir_short <= !acc_done_seen || !short_distance[SYM_W-1];
-    end else if (negated_pulse) begin
+    end else if (refuse_pulse) begin
       cir_short <= 1'b1;
     end
   end
@@ -713,7 +757,7 @@ module itc_sfd
   );
 
   assign result_ready = running && !result_done
-      && (negated || (marker_seen && (cir_short || (fp_seen && avg_ready))));
+      && (refused || (marker_seen && (cir_short || (fp_seen && avg_ready))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,8 +27,9 @@ module itc_sfd_chk
     input logic                 prompt_s2,
     input logic                 clear_s2,
     input logic                 fill_full,
-    input logic                 negated_pulse,
+    input logic                 refuse_pulse,
     input logic                 negated_armed,
+    input logic          [ 4:0] negated_threshold,
     input logic                 sum_event,
     input logic                 avg_missing,
     input logic                 avg_ready,
@@ -50,6 +51,7 @@ module itc_sfd_chk
   localparam int unsigned DECISION_STAGES = 3;
   localparam int unsigned RECORD_STAGES = 3;
   localparam int unsigned RESULT_STAGES = 7;
+  localparam int unsigned WINDOW = 16;
 
   logic matched;
   logic reported;
@@ -62,13 +64,32 @@ module itc_sfd_chk
   logic signed [28:0] scaled_i_expected;
   logic signed [28:0] scaled_q_expected;
   logic scaled_settled;
-  logic negated;
-  logic [7:0] negated_age;
+  logic refused;
+  logic [7:0] refuse_age;
   logic [2:0] flush_age;
   logic restart_out;
   logic fresh_open;
   logic clear_out;
-  logic [4:0] fresh;
+
+  // shadow of the search, counted at the decision output
+  logic [31:0] number;
+  logic [31:0] others;
+  tern_t [WINDOW-2:0] recent;
+  tern_t [WINDOW-1:0] pattern;
+  logic [31:0] length;
+  logic eligible;
+  logic [4:0] count;
+  logic [4:0] negated_count;
+  logic [4:0] window_others;
+  logic [31:0] run;
+  logic [31:0] run_others;
+  logic qualified;
+  logic count_hit;
+  logic negated_hit;
+
+  function automatic tern_t negate(tern_t value);
+    return {value[0] && !value[1], value[0]};
+  endfunction
 
   // operation tags, a new epoch at every start and abort
   logic [EPOCH_W-1:0] epoch;
@@ -87,22 +108,22 @@ module itc_sfd_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      negated    <= 1'b0;
+      refused    <= 1'b0;
       matched    <= 1'b0;
       reported   <= 1'b0;
       first_path <= 1'b0;
       decided    <= 1'b0;
       restarted  <= 1'b0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
-      negated    <= 1'b0;
+      refused    <= 1'b0;
       matched    <= 1'b0;
       reported   <= 1'b0;
       first_path <= 1'b0;
       decided    <= 1'b0;
       restarted  <= 1'b0;
     end else begin
-      if (negated_pulse) begin
-        negated <= 1'b1;
+      if (refuse_pulse) begin
+        refused <= 1'b1;
       end
       if (restart_s2) begin
         restarted <= 1'b1;
@@ -128,43 +149,97 @@ module itc_sfd_chk
     end
   end
 
-  // result age of a negated match, and the cycles after start or abort
+  // result age of a refusal, and the cycles after start or abort
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      negated_age <= '0;
-      flush_age   <= '0;
+      refuse_age <= '0;
+      flush_age  <= '0;
     end else begin
-      negated_age <= ctl_rx_cmd.start || ctl_rx_cmd.abort ? '0 : {negated_age[6:0], negated_pulse};
-      flush_age   <= {flush_age[1:0], ctl_rx_cmd.start || ctl_rx_cmd.abort};
+      refuse_age <= ctl_rx_cmd.start || ctl_rx_cmd.abort ? '0 : {refuse_age[6:0], refuse_pulse};
+      flush_age  <= {flush_age[1:0], ctl_rx_cmd.start || ctl_rx_cmd.abort};
     end
   end
 
-  // decisions issued since the seeded restart or a later held clear, counted at the output
+  // decision numbers from the seeded restart or a later held clear, and the decisions of the run
+  // other than +1, counted without saturation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_out <= 1'b0;
       clear_out   <= 1'b0;
       fresh_open  <= 1'b0;
-      fresh       <= '0;
+      number      <= '0;
+      others      <= '0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
       restart_out <= 1'b0;
       clear_out   <= 1'b0;
       fresh_open  <= 1'b0;
-      fresh       <= '0;
+      number      <= '0;
+      others      <= '0;
     end else begin
       restart_out <= prompt_s2 && ref_restart;
       clear_out   <= clear_s2;
       if (restart_out) begin
         fresh_open <= 1'b1;
       end
-      if (clear_out) begin
-        fresh <= '0;
-      end else if (restart_out) begin
-        fresh <= 5'd1;
-      end else if (fresh_open && sfd_trk_decision.valid && fresh != 5'd16) begin
-        fresh <= fresh + 1'b1;
+      if (clear_out || restart_out) begin
+        number <= 32'(!clear_out);
+        others <= '0;
+      end else if (fresh_open && sfd_trk_decision.valid) begin
+        number <= number + 1'b1;
+        if (number != '0 && sfd_trk_decision.decision != TERN_PLUS) begin
+          others <= others + 1'b1;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sfd_trk_decision.valid) begin
+      recent <= {recent[WINDOW-3:0], sfd_trk_decision.decision};
+    end
+  end
+
+  // window of the decision on the output, pattern symbol M - 1 last
+  always_comb begin
+    length = 32'(ctl_rx_cfg.sfd.len);
+    for (int m = 0; m < WINDOW; m++) begin
+      if (ctl_rx_cfg.sfd.pos[m] && !ctl_rx_cfg.sfd.neg[m]) begin
+        pattern[m] = TERN_PLUS;
+      end else if (ctl_rx_cfg.sfd.neg[m] && !ctl_rx_cfg.sfd.pos[m]) begin
+        pattern[m] = TERN_MINUS;
+      end else begin
+        pattern[m] = TERN_ZERO;
+      end
+    end
+    count         = '0;
+    negated_count = '0;
+    window_others = '0;
+    for (int m = 0; m < WINDOW; m++) begin
+      if (32'(m) + 1 < length) begin
+        if (recent[length-2-32'(m)] == pattern[m]) begin
+          count = count + 1'b1;
+        end
+        if (recent[length-2-32'(m)] == negate(pattern[m])) begin
+          negated_count = negated_count + 1'b1;
+        end
+        if (recent[length-2-32'(m)] != TERN_PLUS) begin
+          window_others = window_others + 1'b1;
+        end
+      end else if (32'(m) + 1 == length) begin
+        if (sfd_trk_decision.decision == pattern[m]) begin
+          count = count + 1'b1;
+        end
+        if (sfd_trk_decision.decision == negate(pattern[m])) begin
+          negated_count = negated_count + 1'b1;
+        end
+      end
+    end
+    eligible    = sfd_trk_decision.valid && fresh_open && !restart_out && number + 1 >= length;
+    run         = number - length;
+    run_others  = others - 32'(window_others);
+    qualified   = number >= length + SFD_RUN_MIN && run_others * 16 <= run;
+    count_hit   = count >= ctl_rx_cfg.sfd.match_min;
+    negated_hit = negated_count >= negated_threshold;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,21 +325,26 @@ module itc_sfd_chk
   a_result_once :
   assert property (sfd_ctl_result.valid |-> !reported && running);
   a_result_after_match :
-  assert property (sfd_ctl_result.valid |-> matched || negated);
-  a_negated_once :
-  assert property (negated_pulse |-> !negated && !matched && running && sfd_trk_decision.valid);
-  a_match_not_negated :
-  assert property (sfd_ctl_match |-> !negated && !negated_pulse);
-  a_negated_window :
-  assert property (negated_pulse |-> fresh_open && !restart_out
-                   && fresh + 5'd1 >= ctl_rx_cfg.sfd.len);
+  assert property (sfd_ctl_result.valid |-> matched || refused);
+  a_stop_once :
+  assert property (sfd_ctl_match || refuse_pulse
+                   |-> !matched && !refused && !(sfd_ctl_match && refuse_pulse) && running);
+  a_stop_window :
+  assert property (sfd_ctl_match || refuse_pulse |-> eligible);
+  a_stop_first :
+  assert property (eligible && !matched && !refused && (count_hit || negated_hit)
+                   |-> sfd_ctl_match || refuse_pulse);
+  a_match_qualified :
+  assert property (sfd_ctl_match |-> count_hit && qualified);
+  a_refuse_reason :
+  assert property (refuse_pulse |-> count_hit ? !qualified : negated_hit);
   a_negated_armed :
   assert property (prompt_s2 && running && !ref_restart && fill_full |-> negated_armed);
-  a_negated_result :
-  assert property (negated_age[7] |-> sfd_ctl_result.valid && sfd_ctl_result.cir_short
+  a_refuse_result :
+  assert property (refuse_age[7] |-> sfd_ctl_result.valid && sfd_ctl_result.cir_short
                    && sfd_ctl_result.marker_sym == '0 && sfd_ctl_result.timestamp == '0);
-  a_negated_result_time :
-  assert property (sfd_ctl_result.valid && negated |-> negated_age[7]);
+  a_refuse_result_time :
+  assert property (sfd_ctl_result.valid && refused |-> refuse_age[7]);
   a_flush :
   assert property (flush_age != '0
                    |-> !sfd_trk_decision.valid && !sfd_ctl_match && !sfd_ctl_result.valid);
@@ -311,50 +391,51 @@ module itc_sfd_chk
   a_averages_current :
   assert property (avg_ready |-> div_tag == epoch);
   a_marker_current :
-  assert property (sfd_ctl_result.valid && !negated |-> marker_tag == epoch);
+  assert property (sfd_ctl_result.valid && !refused |-> marker_tag == epoch);
   a_result_current :
   assert property (sfd_ctl_result.valid |-> result_tag[RESULT_STAGES-1] == epoch);
 
 endmodule
 
 bind itc_sfd itc_sfd_chk u_sfd_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ctl_rx_cfg      (ctl_rx_cfg),
-    .ctl_rx_cmd      (ctl_rx_cmd),
-    .fpd_sfd_result  (fpd_sfd_result),
-    .sfd_trk_decision(sfd_trk_decision),
-    .sfd_ctl_match   (sfd_ctl_match),
-    .sfd_ctl_result  (sfd_ctl_result),
-    .running         (running),
-    .ref_count       (ref_count),
-    .ref_i           (ref_i),
-    .ref_q           (ref_q),
-    .held_s2         (held_s2),
-    .power           (power),
-    .scaled_ref_i    (scaled_ref_i),
-    .scaled_ref_q    (scaled_ref_q),
-    .ref_empty       (ref_empty),
-    .ref_restart     (ref_restart),
-    .restart_s2      (restart_s2),
-    .prompt_s2       (prompt_s2),
-    .clear_s2        (clear_s2),
-    .fill_full       (fill_full),
-    .negated_pulse   (negated_pulse),
-    .negated_armed   (negated_armed),
-    .sum_event       (u_avg.event_s1),
-    .avg_missing     (avg_missing),
-    .avg_ready       (avg_ready),
-    .prompt_in       (prompt_s1),
-    .record_write    (running && !rx_flush && trk_sfd_sym.valid),
-    .record_index    (trk_sfd_sym.sym[1:0]),
-    .marker_take     (matched && !marker_seen),
-    .marker_index    (marker_sym[1:0]),
-    .ring_write      (u_avg.valid_s3),
-    .ring_index      (u_avg.sym_s3[2:0]),
-    .count_event     (u_avg.count_event),
-    .count_index     (cir_sfd_status.last_sym[2:0]),
-    .sum_first       (u_avg.event_first_s1),
-    .div_start       (u_avg.div_start),
-    .div_flush       (rx_flush)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_rx_cfg       (ctl_rx_cfg),
+    .ctl_rx_cmd       (ctl_rx_cmd),
+    .fpd_sfd_result   (fpd_sfd_result),
+    .sfd_trk_decision (sfd_trk_decision),
+    .sfd_ctl_match    (sfd_ctl_match),
+    .sfd_ctl_result   (sfd_ctl_result),
+    .running          (running),
+    .ref_count        (ref_count),
+    .ref_i            (ref_i),
+    .ref_q            (ref_q),
+    .held_s2          (held_s2),
+    .power            (power),
+    .scaled_ref_i     (scaled_ref_i),
+    .scaled_ref_q     (scaled_ref_q),
+    .ref_empty        (ref_empty),
+    .ref_restart      (ref_restart),
+    .restart_s2       (restart_s2),
+    .prompt_s2        (prompt_s2),
+    .clear_s2         (clear_s2),
+    .fill_full        (fill_full),
+    .refuse_pulse     (refuse_pulse),
+    .negated_armed    (negated_armed),
+    .negated_threshold(negated_threshold),
+    .sum_event        (u_avg.event_s1),
+    .avg_missing      (avg_missing),
+    .avg_ready        (avg_ready),
+    .prompt_in        (prompt_s1),
+    .record_write     (running && !rx_flush && trk_sfd_sym.valid),
+    .record_index     (trk_sfd_sym.sym[1:0]),
+    .marker_take      (matched && !marker_seen),
+    .marker_index     (marker_sym[1:0]),
+    .ring_write       (u_avg.valid_s3),
+    .ring_index       (u_avg.sym_s3[2:0]),
+    .count_event      (u_avg.count_event),
+    .count_index      (cir_sfd_status.last_sym[2:0]),
+    .sum_first        (u_avg.event_first_s1),
+    .div_start        (u_avg.div_start),
+    .div_flush        (rx_flush)
 );
