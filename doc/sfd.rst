@@ -156,6 +156,13 @@ In noise alone a decision against any reference is +1 with probability at most 1
 
 For s = +1 +1 0 0 with match_min = 4 (A = 2) this gives 2.7e-4, for eight nonzero symbols with match_min = 8 it gives 4.2e-6, and for sixteen with match_min = 14 it gives 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only. The chips of a sequence block or of a payload burst, despread with the preamble code, give prompts whose values depend on the key and the data, and the model run of the start-of-frame robustness measures them (test plan).
 
+Run counters
+~~~~~~~~~~~~
+
+R and X are held in counters of 16 and 13 bits, which the seeded restart and every held clear set to 0. A decision i with i ≥ M adds decision i − M + 1 to them, which is the decision that the next window leaves out. The run of a window is thus complete one decision ahead, and its qualification is registered long before the next prompt, so the match reads it from a flop and keeps its latency of 3 cycles.
+
+R stops at 65,535 and X at 4,096, and the test 16·X ≤ R is made on the stopped values. A run of up to 65,535 decisions, 16 times the longest preamble of 4,095 symbols, is judged exactly. A longer run with fewer than 4,096 other decisions is qualified, which is also the exact result. A longer run with 4,096 or more is refused, which the exact test would also do unless the run is at least 16 times as long as its other decisions. Saturation can therefore never qualify a run that the rule refuses, and it can refuse a qualified run only when that run is more than 16 times longer than any preamble.
+
 Timestamp
 ---------
 
@@ -304,8 +311,14 @@ The table lists every register that could carry a valid flag, a count, a sum or 
      - Carries
      - Start, abort, or why no clear is needed
    * - running, sym_seen, restart_taken, fill_open, fill
-     - Run flag, first symbol start, seeded restart, negated window fill
+     - Run flag, first symbol start, seeded restart, number of the next decision
      - Cleared by start and abort, running set again by start
+   * - run_length, run_others
+     - R and X of the run
+     - Cleared by start and abort, and again by the seeded restart and every held clear
+   * - run_qualified
+     - Qualification of the run
+     - Formed from run_length and run_others in every cycle while the unit runs, and first read M − 1 decisions after the seeded restart
    * - prompt_s1, clear_s1, restart_s1, prompt_s2, clear_s2, restart_s2, decision_out.valid
      - Prompt pipeline
      - Nothing enters in the cycle of start or abort, and the later stages drop what they hold in that cycle
@@ -315,8 +328,8 @@ The table lists every register that could carry a valid flag, a count, a sum or 
    * - ref_term, power_i, power_q, power, scaled_ref_i, scaled_ref_q
      - Shared multiplier and its products
      - Run only while the unit runs and settle 6 cycles after the start clears the reference. The first decision of a receive is taken with ref_empty and reads none of them
-   * - history, history_count, matched, match_pulse, negated_pulse, negated, marker_sym
-     - Decision history and match
+   * - history, matched, match_pulse, refuse_pulse, refused, marker_sym
+     - Decision history, match and refusal
      - Cleared by start and abort
    * - agree_old, negated_old
      - Agreement counts of the history
@@ -329,7 +342,7 @@ The table lists every register that could carry a valid flag, a count, a sum or 
      - Cleared by start and abort
    * - marker_record, fp_offset, fp_frac, cir_short
      - Marker, first path, short flag
-     - marker_record is cleared by start and captured only after the match. fp_offset and fp_frac are read only with fp_seen, cir_short only after the match or negated match that writes it
+     - marker_record is cleared by start and captured only after the match. fp_offset and fp_frac are read only with fp_seen, cir_short only after the match or refusal that writes it
    * - result_done, stage_valid
      - Result pipeline
      - Cleared by start and abort
@@ -358,6 +371,8 @@ The table lists every register that could carry a valid flag, a count, a sum or 
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that a negated match comes only after M decisions since the seeded restart and the last held clear, and with T_neg formed, that no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the refusal and the result pulse at most once per receive, and that a receive never has both a match and a refusal. The result comes only after one of them, and exactly 8 cycles after a refusal with cir_short set and neither marker nor timestamp. No decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s. The reference count never exceeds 64 and its empty flag follows it. The seeded restart comes at most once per receive and only with a prompt, and it leaves a count of at most 1 and a decision other than −1. Every decision against a reference sees P and 2n·S formed from the current S and n. A result without cir_short comes only after a first-path result and the means, and every symbol added to the accumulation sums is found among the kept values.
+
+The search is checked against a shadow that the checker keeps from the decisions on sfd_trk_decision. The shadow numbers them from the seeded restart and every later held clear. It counts the decisions other than +1 after the restart's own without saturation, and it takes X as that count less the other decisions of the window. A match or a refusal comes only with a decision whose window lies wholly after the seeded restart and the last held clear, so never before the seed, and T_neg is formed by then. The first such window whose count reaches match_min or whose negated count reaches T_neg always ends the search. A match needs both the count and a qualified run of the shadow. A refusal needs a count that reaches match_min over a run that is not qualified, or a negated count that reaches T_neg.
 
 The checker also tags every operation. A counter advances at every start and abort, and shadows of the prompt, record, averaging and result pipelines carry the count at which their data entered. It checks that start clears the reference, that every decision, match, reference update and result, every symbol written to the ring, every sum event and the division belong to the current count, that the reference a decision is taken against was built in the current operation, and that the marker record and the means of a result were written in it.
