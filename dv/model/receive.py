@@ -13,7 +13,7 @@ from .acq import ItcAcq
 from .cir import ItcCir
 from .fpd import ItcFpd
 from .rxin import ItcRxin, PortStream
-from .sfd import ItcSfd
+from .sfd import ItcSfd, pattern_errors
 from .timebase import LANES, TB_STEP, TIME_MASK
 from .trk import ItcTrk, loops_on
 
@@ -254,6 +254,8 @@ def config_errors(cfg: RxConfig) -> list[str]:
         errors.append("all-zero code")
     if not 4 <= cfg.sfd_len <= 16:
         errors.append(f"pattern length {cfg.sfd_len} outside 4 to 16")
+    else:
+        errors += pattern_errors(cfg.pattern, cfg.match_min)
     if not 1 <= cfg.acc_symbols <= 1024:
         errors.append(f"accumulation count {cfg.acc_symbols} outside 1 to 1,024")
     if cfg.peak_tap >= cfg.period:
@@ -462,8 +464,8 @@ class ReceiveChain:
                                   rxin.gain_events, units)
         end = min(when for when, _ in candidates)
         events = {name for when, name in candidates if when == end}
-        if sfd is not None and sfd.negated_cycle is not None and "CIR_SHORT" in events:
-            # the negated result beats a timeout raised in its own cycle, so exactly one of them is set
+        if sfd is not None and sfd.refused_cycle is not None and "CIR_SHORT" in events:
+            # a refusal beats a timeout raised in its own cycle, so exactly one of them is set
             events.discard("SFD_TIMEOUT")
         events = sorted(events)
         events.append("OP_END")

@@ -5,6 +5,7 @@ from __future__ import annotations
 from dataclasses import dataclass
 
 from .listen import DE_DELAY_MIN
+from .sfd import pattern_errors, pattern_symbols
 
 ID_VALUE = 0x49544301
 WORD_MASK = 0xFFFFFFFF
@@ -232,6 +233,9 @@ FIELDS = {
     "L": ("CODE_CFG", 6, 0),
     "NPRE": ("CODE_CFG", 19, 8),
     "M": ("CODE_CFG", 28, 24),
+    "POS": ("SFD_PATTERN", 15, 0),
+    "NEG": ("SFD_PATTERN", 31, 16),
+    "MATCH": ("SFD_MATCH", 4, 0),
     "ACC": ("RX_ACC", 10, 0),
     "PEAK": ("RX_PEAK", 9, 0),
     "TS": ("LED_CFG0", 9, 0),
@@ -377,6 +381,9 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append("all-zero code")
     if not 4 <= field(values, "M") <= 16:
         errors.append("start-of-frame length outside 4 to 16")
+    else:
+        pattern = pattern_symbols(field(values, "POS"), field(values, "NEG"), field(values, "M"))
+        errors += pattern_errors(pattern, field(values, "MATCH"))
     if not 1 <= field(values, "ACC") <= 1024:
         errors.append("accumulation count outside 1 to 1,024")
     if field(values, "PEAK") >= 8 * length:

@@ -14,12 +14,14 @@ REF_SHIFT = 6
 DECISION_DELAY = 3
 MATCH_DELAY = 0
 RESULT_DELAY = 3
-NEGATED_DELAY = 8
+REFUSAL_DELAY = 8
 RECORD_DELAY = 4
 REFERENCE_DELAY = 5
 SYM_MASK = (1 << 16) - 1
 WORD_MASK = (1 << 32) - 1
 SAMPLE_COUNT_MASK = (1 << 12) - 1
+RUN_MIN = 16
+RUN_TOLERANCE = 16
 
 
 def pattern_symbols(pos: int, neg: int, length: int) -> list[int]:
@@ -44,9 +46,28 @@ def negated_threshold(pattern, minimum: int) -> int:
     length = len(pattern)
     worst = 0
     for j in range(length + 1):
-        window = [1] * (length - j) + list(pattern[:j])
+        window = preamble_window(pattern, j)
         worst = max(worst, sum(1 for m in range(length) if window[m] == -pattern[m]))
     return max(int(minimum), worst + 1)
+
+
+def preamble_window(pattern, j: int) -> list[int]:
+    """W_j: M - j preamble symbols followed by pattern symbols 0 to j - 1."""
+    length = len(pattern)
+    return [1] * (length - j) + list(pattern[:j])
+
+
+def pattern_errors(pattern, minimum: int) -> list[str]:
+    """Patterns that silence or the preamble running into the pattern would match."""
+    errors = []
+    length = len(pattern)
+    if sum(1 for symbol in pattern if symbol == 0) >= minimum:
+        errors.append("pattern with SFD_MATCH or more 0 symbols")
+    agreement = max(sum(1 for m in range(length) if preamble_window(pattern, j)[m] == pattern[m])
+                    for j in range(length))
+    if agreement >= minimum:
+        errors.append("preamble window agrees with the pattern in SFD_MATCH or more symbols")
+    return errors
 
 
 @dataclass
@@ -77,12 +98,13 @@ class SfdResult:
     after_match: list[Decision] = field(default_factory=list)
     centre: Centre = field(default_factory=Centre)
     reference: int | None = None
-    negated_sym: int | None = None
-    negated_cycle: int | None = None
+    refused_sym: int | None = None
+    refused_cycle: int | None = None
+    refusal: str | None = None
 
 
 class Decider:
-    """Decisions and pattern match in stream order, one prompt or held cycle at a time."""
+    """Decisions and pattern search in stream order, one prompt or held cycle at a time."""
 
     def __init__(self, cfg):
         self.pattern = pattern_symbols(cfg.sfd_pos, cfg.sfd_neg, int(cfg.sfd_len))
@@ -90,24 +112,27 @@ class Decider:
         self.negated_minimum = negated_threshold(self.pattern, self.minimum)
         self.s_i = self.s_q = 0
         self.n = 0
-        self.history: list[int] = []
         self.decisions: list[Decision] = []
         self.match_sym: int | None = None
         self.match_cycle: int | None = None
-        self.negated_sym: int | None = None
-        self.negated_cycle: int | None = None
-        # history index of the seeded restart's decision and of the first decision after the last held clear
-        self.seed_index: int | None = None
-        self.clear_index = 0
+        self.refused_sym: int | None = None
+        self.refused_cycle: int | None = None
+        self.refusal: str | None = None
         self.seed_seen = False
+        # decisions numbered from the last restart, None before the seeded restart
+        self.numbered: list[int] | None = None
+
+    @property
+    def searching(self) -> bool:
+        return self.match_sym is None and self.refused_sym is None
 
     def prompt(self, y_i: int, y_q: int, held: bool, sym: int, cycle: int, seeded: bool = False) -> Decision:
         """The prompt lane of one symbol; cycle is the clock cycle of its decision."""
-        # the reference restarts at the first seeded prompt
         if seeded and not self.seed_seen:
             self.seed_seen = True
-            self.held()
-            self.seed_index = len(self.history)
+            self.clear()
+            if self.searching:
+                self.numbered = []
 
         if held:
             value = 0
@@ -127,29 +152,40 @@ class Decider:
                 self.s_q += value * y_q - (self.s_q >> REF_SHIFT)
         decision = Decision(sym, value, cycle, y_i, y_q)
         self.decisions.append(decision)
-        if self.match_sym is None and self.negated_sym is None:
-            length = len(self.pattern)
-            self.history.append(value)
-            window = self.history[-length:]
-            if len(window) == length:
-                count = sum(1 for m in range(length) if window[m] == self.pattern[m])
-                negated = sum(1 for m in range(length) if window[m] == -self.pattern[m])
-
-                # windows reaching back before the seed or a held clear were decided against another reference
-                first = len(self.history) - length
-                fresh = self.seed_index is not None and first >= max(self.seed_index, self.clear_index)
-                if count >= self.minimum:
-                    self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
-                elif fresh and negated >= self.negated_minimum:
-                    self.negated_sym, self.negated_cycle = sym, cycle
+        if self.searching and self.numbered is not None:
+            self.numbered.append(value)
+            self.search(sym, cycle)
         return decision
 
-    def held(self) -> None:
-        """A gain step restarts the reference, after the prompt of its own cycle."""
+    def search(self, sym: int, cycle: int) -> None:
+        length = len(self.pattern)
+        if len(self.numbered) < length:
+            return
+        window = self.numbered[-length:]
+        count = sum(1 for m in range(length) if window[m] == self.pattern[m])
+        negated = sum(1 for m in range(length) if window[m] == -self.pattern[m])
+
+        # the run leaves out the restart's own decision, which is +1 without evidence
+        run = self.numbered[1:len(self.numbered) - length]
+        others = sum(1 for value in run if value != 1)
+        qualified = len(run) >= RUN_MIN and RUN_TOLERANCE * others <= len(run)
+        if count >= self.minimum and qualified:
+            self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
+        elif count >= self.minimum:
+            self.refused_sym, self.refused_cycle, self.refusal = sym, cycle, "run"
+        elif negated >= self.negated_minimum:
+            self.refused_sym, self.refused_cycle, self.refusal = sym, cycle, "negated"
+
+    def clear(self) -> None:
         if self.match_sym is None:
             self.s_i = self.s_q = 0
             self.n = 0
-            self.clear_index = len(self.history)
+
+    def held(self) -> None:
+        """A gain step restarts the reference and the run, after the prompt of its own cycle."""
+        self.clear()
+        if self.searching and self.numbered is not None:
+            self.numbered = []
 
 
 def prompt_lanes(cfg, acq) -> np.ndarray:
@@ -207,7 +243,7 @@ class ItcSfd:
 
     def reset(self) -> None:
         self.result: SfdResult | None = None
-        self.negated: tuple[int | None, int | None] = (None, None)
+        self.refused: tuple = (None, None, None)
 
     def decide(self, cfg, acq) -> tuple[list[Decision], int | None, int | None]:
         """Decisions of every prompt lane and the match: (decisions, match symbol k, match cycle).
@@ -226,7 +262,7 @@ class ItcSfd:
                                int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY, bool(acq.seeded[row]))
             if held[row]:
                 decider.held()
-        self.negated = (decider.negated_sym, decider.negated_cycle)
+        self.refused = (decider.refused_sym, decider.refused_cycle, decider.refusal)
         return decider.decisions, decider.match_sym, decider.match_cycle
 
     @staticmethod
@@ -263,14 +299,15 @@ class ItcSfd:
         else:
             given = decisions
             decisions, match_sym, match_cycle = given[:3]
-            self.negated = given[3] if len(given) > 3 else (None, None)
-        negated_sym, negated_cycle = self.negated
-        if match_sym is None and negated_cycle is not None:
-            # the negated pattern ends the search with a short CIR and no marker
-            matched = next(index for index, decision in enumerate(decisions) if decision.cycle == negated_cycle) + 1
-            self.result = SfdResult(negated_cycle + NEGATED_DELAY, None, True, 0, None, None,
+            refusal = tuple(given[3]) if len(given) > 3 else ()
+            self.refused = (refusal + (None, None, None))[:3]
+        refused_sym, refused_cycle, refusal = self.refused
+        if match_sym is None and refused_cycle is not None:
+            # a refusal ends the search with a short CIR and no marker
+            matched = next(index for index, decision in enumerate(decisions) if decision.cycle == refused_cycle) + 1
+            self.result = SfdResult(refused_cycle + REFUSAL_DELAY, None, True, 0, None, None,
                                     list(decisions[:matched]), list(decisions[matched:]),
-                                    negated_sym=negated_sym, negated_cycle=negated_cycle)
+                                    refused_sym=refused_sym, refused_cycle=refused_cycle, refusal=refusal)
             return self.result
         if match_sym is None:
             self.result = SfdResult(None, None, False, 0, None, None, list(decisions))

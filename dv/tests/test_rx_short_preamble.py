@@ -59,7 +59,7 @@ def seeded_prompt(outcome) -> int:
 def negated_end(outcome) -> bool:
     sfd = outcome.units["sfd"]
     return (outcome.events == ["CIR_SHORT", "OP_END"] and sfd.match_cycle is None
-            and sfd.negated_cycle is not None and outcome.end == sfd.negated_cycle + 8 and not outcome.committed)
+            and sfd.refused_cycle is not None and outcome.end == sfd.refused_cycle + 8 and not outcome.committed)
 
 
 def decide(pattern, match_min: int, prompts, seeded_at: int | None = None):
@@ -91,7 +91,7 @@ def test_negated_needs_a_fresh_window():
     assert values[:9] == [1, 0, -1, 0, 1, 0, -1, 0, 1], values
     window = values[1:9]
     assert sum(1 for m in range(8) if window[m] == -pattern[m]) >= negated_threshold(pattern, 6)
-    assert decider.negated_sym is None and decider.match_sym is None
+    assert decider.refused_sym is None and decider.match_sym is None
 
 
 def test_negated_after_restart_on_pattern():
@@ -99,14 +99,14 @@ def test_negated_after_restart_on_pattern():
     prompts = [4000 * value for value in NEGATED]
     decider = decide(NEGATED, 8, [4000] * 6 + prompts, seeded_at=6)
     assert decider.match_sym is None
-    assert decider.negated_sym == 13
+    assert decider.refused_sym == 13
 
 
 def test_halves_pattern_not_negated():
     """A clean preamble running into the pattern of two halves never reaches the negated threshold."""
-    prompts = [4000] * 12 + [4000 * value for value in HALVES]
+    prompts = [4000] * 30 + [4000 * value for value in HALVES]
     decider = decide(HALVES, 7, prompts, seeded_at=2)
-    assert decider.negated_sym is None
+    assert decider.refused_sym is None
     assert decider.match_sym is not None
 
 
@@ -116,7 +116,7 @@ def test_short_preamble_model():
     frame = short_frame(short_config(), BOOT_TIME)
     model_receive(frame)
     for index, outcome in enumerate(frame.outcomes):
-        assert seeded_prompt(outcome) == outcome.units["sfd"].negated_sym - 7, f"antenna {index}: seed off the pattern"
+        assert seeded_prompt(outcome) == outcome.units["sfd"].refused_sym - 7, f"antenna {index}: seed off the pattern"
         assert negated_end(outcome), f"antenna {index}: {outcome.events}"
 
 
@@ -127,7 +127,7 @@ def test_timeout_around_negated_result_model(delay, expected):
     cfg = short_config()
     frame = short_frame(cfg, BOOT_TIME, POSITIONS[:1])
     outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
-    result = outcome.units["sfd"].negated_cycle + 8
+    result = outcome.units["sfd"].refused_cycle + 8
     timeout = result + delay - outcome.detect_cycle
     outcome = ReceiveChain().run(cfg.replace(sfd_timeout=timeout), frame.ports[0], frame.start,
                                  settle_cycles=SETTLE_CYCLES)
@@ -183,7 +183,7 @@ def timeout_config(delay: int):
     pilot = short_frame(cfg, BOOT_TIME)
     model_receive(pilot)
     outcome = pilot.outcomes[0]
-    return cfg.replace(sfd_timeout=outcome.units["sfd"].negated_cycle + 8 + delay - outcome.detect_cycle)
+    return cfg.replace(sfd_timeout=outcome.units["sfd"].refused_cycle + 8 + delay - outcome.detect_cycle)
 
 
 @cocotb.test()
