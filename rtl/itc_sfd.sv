@@ -640,7 +640,7 @@ module itc_sfd
     end
   end
 
-  // the search takes only windows after the restart, and the pattern wins a tie
+  // windows after the restart only, and the count decides a tie
   assign search_now = running && prompt_s2 && !matched && !refused && fill_full && !ref_restart;
   assign negated_hit = negated_armed
       && negated_old + MATCH_W'(decision == negated_expect[0]) >= negated_threshold;
