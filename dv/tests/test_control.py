@@ -680,6 +680,12 @@ def code_with(chips: dict[int, int]) -> list[int]:
     return words
 
 
+def pattern_fields(pattern, match: int) -> dict[str, int]:
+    plus = sum(1 << m for m, symbol in enumerate(pattern) if symbol > 0)
+    minus = sum(1 << m for m, symbol in enumerate(pattern) if symbol < 0)
+    return {"M": len(pattern), "POS": plus, "NEG": minus, "MATCH": match}
+
+
 def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
     """(label, op, turn, field changes, code words) around every listed check."""
     receive, transmit, listen = regs.OP_RECEIVE, regs.OP_TRANSMIT, regs.OP_LISTEN
@@ -693,8 +699,18 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("last chip only", receive, False, {}, code_with({7: 0b11})),
         ("M 3", receive, False, {"M": 3}, None),
         ("M 4", receive, False, {"M": 4}, None),
-        ("M 16", receive, False, {"M": 16}, None),
+        ("M 16", receive, False, pattern_fields((1, -1) * 8, 16), None),
         ("M 17", receive, False, {"M": 17}, None),
+        # pattern against silence and against the preamble running into it
+        ("match 0", receive, False, {"MATCH": 0}, None),
+        ("4 zero symbols at match 5", receive, False, pattern_fields((-1, 0, 0, -1, 0, 0, 1, -1), 5), None),
+        ("5 zero symbols at match 5", receive, False, pattern_fields((-1, 0, 0, -1, 0, 0, 0, -1), 5), None),
+        ("preamble agreement 7 at match 8", receive, False, pattern_fields((1, 1, 1, 1, -1, -1, -1, -1), 8), None),
+        ("preamble agreement 7 at match 7", receive, False, pattern_fields((1, 1, 1, 1, -1, -1, -1, -1), 7), None),
+        ("preamble agreement 15 at match 15", receive, False, pattern_fields((1, -1) * 8, 15), None),
+        ("transmit ignores the pattern checks", transmit, False, pattern_fields((1, 0, 0, 0), 3), None),
+        ("turnaround pattern agreement at match", transmit, True, pattern_fields((1, 1, 1, 1, -1, -1, -1, -1), 7),
+         None),
         ("accumulate 0", receive, False, {"ACC": 0}, None),
         ("accumulate 1", receive, False, {"ACC": 1}, None),
         ("accumulate 1024", receive, False, {"ACC": 1024}, None),

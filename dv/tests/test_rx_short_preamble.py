@@ -157,13 +157,21 @@ async def short_preamble_negated_pattern(dut):
     await short_run(dut, short_config(), negated_end, "the model does not end on the negated pattern")
 
 
+def refused_on_pattern(outcome) -> bool:
+    """The window of the true pattern reaches match_min with no run ahead of it, so the search refuses it."""
+    sfd = outcome.units["sfd"]
+    return (outcome.events == ["CIR_SHORT", "OP_END"] and sfd.match_cycle is None and sfd.refusal == "run"
+            and seeded_prompt(outcome) == sfd.refused_sym - 7 and outcome.end == sfd.refused_cycle + 8
+            and not outcome.committed)
+
+
 @cocotb.test()
 async def short_preamble_plus_first(dut):
-    """The same preamble with a pattern that starts with +1: the pattern itself is found and the receive ends as
-    CIR short by the accumulation rule."""
+    """The same preamble with a pattern that starts with +1: the window of the pattern agrees in all 8 symbols
+    but starts at the seed, so no run lies ahead of it. The receive ends as CIR short 8 cycles after the
+    decision of the last pattern symbol, with no group."""
     cfg = short_config(pattern=PLUS_FIRST)
-    await short_run(dut, cfg, lambda outcome: outcome.events == ["CIR_SHORT", "OP_END"]
-                    and outcome.units["sfd"].match_cycle is not None, "the model does not match the pattern")
+    await short_run(dut, cfg, refused_on_pattern, "the model does not refuse the pattern window")
 
 
 @cocotb.test()

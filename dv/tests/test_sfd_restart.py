@@ -3,17 +3,20 @@ from __future__ import annotations
 from dataclasses import dataclass
 
 import cocotb
+import numpy as np
 import pytest
 
 from itc_env import run
 from model.receive import RX_INFO
-from model.sfd import negated_threshold
+from model.sfd import DECISION_DELAY, REFUSAL_DELAY, RUN_MIN, negated_threshold
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
     CODE_8,
     INVARIANT_UNITS,
+    PATTERN,
     arrival_error,
+    boost,
     boot,
     check_receive,
     configure,
@@ -24,6 +27,8 @@ from test_rx import (
     read_timestamp,
     receive_frame,
     report,
+    rx_config,
+    single_link,
 )
 from test_rx_short_preamble import seeded_prompt
 from test_rx_track import LEAD_SYMBOLS, position_link, track_config
@@ -48,6 +53,7 @@ class Restart:
     seed_symbol: int
     snr_db: float | None = None
     noise_seed: int = 0
+    acc_symbols: int = 16
 
 
 # preamble lengths that put the seed of W = 2 on the named pattern symbol in all four instances
@@ -58,16 +64,20 @@ RESTARTS = {
     "zero_tail": Restart(ZERO_TAIL, 4, 13, 2, snr_db=12.0, noise_seed=2),
 }
 
-ZERO_TAIL_REASON = ("known issue: a seeded restart on a 0 pattern symbol followed only by 0 symbols starts the "
-                    "reference from noise, and a chance match in the noise after the frame commits a timestamp "
-                    "whose marker lies whole symbols after the true one")
+# seeds 16 and 17 symbols ahead of the pattern, two instances each
+RUN_BOUNDARY = Restart(PATTERN, 8, 31, -16, acc_symbols=8)
+
+# a gain step two symbols after the seed leaves a run of exactly 15 ahead of the pattern
+GAIN_PREAMBLE = 27
+GAIN_STEP_AFTER_SEED = 2
+GAIN_BOOST = 1.6
 
 
 def restart_config(restart: Restart):
     """L = 8 with the acquisition settings of its code length (W = 2, V = 1)."""
     return track_config(code=CODE_8, peak_tap=20, preamble=restart.preamble, pattern=restart.pattern,
-                        match_min=restart.match_min, acc_symbols=16, warmup=2, dwell=1, noise_mult=0x40,
-                        peak_frac=0x60, noise_log2=6, sb_window=8, sfd_timeout=SFD_TIMEOUT)
+                        match_min=restart.match_min, acc_symbols=restart.acc_symbols, warmup=2, dwell=1,
+                        noise_mult=0x40, peak_frac=0x60, noise_log2=6, sb_window=8, sfd_timeout=SFD_TIMEOUT)
 
 
 def restart_frame(restart: Restart, player_time: int):
@@ -114,8 +124,76 @@ def best_negated_window(outcome, pattern) -> int:
 
 def timeout_end(outcome) -> bool:
     sfd = outcome.units["sfd"]
-    return (outcome.events == ["SFD_TIMEOUT", "OP_END"] and sfd.match_cycle is None and sfd.negated_cycle is None
+    return (outcome.events == ["SFD_TIMEOUT", "OP_END"] and sfd.match_cycle is None and sfd.refused_cycle is None
             and outcome.end == outcome.detect_cycle + SFD_TIMEOUT and not outcome.committed)
+
+
+def refused_end(outcome) -> bool:
+    sfd = outcome.units["sfd"]
+    return (outcome.events == ["CIR_SHORT", "OP_END"] and sfd.match_cycle is None and sfd.refused_cycle is not None
+            and outcome.end == sfd.refused_cycle + REFUSAL_DELAY and not outcome.committed)
+
+
+def best_straddling_window(outcome, pattern) -> int:
+    """Highest agreement with the pattern over the windows that hold decisions from before the seeded restart
+    and from it on."""
+    sfd = outcome.units["sfd"]
+    values = [decision.value for decision in sfd.decisions + sfd.after_match]
+    seed = next(number for number, decision in enumerate(sfd.decisions + sfd.after_match)
+                if decision.sym == seeded_prompt(outcome))
+    length = len(pattern)
+    counts = [sum(1 for m in range(length) if values[start + m] == pattern[m])
+              for start in range(max(seed - length + 1, 0), seed)]
+    return max(counts, default=0)
+
+
+def run_start(outcome, last_sym: int) -> int:
+    """Symbol of the decision that opens the last run up to last_sym: the seeded prompt, or the first decision
+    after a held cycle."""
+    acq = outcome.units["acq"]
+    sfd = outcome.units["sfd"]
+    decisions = sfd.decisions + sfd.after_match
+    held = acq.offset + np.flatnonzero(acq.valid & acq.framed & acq.hold) + DECISION_DELAY
+    start = seeded_prompt(outcome)
+    for previous, decision in zip(decisions, decisions[1:]):
+        if decision.sym > last_sym:
+            break
+        if decision.sym > start and np.any((held >= previous.cycle) & (held < decision.cycle)):
+            start = decision.sym
+    return start
+
+
+def run_length(frame, index: int) -> int:
+    """Decisions between the one that opens the last run and the first pattern symbol."""
+    _, marker = seed_position(frame, index)
+    first_pattern = marker - len(frame.cfg.pattern)
+    return first_pattern - run_start(frame.outcomes[index], first_pattern) - 1
+
+
+def check_boundary(frame, runs) -> list[str]:
+    """A run of RUN_MIN - 1 decisions ends as CIR short on the window of the true pattern, one of RUN_MIN
+    commits the true marker within the invariant."""
+    failures = []
+    seen = []
+    for index, outcome in enumerate(frame.outcomes):
+        _, marker = seed_position(frame, index)
+        run = run_length(frame, index)
+        seen.append(run)
+        sfd = outcome.units["sfd"]
+        if run == RUN_MIN - 1:
+            if not refused_end(outcome) or sfd.refused_sym != marker - 1:
+                failures.append(f"antenna {index}: run {run}, {outcome.events}, refused on {sfd.refused_sym}, "
+                                f"pattern ends on {marker - 1}")
+        elif run >= RUN_MIN:
+            error = arrival_error(frame, outcome.timestamp, index) if outcome.committed else None
+            if sfd.marker_sym != marker or error is None or abs(error) > INVARIANT_UNITS:
+                failures.append(f"antenna {index}: run {run}, {outcome.events}, marker {sfd.marker_sym} of true "
+                                f"{marker}, timestamp error {error}")
+        else:
+            failures.append(f"antenna {index}: run {run}")
+    if not set(runs) <= set(seen):
+        failures.append(f"runs {seen}, the case needs {runs}")
+    return failures
 
 
 def check_model(name: str, frame) -> list[str]:
@@ -141,12 +219,16 @@ def check_model(name: str, frame) -> list[str]:
                 failures.append(f"antenna {index}: seeded on a {pattern[symbol]:+d} symbol, best negated window "
                                 f"{best} of T_neg {threshold}, {outcome.events}")
         else:
+            # a reference started from noise ends the search by the timeout or by a refusal, never by a match
             zeros = pattern[symbol:] if name == "zero_tail" else pattern[symbol:symbol + 1]
-            wrong_marker = outcome.committed and sfd.marker_sym != marker
-            allowed = timeout_end(outcome) or outcome.events == ["CIR_SHORT", "OP_END"] or wrong_marker
-            if any(zeros) or not allowed or (outcome.committed and not wrong_marker):
+            if any(zeros) or not (timeout_end(outcome) or refused_end(outcome)):
                 failures.append(f"antenna {index}: seeded on a {pattern[symbol]:+d} symbol, {outcome.events}, "
                                 f"marker {sfd.marker_sym} of true {marker}")
+    if name == "zero_symbol":
+        # the window that straddles the seed of instance 0 reaches match_min but does not count
+        best = best_straddling_window(frame.outcomes[0], pattern)
+        if best < restart.match_min:
+            failures.append(f"antenna 0: best window across the seed agrees in {best} of {restart.match_min}")
     return failures
 
 
@@ -163,6 +245,42 @@ def timestamp_failures(frame, timestamps) -> list[str]:
     return failures
 
 
+def gain_config():
+    return rx_config(preamble=GAIN_PREAMBLE, acc_symbols=8, lock_symbols=6, agc_enable=True, gain_init=1,
+                     window_log2=6, power_high=600, power_low=0)
+
+
+def gain_step_frames(player_time: int):
+    """The frame with a gain step soon after the seed, and the same frame without it."""
+    cfg = gain_config()
+    plain = make_frame(cfg, single_link(), player_time)
+    model_receive(plain)
+    outcome = plain.outcomes[0]
+    records = outcome.units["framing"].records
+    step_sym = seeded_prompt(outcome) + GAIN_STEP_AFTER_SEED
+    row = next(record.r for record in records if record.sym == step_sym) + plain.start
+    frame = make_frame(cfg, single_link(), player_time)
+    boost(frame, row, GAIN_BOOST)
+    model_receive(frame)
+    return frame, plain
+
+
+def check_gain_step(frame, plain) -> list[str]:
+    """Without the step every instance commits the true marker. With it the accumulation restarts and ends in
+    the preamble, and the run after the step is one decision short, so the frame is refused as CIR short."""
+    failures = check_boundary(plain, [])
+    for index, outcome in enumerate(frame.outcomes):
+        _, marker = seed_position(frame, index)
+        accumulation = outcome.units["accumulation"]
+        if len(accumulation.restarts) != 1 or accumulation.done_cycle is None:
+            failures.append(f"antenna {index}: restarts {accumulation.restarts}, done {accumulation.done_cycle}")
+        elif (accumulation.final_sym - (marker - len(frame.cfg.pattern))) & 0xFFFF < 1 << 15:
+            failures.append(f"antenna {index}: accumulation ends on {accumulation.final_sym}, pattern at "
+                            f"{marker - len(frame.cfg.pattern)}")
+    failures += check_boundary(frame, [RUN_MIN - 1])
+    return failures
+
+
 # model
 
 @pytest.mark.parametrize("name", list(RESTARTS))
@@ -174,19 +292,29 @@ def test_restart_model(name):
 
 
 def test_zero_symbol_outcomes_model():
-    """The noise of the zero-symbol case leaves instance 0 on a match of a straddling window, CIR short before
-    the accumulation ends, and the others on the SFD timeout."""
-    frame = restart_frame(RESTARTS["zero_symbol"], BOOT_TIME)
+    """The noise of the zero-symbol case gives instance 0 a window across the seeded restart that agrees with
+    the pattern in match_min symbols. Windows never reach back before the seed, so every instance ends on the
+    SFD timeout."""
+    restart = RESTARTS["zero_symbol"]
+    frame = restart_frame(restart, BOOT_TIME)
     model_receive(frame)
-    first = frame.outcomes[0]
-    match = first.units["sfd"].match_cycle
-    done = first.units["accumulation"].done_cycle
-    assert first.events == ["CIR_SHORT", "OP_END"] and match is not None, first.events
-    assert done is None or done >= match, f"accumulation done in cycle {done}, match in {match}"
-    assert all(timeout_end(outcome) for outcome in frame.outcomes[1:]), [o.events for o in frame.outcomes]
+    assert best_straddling_window(frame.outcomes[0], restart.pattern) >= restart.match_min
+    assert all(timeout_end(outcome) for outcome in frame.outcomes), [o.events for o in frame.outcomes]
 
 
-@pytest.mark.xfail(reason=ZERO_TAIL_REASON, strict=True)
+def test_run_boundary_model():
+    frame = restart_frame(RUN_BOUNDARY, BOOT_TIME)
+    model_receive(frame)
+    failures = check_boundary(frame, [RUN_MIN - 1, RUN_MIN])
+    assert not failures, "; ".join(failures)
+
+
+def test_gain_step_run_model():
+    frame, plain = gain_step_frames(BOOT_TIME)
+    failures = check_gain_step(frame, plain)
+    assert not failures, "; ".join(failures)
+
+
 def test_zero_tail_timestamp_model():
     """A receive seeded on a 0 pattern symbol with only 0 symbols after it commits no timestamp outside the
     invariant."""
@@ -220,7 +348,8 @@ async def minus_only_restart_on_first_symbol(dut):
 @cocotb.test()
 async def restart_on_zero_symbol(dut):
     """Seeded on a 0 pattern symbol at 12 dB: the reference starts from noise, and each instance ends as the model
-    does, by the SFD timeout or as CIR short, with no group."""
+    does, by the SFD timeout or as CIR short, with no group. A window of instance 0 that straddles the seed
+    agrees with the pattern in match_min symbols and is not taken."""
     await restart_run(dut, "zero_symbol")
 
 
@@ -234,7 +363,7 @@ async def restart_on_later_minus_symbol(dut):
 @cocotb.test()
 async def restart_on_zero_tail(dut):
     """Pattern +1 +1 0 0 at 12 dB, seeded on pattern symbol 2: the reference starts from noise, and each
-    instance ends as the model does, by the SFD timeout, as CIR short or with a group whose marker is wrong."""
+    instance ends as the model does, by the SFD timeout or as CIR short, with no group."""
     await restart_run(dut, "zero_tail")
 
 
@@ -256,14 +385,45 @@ async def zero_tail_timestamp(dut):
     report(timestamp_failures(frame, timestamps))
 
 
+@cocotb.test()
+async def run_boundary(dut):
+    """Seeds 16 and 17 symbols ahead of the pattern leave runs of 15 and 16 decisions. A run of 15 ends as
+    CIR short in the cycle of the model, 8 cycles after the decision of the true pattern, and a run of 16
+    commits the true marker within 3 units."""
+    tb = await boot(dut)
+    await each(tb.antennas, configure, restart_config(RUN_BOUNDARY))
+    frame = restart_frame(RUN_BOUNDARY, player_start(tb))
+    model_receive(frame)
+    failures = check_boundary(frame, [RUN_MIN - 1, RUN_MIN])
+    assert not failures, "; ".join(failures)
+    await receive_frame(tb, frame, configure_first=False)
+    report(await check_receive(tb, frame, range(len(frame.outcomes)), end_edges=True))
+
+
+@cocotb.test()
+async def gain_step_restarts_run(dut):
+    """A gain step two symbols after the seed restarts the accumulation and the run. The accumulation still
+    ends in the preamble, but the 15 decisions after the step are one short, so every instance ends as CIR
+    short where the same frame without the step commits."""
+    tb = await boot(dut)
+    await each(tb.antennas, configure, gain_config())
+    frame, plain = gain_step_frames(player_start(tb))
+    failures = check_gain_step(frame, plain)
+    assert not failures, "; ".join(failures)
+    await receive_frame(tb, frame, configure_first=False)
+    report(await check_receive(tb, frame, range(len(frame.outcomes)), end_edges=True))
+
+
 RESTART_TESTS = [
     "minus_only_restart_on_first_symbol",
     "restart_on_zero_symbol",
     "restart_on_later_minus_symbol",
     "restart_on_zero_tail",
     "zero_tail_timestamp",
+    "run_boundary",
+    "gain_step_restarts_run",
 ]
-EXPECTED_FAILURES: dict[str, str] = {"zero_tail_timestamp": ZERO_TAIL_REASON}
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(
