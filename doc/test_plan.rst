@@ -17,7 +17,7 @@ Tests in place
      - reset values, read and write with byte strobes, access types, reserved bits, unmapped addresses, KEY window and PPROT, W1C against a hardware set, irq, four independent instances
      - dv/tests/test_regs.py
    * - Commands and errors
-     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, timeouts, frame numbers, shadow and active copies, turnaround delay
+     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the two pattern checks on both sides of their bounds (4 and 5 zero symbols at SFD_MATCH 5, a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN), timeouts, frame numbers, shadow and active copies, turnaround delay
      - dv/tests/test_control.py
    * - Reset
      - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset, a read whose setup phase falls into the reset of its own instance
@@ -82,13 +82,16 @@ Tests in place
      - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model
      - dv/tests/test_rx_slip.py
    * - Preamble too short
-     - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated match, a pattern starting with +1, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart
+     - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated pattern, a pattern starting with +1 whose window agrees in full but has no run ahead of it and ends as CIR short 8 cycles after its last decision, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart
      - dv/tests/test_rx_short_preamble.py
-   * - Seeded restarts the negated threshold misses
-     - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances with STATUS, the missing group and the end cycle equal to the model
+   * - Seeded restarts inside the pattern
+     - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB in which a window of one instance straddles the seed and agrees in SFD_MATCH symbols without being taken, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances ending by the SFD timeout or as CIR short, with STATUS, the missing group and the end cycle equal to the model
      - dv/tests/test_sfd_restart.py
    * - Seeded restart followed only by 0 pattern symbols
-     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. STATUS, the group, CIR0 and the end cycle equal the model, in which one instance commits a group whose marker lies 18 symbols after the true one. The check that every committed timestamp lies within 3 units of the arrival, on the model and through itc_top, fails on that group and is kept as an expected failure of a known issue
+     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. Every instance ends by the SFD timeout or as CIR short with no group, equal to the model, and no committed timestamp lies more than 3 units from the arrival, on the model and through itc_top (zero_tail_timestamp)
+     - dv/tests/test_sfd_restart.py
+   * - Start-of-frame run
+     - at L = 8 seeds 16 and 17 symbols ahead of the pattern on two instances each, so that a run of 15 decisions ends as CIR short 8 cycles after the decision of the true pattern and a run of 16 commits the true marker within 3 units (run_boundary); at L = 31 a gain step two symbols after the seed that restarts the accumulation and the run, which the accumulation still fits ahead of the pattern, ending as CIR short with a run of 15 where the same frame without the step commits on the model (gain_step_restarts_run)
      - dv/tests/test_sfd_restart.py
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
