@@ -22,6 +22,9 @@ WORD_MASK = (1 << 32) - 1
 SAMPLE_COUNT_MASK = (1 << 12) - 1
 RUN_MIN = 16
 RUN_TOLERANCE = 16
+# the run counters saturate
+RUN_LENGTH_MAX = (1 << 16) - 1
+RUN_OTHERS_MAX = 1 << 12
 
 
 def pattern_symbols(pos: int, neg: int, length: int) -> list[int]:
@@ -120,7 +123,10 @@ class Decider:
         self.refusal: str | None = None
         self.seed_seen = False
         # decisions numbered from the last restart, None before the seeded restart
-        self.numbered: list[int] | None = None
+        self.number: int | None = None
+        self.recent: list[int] = []
+        self.run_length = 0
+        self.run_others = 0
 
     @property
     def searching(self) -> bool:
@@ -132,7 +138,7 @@ class Decider:
             self.seed_seen = True
             self.clear()
             if self.searching:
-                self.numbered = []
+                self.restart_run()
 
         if held:
             value = 0
@@ -152,23 +158,32 @@ class Decider:
                 self.s_q += value * y_q - (self.s_q >> REF_SHIFT)
         decision = Decision(sym, value, cycle, y_i, y_q)
         self.decisions.append(decision)
-        if self.searching and self.numbered is not None:
-            self.numbered.append(value)
-            self.search(sym, cycle)
+        if self.searching and self.number is not None:
+            self.search(value, sym, cycle)
         return decision
 
-    def search(self, sym: int, cycle: int) -> None:
+    def restart_run(self) -> None:
+        self.number = 0
+        self.recent = []
+        self.run_length = self.run_others = 0
+
+    def search(self, value: int, sym: int, cycle: int) -> None:
+        """Decision number i against the window of numbers i - M + 1 to i and the run of numbers 1 to i - M."""
         length = len(self.pattern)
-        if len(self.numbered) < length:
+        number = self.number
+        self.number += 1
+        self.recent = (self.recent + [value])[-(length + 1):]
+
+        # the decision just ahead of the window joins the run, never the restart's own
+        if number >= length + 1:
+            self.run_length = min(self.run_length + 1, RUN_LENGTH_MAX)
+            self.run_others = min(self.run_others + int(self.recent[0] != 1), RUN_OTHERS_MAX)
+        if number < length - 1:
             return
-        window = self.numbered[-length:]
+        window = self.recent[-length:]
         count = sum(1 for m in range(length) if window[m] == self.pattern[m])
         negated = sum(1 for m in range(length) if window[m] == -self.pattern[m])
-
-        # the run leaves out the restart's own decision, which is +1 without evidence
-        run = self.numbered[1:len(self.numbered) - length]
-        others = sum(1 for value in run if value != 1)
-        qualified = len(run) >= RUN_MIN and RUN_TOLERANCE * others <= len(run)
+        qualified = self.run_length >= RUN_MIN and RUN_TOLERANCE * self.run_others <= self.run_length
         if count >= self.minimum and qualified:
             self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
         elif count >= self.minimum:
@@ -184,8 +199,8 @@ class Decider:
     def held(self) -> None:
         """A gain step restarts the reference and the run, after the prompt of its own cycle."""
         self.clear()
-        if self.searching and self.numbered is not None:
-            self.numbered = []
+        if self.searching and self.number is not None:
+            self.restart_run()
 
 
 def prompt_lanes(cfg, acq) -> np.ndarray:

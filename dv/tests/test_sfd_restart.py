@@ -8,7 +8,7 @@ import pytest
 
 from itc_env import run
 from model.receive import RX_INFO
-from model.sfd import DECISION_DELAY, REFUSAL_DELAY, RUN_MIN, negated_threshold
+from model.sfd import DECISION_DELAY, REFUSAL_DELAY, RUN_MIN, Decider, negated_threshold
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
@@ -71,6 +71,7 @@ RUN_BOUNDARY = Restart(PATTERN, 8, 31, -16, acc_symbols=8)
 GAIN_PREAMBLE = 27
 GAIN_STEP_AFTER_SEED = 2
 GAIN_BOOST = 1.6
+PROMPT = 4000
 
 
 def restart_config(restart: Restart):
@@ -313,6 +314,45 @@ def test_gain_step_run_model():
     frame, plain = gain_step_frames(BOOT_TIME)
     failures = check_gain_step(frame, plain)
     assert not failures, "; ".join(failures)
+
+
+def decide_run(run: int, others=(), pattern=PATTERN):
+    """Seeded restart on a preamble prompt, a run of `run` prompts with a 0 prompt at each position of
+    `others` (numbered from 1), then the pattern."""
+    decider = Decider(restart_config(RUN_BOUNDARY))
+    prompts = [0 if number in others else PROMPT for number in range(run + 1)]
+    prompts += [PROMPT * symbol for symbol in pattern]
+    for number, prompt in enumerate(prompts):
+        decider.prompt(prompt, 0, False, number, 10 * number, number == 0)
+    return decider
+
+
+@pytest.mark.parametrize("run,others,found", [
+    (RUN_MIN - 1, (), False),
+    (RUN_MIN, (), True),
+    (RUN_MIN, (3,), True),
+    (2 * RUN_MIN - 1, (3, 20), False),
+    (2 * RUN_MIN, (3, 20), True),
+])
+def test_run_tolerance_model(run, others, found):
+    """At most one decision in 16 of the run may be other than +1, and the run must hold at least 16."""
+    decider = decide_run(run, others)
+    last = run + len(PATTERN)
+    if found:
+        assert decider.match_sym == last and decider.refused_sym is None
+    else:
+        assert decider.match_sym is None and decider.refused_sym == last and decider.refusal == "run"
+
+
+def test_run_counters_saturate_model():
+    """A run longer than the counters with 4,096 other decisions is refused, although it holds fewer than one in
+    16, because the test is made on R stopped at 65,535 and X stopped at 4,096."""
+    run = 70_000
+    others = set(range(1, run + 1, 17))
+    assert len(others) >= 4096 and 16 * len(others) <= run
+    decider = decide_run(run, others)
+    assert decider.match_sym is None and decider.refusal == "run"
+    assert decide_run(run, set(sorted(others)[:4095])).match_sym == run + len(PATTERN)
 
 
 def test_zero_tail_timestamp_model():
