@@ -37,6 +37,7 @@ module itc_ctl_check
   logic                          rx_sfd_ok;
   logic                          rx_acc_ok;
   logic                          rx_peak_ok;
+  logic                          rx_pattern_ok;
   logic                          tx_code_ok;
   logic                          tx_sfd_ok;
   logic                          tx_npre_ok;
@@ -91,6 +92,14 @@ module itc_ctl_check
 
   assign rx_symbol_taps = TAP_W'(reg_chk_rx_cfg.code.len) * TAP_W'(CHIP_NS);
   assign rx_peak_ok = reg_chk_rx_cfg.cir.peak_tap < rx_symbol_taps;
+
+  // pattern against silence and the preamble, two stages
+  itc_ctl_pattern u_pattern (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_pat_sfd_cfg(reg_chk_rx_cfg.sfd),
+      .pat_chk_ok     (rx_pattern_ok)
+  );
 
   // sequence blocks and payload layout
   assign rx_blocks_ok = reg_chk_rx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX)
@@ -157,7 +166,8 @@ module itc_ctl_check
       chk_seq_tx_ok  <= 1'b0;
       chk_seq_led_ok <= 1'b0;
     end else begin
-      chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_blocks_ok && rx_pay_ok;
+      chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_pattern_ok
+                        && rx_blocks_ok && rx_pay_ok;
       chk_seq_tx_ok <= tx_code_ok && tx_sfd_ok && tx_npre_ok && tx_blocks_ok && tx_pay_ok;
       chk_seq_led_ok <= led_range_ok && led_gap_ok;
     end
