@@ -66,6 +66,38 @@ module itc_ctl_chk
       | (WORD_W'(1) << ST_SFD_TIMEOUT) | (WORD_W'(1) << ST_FRAME_TIMEOUT)
       | (WORD_W'(1) << ST_CIR_SHORT) | (WORD_W'(1) << ST_TX_LATE) | (WORD_W'(1) << ST_LISTEN_LATE);
 
+  // pattern rules of the receive checks, counted window by window
+  function automatic logic pattern_accepted(input sfd_cfg_t sfd);
+    int symbol[SFD_LEN_MAX];
+    int zeros;
+    int agree;
+    int preamble;
+    if (int'(sfd.len) > SFD_LEN_MAX) begin
+      return 1'b0;
+    end
+    for (int m = 0; m < int'(sfd.len); m++) begin
+      symbol[m] = int'(sfd.pos[m] && !sfd.neg[m]) - int'(sfd.neg[m] && !sfd.pos[m]);
+    end
+    zeros = 0;
+    for (int m = 0; m < int'(sfd.len); m++) begin
+      zeros += int'(symbol[m] == 0);
+    end
+    if (zeros >= int'(sfd.match_min)) begin
+      return 1'b0;
+    end
+    for (int j = 0; j < int'(sfd.len); j++) begin
+      preamble = int'(sfd.len) - j;
+      agree = 0;
+      for (int m = 0; m < int'(sfd.len); m++) begin
+        agree += int'((m < preamble ? 1 : symbol[m-preamble]) == symbol[m]);
+      end
+      if (agree >= int'(sfd.match_min)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -159,6 +191,10 @@ module itc_ctl_chk
   assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
                    32'(ctl_tx_cfg.pay.gap_ns)
                    >= 32'(ctl_tx_cfg.sts.blocks) * 32'(ctl_tx_cfg.code.len) * CHIP_NS);
+
+  // the start-of-frame search never gets a pattern that silence or the preamble can match
+  a_rx_pattern_rule :
+  assert property (ctl_rx_cmd.start |-> pattern_accepted(ctl_rx_cfg.sfd));
 
   // a listen starts only with a de sample delay that every comparator model meets
   a_led_de_delay :
