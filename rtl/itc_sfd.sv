@@ -31,9 +31,9 @@ module itc_sfd
   localparam int unsigned MATCH_W = $clog2(SFD_LEN_MAX + 1);
   localparam logic [MATCH_W-1:0] FILL_FULL = MATCH_W'(SFD_LEN_MAX);
   localparam int unsigned RUN_W = 16;
-  localparam int unsigned OTHERS_W = RUN_W - SFD_RUN_RATIO_LOG2 + 1;
   localparam logic [RUN_W-1:0] RUN_FULL = '1;
-  localparam logic [OTHERS_W-1:0] OTHERS_FULL = OTHERS_W'(1 << (RUN_W - SFD_RUN_RATIO_LOG2));
+  localparam int unsigned HEAD_W = $clog2(SFD_HEAD_OTHERS + 2);
+  localparam logic [HEAD_W-1:0] HEAD_FULL = HEAD_W'(SFD_HEAD_OTHERS + 1);
   localparam int unsigned X_W = TB_W + 8;
   localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned DIST_W = SYM_W + 1;
@@ -159,7 +159,8 @@ module itc_sfd
   logic                              run_join;
   tern_t                             run_entry;
   logic          [        RUN_W-1:0] run_length;
-  logic          [     OTHERS_W-1:0] run_others;
+  logic          [        RUN_W-1:0] run_others;
+  logic          [       HEAD_W-1:0] run_head_others;
   logic                              run_qualified;
 
   // timestamp inputs
@@ -235,7 +236,8 @@ module itc_sfd
     end
   end
 
-  assign clear_in = acq_sfd_stream.hold;
+  // a held cycle after the first acc_done keeps the reference and the run
+  assign clear_in = acq_sfd_stream.hold && !acc_done_seen;
 
   // a tap-p lane ahead of the first symbol start belongs to no framed symbol
   always_comb begin
@@ -608,24 +610,31 @@ module itc_sfd
   assign run_join  = fill >= MATCH_W'(ctl_rx_cfg.sfd.len);
   assign run_entry = history[ctl_rx_cfg.sfd.len-SFD_LEN_W'(2)];
 
-  // both counts saturate, and a saturated pair compares as not qualified
+  // both counts stop at all ones, and a stopped run is never qualified
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_length <= '0;
-      run_others <= '0;
+      run_length      <= '0;
+      run_others      <= '0;
+      run_head_others <= '0;
     end else if (rx_start || rx_abort) begin
-      run_length <= '0;
-      run_others <= '0;
+      run_length      <= '0;
+      run_others      <= '0;
+      run_head_others <= '0;
     end else if (running) begin
       if (clear_s2 || (prompt_s2 && ref_restart)) begin
-        run_length <= '0;
-        run_others <= '0;
+        run_length      <= '0;
+        run_others      <= '0;
+        run_head_others <= '0;
       end else if (prompt_s2 && run_join) begin
         if (run_length != RUN_FULL) begin
           run_length <= run_length + 1'b1;
         end
-        if (run_entry != TERN_PLUS && run_others != OTHERS_FULL) begin
+        if (run_entry != TERN_PLUS && run_others != RUN_FULL) begin
           run_others <= run_others + 1'b1;
+        end
+        if (run_entry != TERN_PLUS && run_length < RUN_W'(SFD_HEAD_LEN)
+            && run_head_others != HEAD_FULL) begin
+          run_head_others <= run_head_others + 1'b1;
         end
       end
     end
@@ -636,7 +645,9 @@ module itc_sfd
       run_qualified <= 1'b0;
     end else if (running) begin
       run_qualified <= run_length >= RUN_W'(SFD_RUN_MIN)
-          && {run_others, SFD_RUN_RATIO_LOG2'(0)} <= {1'b0, run_length};
+          && run_head_others <= HEAD_W'(SFD_HEAD_OTHERS)
+          && {run_others, SFD_RUN_RATIO_LOG2'(0)} <= {SFD_RUN_RATIO_LOG2'(0), run_length}
+          && run_length != RUN_FULL && run_others != RUN_FULL;
     end
   end
 

@@ -26,6 +26,8 @@ module itc_sfd_chk
     input logic                 restart_s2,
     input logic                 prompt_s2,
     input logic                 clear_s2,
+    input logic                 held_in,
+    input logic                 acc_done_in,
     input logic                 fill_full,
     input logic                 refuse_pulse,
     input logic                 negated_armed,
@@ -52,6 +54,7 @@ module itc_sfd_chk
   localparam int unsigned RECORD_STAGES = 3;
   localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned WINDOW = 16;
+  localparam logic [31:0] RUN_STOP = 32'((1 << 16) - 1);
 
   logic matched;
   logic reported;
@@ -70,10 +73,14 @@ module itc_sfd_chk
   logic restart_out;
   logic fresh_open;
   logic clear_out;
+  logic acc_done_late;
+  logic clear_expect_s1;
+  logic clear_expect_s2;
 
   // shadow of the search, counted at the decision output
   logic [31:0] number;
   logic [31:0] others;
+  logic [31:0] head_others;
   tern_t [WINDOW-2:0] recent;
   tern_t [WINDOW-1:0] pattern;
   logic [31:0] length;
@@ -83,6 +90,7 @@ module itc_sfd_chk
   logic [4:0] window_others;
   logic [31:0] run;
   logic [31:0] run_others;
+  logic ratio_kept;
   logic qualified;
   logic count_hit;
   logic negated_hit;
@@ -160,8 +168,27 @@ module itc_sfd_chk
     end
   end
 
+  // held clears up to the cycle of the first acc_done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_done_late   <= 1'b0;
+      clear_expect_s1 <= 1'b0;
+      clear_expect_s2 <= 1'b0;
+    end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
+      acc_done_late   <= 1'b0;
+      clear_expect_s1 <= 1'b0;
+      clear_expect_s2 <= 1'b0;
+    end else begin
+      if (running && acc_done_in) begin
+        acc_done_late <= 1'b1;
+      end
+      clear_expect_s1 <= held_in && !acc_done_late;
+      clear_expect_s2 <= clear_expect_s1;
+    end
+  end
+
   // decision numbers from the seeded restart or a later held clear, and the decisions of the run
-  // other than +1, counted without saturation
+  // and of its head other than +1, counted without saturation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_out <= 1'b0;
@@ -169,25 +196,32 @@ module itc_sfd_chk
       fresh_open  <= 1'b0;
       number      <= '0;
       others      <= '0;
+      head_others <= '0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
       restart_out <= 1'b0;
       clear_out   <= 1'b0;
       fresh_open  <= 1'b0;
       number      <= '0;
       others      <= '0;
+      head_others <= '0;
     end else begin
       restart_out <= prompt_s2 && ref_restart;
-      clear_out   <= clear_s2;
+      clear_out   <= clear_expect_s2;
       if (restart_out) begin
         fresh_open <= 1'b1;
       end
       if (clear_out || restart_out) begin
-        number <= 32'(!clear_out);
-        others <= '0;
+        number      <= 32'(!clear_out);
+        others      <= '0;
+        head_others <= '0;
       end else if (fresh_open && sfd_trk_decision.valid) begin
         number <= number + 1'b1;
         if (number != '0 && sfd_trk_decision.decision != TERN_PLUS) begin
           others <= others + 1'b1;
+        end
+        if (number != '0 && number <= 32'(SFD_HEAD_LEN)
+            && sfd_trk_decision.decision != TERN_PLUS) begin
+          head_others <= head_others + 1'b1;
         end
       end
     end
@@ -234,11 +268,12 @@ module itc_sfd_chk
         end
       end
     end
-    eligible    = sfd_trk_decision.valid && fresh_open && !restart_out && number + 1 >= length;
-    run         = number - length;
-    run_others  = others - 32'(window_others);
-    qualified   = number >= length + SFD_RUN_MIN && run_others * 16 <= run;
-    count_hit   = count >= ctl_rx_cfg.sfd.match_min;
+    eligible = sfd_trk_decision.valid && fresh_open && !restart_out && number + 1 >= length;
+    run = number - length;
+    run_others = others - 32'(window_others);
+    ratio_kept = run_others * 16 <= run && run < RUN_STOP;
+    qualified = number >= length + SFD_RUN_MIN && head_others <= SFD_HEAD_OTHERS && ratio_kept;
+    count_hit = count >= ctl_rx_cfg.sfd.match_min;
     negated_hit = negated_count >= negated_threshold;
   end
 
@@ -336,6 +371,8 @@ module itc_sfd_chk
                    |-> sfd_ctl_match || refuse_pulse);
   a_match_qualified :
   assert property (sfd_ctl_match |-> count_hit && qualified);
+  a_held_clear :
+  assert property (running |-> clear_s2 == clear_expect_s2);
   a_refuse_reason :
   assert property (refuse_pulse |-> count_hit ? !qualified : negated_hit);
   a_negated_armed :
@@ -419,6 +456,8 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .restart_s2       (restart_s2),
     .prompt_s2        (prompt_s2),
     .clear_s2         (clear_s2),
+    .held_in          (stream_take && acq_sfd_stream.hold),
+    .acc_done_in      (cir_sfd_status.acc_done),
     .fill_full        (fill_full),
     .refuse_pulse     (refuse_pulse),
     .negated_armed    (negated_armed),

@@ -188,7 +188,7 @@ module itc_sfd_unit_tb
       if (sfd_ctl_match) begin
         $fwrite(out_file, "M %0d\n", cycle);
       end
-      if (u_sfd.negated_pulse) begin
+      if (u_sfd.refuse_pulse) begin
         $fwrite(out_file, "N %0d\n", cycle);
       end
       if (sfd_ctl_result.valid) begin
