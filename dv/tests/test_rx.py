@@ -559,13 +559,15 @@ async def pattern_zero_minus(dut):
 
 @cocotb.test()
 async def cir_short(dut):
-    """An accumulation that runs into the pattern ends the receive with CIR_SHORT and no group."""
+    """An accumulation that runs into the pattern ends the receive with CIR_SHORT and no group. The seed lies
+    17 symbols ahead of the pattern, so the pattern is found and the accumulation rule makes the frame short."""
     tb = await boot(dut)
-    cfg = rx_config(preamble=20)
+    cfg = rx_config(preamble=26, acc_symbols=24)
     await each(tb.antennas, configure, cfg)
     frame = make_frame(cfg, single_link(), player_start(tb))
     model_receive(frame)
-    require(frame, lambda outcome: "CIR_SHORT" in outcome.events, "no CIR_SHORT")
+    require(frame, lambda outcome: "CIR_SHORT" in outcome.events and outcome.units["sfd"].match_cycle is not None,
+            "no CIR_SHORT after a match")
     await receive_frame(tb, frame, configure_first=False)
     failures = await check_receive(tb, frame, range(ANTENNAS))
     for index in range(ANTENNAS):
