@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, the payload receiver with its Viterbi decoder and the pattern checks of the control unit also have unit testbenches, which take their expected values from the same model. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
+The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, and the payload receiver with its Viterbi decoder also have unit testbenches, which take their expected values from the same model. The pattern rule of the control unit has a unit testbench that computes the rule from the interface specification. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
 
 Tests in place
 --------------
@@ -157,7 +157,7 @@ Tests in place
      - combining and soft values, Viterbi decoder with random noisy soft inputs, the longest payload, all-zero and all-one data and metrics at their limits, CRC outcome and output cycles
      - dv/unit/dem
    * - Pattern checks
-     - both pattern rules of the receive checks against the configuration checks of the model, with match_min at the highest count of every example pattern and one above it for every length from 4 to 16, pattern bits from M on and symbols with both bits set, 20,000 random configurations, and the result refused in reset and following a change after one clock edge
+     - the pattern rule of the receive checks, with the examples of the interface specification, match_min at the highest count of every example pattern and one above it for every length from 4 to 16, pattern bits from M on and symbols with both bits set, 20,000 random configurations, and the result refused in reset and following a change after one clock edge
      - dv/unit/ctl
    * - Mutants
      - one-line faults from dv/mutants/mutants.tsv, each against its catching test

@@ -7,84 +7,82 @@ module itc_ctl_pattern
     output logic     pat_chk_ok
 );
 
-  localparam int unsigned COUNT_W = $clog2(SFD_LEN_MAX + 1);
-  localparam int unsigned MATCH_W = $bits(reg_pat_sfd_cfg.match_min);
+  localparam int unsigned COUNT_W = $clog2(SFD_LEN_MAX + 2);
 
   tern_t [SFD_LEN_MAX-1:0]                  pattern;
   logic  [SFD_LEN_MAX-1:0]                  pattern_used;
-  logic  [SFD_LEN_MAX-1:0]                  pattern_zero;
-  logic  [SFD_LEN_MAX-1:0][SFD_LEN_MAX-1:0] window_agree;
-  logic  [    COUNT_W-1:0]                  zero_count;
-  logic  [SFD_LEN_MAX-1:0][    COUNT_W-1:0] window_count;
+  logic  [SFD_LEN_MAX-1:0][SFD_LEN_MAX-1:0] ahead_agree;
+  logic  [SFD_LEN_MAX-1:0][SFD_LEN_MAX-1:0] ahead_step;
+  logic  [SFD_LEN_MAX-1:0][SFD_LEN_MAX-1:0] after_agree;
+  logic  [SFD_LEN_MAX-1:0][    COUNT_W-1:0] ahead_count;
+  logic  [SFD_LEN_MAX-1:0][    COUNT_W-1:0] after_count;
+  logic  [SFD_LEN_MAX-1:0]                  ahead_below;
+  logic  [SFD_LEN_MAX-1:0]                  after_below;
 
-  logic                                     zero_below;
-  logic  [SFD_LEN_MAX-1:0]                  window_below;
+  logic  [SFD_LEN_MAX-1:0]                  ahead_below_s1;
+  logic  [SFD_LEN_MAX-1:0]                  after_below_s1;
 
-  logic                                     zero_below_s1;
-  logic  [SFD_LEN_MAX-1:0]                  window_below_s1;
+  function automatic logic is_zero(input tern_t value);
+    return value == TERN_ZERO;
+  endfunction
 
-  // pattern symbols
+  // pattern symbols, followed by silence from M on
   always_comb begin
     for (int m = 0; m < SFD_LEN_MAX; m++) begin
-      if (reg_pat_sfd_cfg.pos[m] && !reg_pat_sfd_cfg.neg[m]) begin
+      pattern_used[m] = SFD_LEN_W'(m) < reg_pat_sfd_cfg.len;
+      if (!pattern_used[m]) begin
+        pattern[m] = TERN_ZERO;
+      end else if (reg_pat_sfd_cfg.pos[m] && !reg_pat_sfd_cfg.neg[m]) begin
         pattern[m] = TERN_PLUS;
       end else if (reg_pat_sfd_cfg.neg[m] && !reg_pat_sfd_cfg.pos[m]) begin
         pattern[m] = TERN_MINUS;
       end else begin
         pattern[m] = TERN_ZERO;
       end
-      pattern_used[m] = SFD_LEN_W'(m) < reg_pat_sfd_cfg.len;
-      pattern_zero[m] = pattern_used[m] && pattern[m] == TERN_ZERO;
     end
   end
 
-  // preamble running into the pattern, window W_j at shift d = M - j
-  // Shifts above M are left unmasked. Their windows hold only preamble and count
-  // the same as W_0.
+  // preamble running into the pattern (W_j at shift M - j) and the pattern running into
+  // silence (V_j at shift j)
+  // Shifts above M are not masked, because their windows repeat W_0 and V_M.
   always_comb begin
-    for (int d = 1; d <= SFD_LEN_MAX; d++) begin
+    tern_t ahead;
+    tern_t after;
+    for (int shift = 1; shift <= SFD_LEN_MAX; shift++) begin
       for (int m = 0; m < SFD_LEN_MAX; m++) begin
-        if (m < d) begin
-          window_agree[d-1][m] = pattern_used[m] && pattern[m] == TERN_PLUS;
-        end else begin
-          window_agree[d-1][m] = pattern_used[m] && pattern[m] == pattern[m-d];
-        end
+        ahead = (m < shift) ? TERN_PLUS : pattern[m-shift];
+        after = (m + shift < SFD_LEN_MAX) ? pattern[m+shift] : TERN_ZERO;
+        ahead_agree[shift-1][m] = pattern_used[m] && ahead == pattern[m];
+        ahead_step[shift-1][m] = pattern_used[m] && is_zero(ahead) != is_zero(pattern[m]);
+        after_agree[shift-1][m] = pattern_used[m] && after == pattern[m];
       end
     end
   end
 
-  // agreement counts
+  // agreement counts, plus one for a window ahead of the pattern with a position one step off
   always_comb begin
-    zero_count   = '0;
-    window_count = '0;
-    for (int m = 0; m < SFD_LEN_MAX; m++) begin
-      zero_count = zero_count + COUNT_W'(pattern_zero[m]);
-    end
     for (int w = 0; w < SFD_LEN_MAX; w++) begin
+      ahead_count[w] = COUNT_W'(|ahead_step[w]);
+      after_count[w] = '0;
       for (int m = 0; m < SFD_LEN_MAX; m++) begin
-        window_count[w] = window_count[w] + COUNT_W'(window_agree[w][m]);
+        ahead_count[w] = ahead_count[w] + COUNT_W'(ahead_agree[w][m]);
+        after_count[w] = after_count[w] + COUNT_W'(after_agree[w][m]);
       end
-    end
-  end
-
-  // thresholds
-  always_comb begin
-    zero_below = MATCH_W'(zero_count) < reg_pat_sfd_cfg.match_min;
-    for (int w = 0; w < SFD_LEN_MAX; w++) begin
-      window_below[w] = MATCH_W'(window_count[w]) < reg_pat_sfd_cfg.match_min;
+      ahead_below[w] = ahead_count[w] < COUNT_W'(reg_pat_sfd_cfg.match_min);
+      after_below[w] = after_count[w] < COUNT_W'(reg_pat_sfd_cfg.match_min);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      zero_below_s1   <= 1'b0;
-      window_below_s1 <= '0;
+      ahead_below_s1 <= '0;
+      after_below_s1 <= '0;
     end else begin
-      zero_below_s1   <= zero_below;
-      window_below_s1 <= window_below;
+      ahead_below_s1 <= ahead_below;
+      after_below_s1 <= after_below;
     end
   end
 
-  assign pat_chk_ok = zero_below_s1 && &window_below_s1;
+  assign pat_chk_ok = &ahead_below_s1 && &after_below_s1;
 
 endmodule

@@ -66,30 +66,39 @@ module itc_ctl_chk
       | (WORD_W'(1) << ST_SFD_TIMEOUT) | (WORD_W'(1) << ST_FRAME_TIMEOUT)
       | (WORD_W'(1) << ST_CIR_SHORT) | (WORD_W'(1) << ST_TX_LATE) | (WORD_W'(1) << ST_LISTEN_LATE);
 
-  // pattern rules of the receive checks, counted window by window
+  // pattern rule of the receive checks, window by window
   function automatic logic pattern_accepted(input sfd_cfg_t sfd);
-    int symbol[SFD_LEN_MAX];
-    int zeros;
-    int agree;
-    int preamble;
-    if (int'(sfd.len) > SFD_LEN_MAX) begin
+    int   symbol [SFD_LEN_MAX];
+    int   length;
+    int   window;
+    int   agree;
+    logic step;
+    length = int'(sfd.len);
+    if (length > SFD_LEN_MAX) begin
       return 1'b0;
     end
-    for (int m = 0; m < int'(sfd.len); m++) begin
+    for (int m = 0; m < length; m++) begin
       symbol[m] = int'(sfd.pos[m] && !sfd.neg[m]) - int'(sfd.neg[m] && !sfd.pos[m]);
     end
-    zeros = 0;
-    for (int m = 0; m < int'(sfd.len); m++) begin
-      zeros += int'(symbol[m] == 0);
-    end
-    if (zeros >= int'(sfd.match_min)) begin
-      return 1'b0;
-    end
-    for (int j = 0; j < int'(sfd.len); j++) begin
-      preamble = int'(sfd.len) - j;
+    // preamble running into the pattern
+    for (int j = 0; j < length; j++) begin
       agree = 0;
-      for (int m = 0; m < int'(sfd.len); m++) begin
-        agree += int'((m < preamble ? 1 : symbol[m-preamble]) == symbol[m]);
+      step  = 1'b0;
+      for (int m = 0; m < length; m++) begin
+        window = (m < length - j) ? 1 : symbol[m-length+j];
+        agree += int'(window == symbol[m]);
+        step |= (window == 0) != (symbol[m] == 0);
+      end
+      if (agree + int'(step) >= int'(sfd.match_min)) begin
+        return 1'b0;
+      end
+    end
+    // pattern running into silence
+    for (int j = 1; j <= length; j++) begin
+      agree = 0;
+      for (int m = 0; m < length; m++) begin
+        window = (m < length - j) ? symbol[m+j] : 0;
+        agree += int'(window == symbol[m]);
       end
       if (agree >= int'(sfd.match_min)) begin
         return 1'b0;

@@ -1,4 +1,5 @@
-"""cocotb cases of the receive pattern checks against the configuration checks of the model."""
+"""cocotb cases of the receive pattern checks against the pattern rule of the interface specification, computed
+window by window."""
 
 from __future__ import annotations
 
@@ -8,8 +9,6 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
-
-from model.sfd import pattern_errors, pattern_symbols, preamble_window
 
 CLOCK_NS = 3
 SFD_LEN_MIN = 4
@@ -29,16 +28,37 @@ def fields(pattern) -> tuple[int, int]:
     return pos, neg
 
 
+def symbols(pos: int, neg: int, length: int) -> list[int]:
+    return [((pos >> m) & 1) - ((neg >> m) & 1) for m in range(length)]
+
+
+def ahead_windows(pattern) -> list[list[int]]:
+    """W_0 to W_(M-1), the preamble running into the pattern."""
+    length = len(pattern)
+    return [[1] * (length - j) + list(pattern[:j]) for j in range(length)]
+
+
+def after_windows(pattern) -> list[list[int]]:
+    """V_1 to V_M, the pattern running into silence."""
+    length = len(pattern)
+    return [list(pattern[j:]) + [0] * j for j in range(1, length + 1)]
+
+
+def counts(pattern) -> tuple[int, int]:
+    """The highest count of a window ahead of the pattern, one more with a position one step off, and after it."""
+    ahead = max(sum(a == b for a, b in zip(window, pattern)) + any(abs(a - b) == 1 for a, b in zip(window, pattern))
+                for window in ahead_windows(pattern))
+    after = max(sum(a == b for a, b in zip(window, pattern)) for window in after_windows(pattern))
+    return ahead, after
+
+
 def accepted(length: int, pos: int, neg: int, match_min: int) -> bool:
-    return not pattern_errors(pattern_symbols(pos, neg, length), match_min)
+    return max(counts(symbols(pos, neg, length))) < match_min
 
 
 def highest_count(pattern) -> int:
-    """The larger of the 0 symbols and the best agreement of a preamble window, the match_min that is refused last."""
-    length = len(pattern)
-    agreement = max(sum(1 for m in range(length) if preamble_window(pattern, j)[m] == pattern[m])
-                    for j in range(length))
-    return max(agreement, sum(1 for symbol in pattern if symbol == 0))
+    """The largest match_min that the rule refuses."""
+    return max(counts(pattern))
 
 
 async def reset(dut):
@@ -69,11 +89,30 @@ async def expect(dut, failures: list[str], length: int, pos: int, neg: int, matc
     seen = await judge(dut, length, pos, neg, match_min)
     if seen != want:
         failures.append(f"M {length} pos {pos:#06x} neg {neg:#06x} match_min {match_min}: "
-                        f"{'accepted' if seen else 'refused'}, the model {'accepts' if want else 'refuses'}")
+                        f"{'accepted' if seen else 'refused'}, the rule {'accepts' if want else 'refuses'}")
 
 
 def report(failures: list[str], count: int) -> None:
     assert not failures, f"{len(failures)} of {count} differ, first: " + "; ".join(failures[:5])
+
+
+# examples of the interface specification: (pattern, match_min, accepted)
+EXAMPLES = [
+    ((1, 1, 0, 0), 4, False),
+    ((-1,) * 8, 8, True),
+    ((-1,) * 8, 7, False),
+    ((1, 1, 1, 1, -1, -1, -1, -1), 7, False),
+    ((1, 1, 1, 1, -1, -1, -1, -1), 8, True),
+]
+
+
+@cocotb.test()
+async def specification_examples(dut):
+    await reset(dut)
+    for pattern, match_min, want in EXAMPLES:
+        pos, neg = fields(pattern)
+        seen = await judge(dut, len(pattern), pos, neg, match_min)
+        assert seen == want, f"{pattern} with match_min {match_min}: {'accepted' if seen else 'refused'}"
 
 
 @cocotb.test()
@@ -118,7 +157,7 @@ async def unused_and_double_bits(dut):
     for _ in range(2_000):
         length = rng.randint(SFD_LEN_MIN, SFD_LEN_MAX)
         pos, neg = rng.getrandbits(SFD_LEN_MAX), rng.getrandbits(SFD_LEN_MAX)
-        pattern = pattern_symbols(pos, neg, length)
+        pattern = symbols(pos, neg, length)
         limit = highest_count(pattern)
         for match_min in (limit, limit + 1):
             await expect(dut, failures, length, pos, neg, min(match_min, MATCH_MAX))
