@@ -335,14 +335,23 @@ class ReceiveChain:
             sts_codes = sts.frame_codes(key, counter, sts_blocks, cfg.code_len)
         limit = ports.cycles + 1 if end_limit is None else min(end_limit, ports.cycles + 1)
         lock_cycle = None
+        done_cycle = None
         for _ in range(LOCK_ITERATIONS):
             units = self._chain(cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection,
-                                sts_blocks, sts_codes)
-            new_lock = units["accumulation"].lock_cycle if units.get("accumulation") else None
+                                sts_blocks, sts_codes, done_cycle)
+            accumulation = units.get("accumulation")
+            new_lock = accumulation.lock_cycle if accumulation else None
             # lock freezes only the gain and the DC estimate
-            if new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift):
+            lock_settled = new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift)
+
+            # the loops need the first acc_done only when a held cycle comes after it
+            new_done = accumulation.done_cycle if accumulation else None
+            done_settled = new_done == done_cycle or not held_after(units["acq"], new_done)
+            if lock_settled and done_settled:
                 break
-            lock_cycle = new_lock
+            if cfg.agc_enable or cfg.dc_shift:
+                lock_cycle = new_lock
+            done_cycle = new_done
         units["start"] = start
         if sts_cfg is not None and sts_blocks:
             units["sts"] = sts.receive_sequence(cfg, sts_cfg, units, key, counter)
@@ -353,7 +362,7 @@ class ReceiveChain:
         return self._sequence(cfg, ports, start, frame, abort_cycle, units)
 
     def _chain(self, cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection=None,
-               sts_blocks: int = 0, sts_codes=None) -> dict:
+               sts_blocks: int = 0, sts_codes=None, done_cycle: int | None = None) -> dict:
         units: dict = {}
         rxin = self.rxin.run(cfg, ports, start, limit, lock_cycle, settle_cycles)
         units["rxin"] = rxin
@@ -372,7 +381,7 @@ class ReceiveChain:
 
         if loops_on(cfg):
             trk, framing = self.trk.track(cfg, rxin, start, detection.cycle, detection.peak_time, offset,
-                                          sts_blocks, sts_codes)
+                                          sts_blocks, sts_codes, done_cycle)
             units["trk"] = trk
             correlation = None
             units["seeded_cycle"] = framing.seeded_cycle
@@ -537,6 +546,14 @@ class ReceiveChain:
             group[FP_VALUE + 8 * index] = fpd.fp_i[index] & 0xFFFFFFFF
             group[FP_VALUE + 8 * index + 4] = fpd.fp_q[index] & 0xFFFFFFFF
         return group
+
+
+def held_after(acq, cycle: int | None) -> bool:
+    """A framed, valid and held cycle of the stream after the given cycle."""
+    if cycle is None:
+        return False
+    rows = np.flatnonzero(acq.valid & acq.framed & acq.hold)
+    return bool(np.any(acq.offset + rows > cycle))
 
 
 def check_decisions(framing, sfd, gap_cycle) -> None:

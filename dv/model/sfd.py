@@ -22,9 +22,9 @@ WORD_MASK = (1 << 32) - 1
 SAMPLE_COUNT_MASK = (1 << 12) - 1
 RUN_MIN = 16
 RUN_TOLERANCE = 16
-# the run counters saturate
-RUN_LENGTH_MAX = (1 << 16) - 1
-RUN_OTHERS_MAX = 1 << 12
+HEAD_LENGTH = 16
+HEAD_OTHERS = 1
+RUN_STOP = (1 << 16) - 1
 
 
 def pattern_symbols(pos: int, neg: int, length: int) -> list[int]:
@@ -60,16 +60,30 @@ def preamble_window(pattern, j: int) -> list[int]:
     return [1] * (length - j) + list(pattern[:j])
 
 
+def silence_window(pattern, j: int) -> list[int]:
+    """V_j: pattern symbols j to M - 1 followed by j symbols of silence."""
+    return list(pattern[j:]) + [0] * j
+
+
 def pattern_errors(pattern, minimum: int) -> list[str]:
-    """Patterns that silence or the preamble running into the pattern would match."""
+    """Patterns that a window of the preamble, of silence, or of either joined to the pattern comes too close to."""
     errors = []
     length = len(pattern)
-    if sum(1 for symbol in pattern if symbol == 0) >= minimum:
-        errors.append("pattern with SFD_MATCH or more 0 symbols")
-    agreement = max(sum(1 for m in range(length) if preamble_window(pattern, j)[m] == pattern[m])
-                    for j in range(length))
-    if agreement >= minimum:
-        errors.append("preamble window agrees with the pattern in SFD_MATCH or more symbols")
+
+    # ahead of the pattern one decision off by one step must not reach match_min
+    for j in range(length):
+        window = preamble_window(pattern, j)
+        agreement = sum(1 for m in range(length) if window[m] == pattern[m])
+        one_step = any(abs(window[m] - pattern[m]) == 1 for m in range(length))
+        if agreement >= minimum or (agreement == minimum - 1 and one_step):
+            errors.append(f"preamble window W_{j} too close to the pattern")
+            break
+
+    for j in range(1, length + 1):
+        window = silence_window(pattern, j)
+        if sum(1 for m in range(length) if window[m] == pattern[m]) >= minimum:
+            errors.append(f"silence window V_{j} agrees with the pattern in SFD_MATCH or more symbols")
+            break
     return errors
 
 
@@ -127,6 +141,9 @@ class Decider:
         self.recent: list[int] = []
         self.run_length = 0
         self.run_others = 0
+        self.head_others = 0
+        # stream cycle of the first acc_done, after which a held cycle no longer restarts
+        self.restart_until: int | None = None
 
     @property
     def searching(self) -> bool:
@@ -165,7 +182,7 @@ class Decider:
     def restart_run(self) -> None:
         self.number = 0
         self.recent = []
-        self.run_length = self.run_others = 0
+        self.run_length = self.run_others = self.head_others = 0
 
     def search(self, value: int, sym: int, cycle: int) -> None:
         """Decision number i against the window of numbers i - M + 1 to i and the run of numbers 1 to i - M."""
@@ -176,14 +193,19 @@ class Decider:
 
         # the decision just ahead of the window joins the run, never the restart's own
         if number >= length + 1:
-            self.run_length = min(self.run_length + 1, RUN_LENGTH_MAX)
-            self.run_others = min(self.run_others + int(self.recent[0] != 1), RUN_OTHERS_MAX)
+            other = int(self.recent[0] != 1)
+            if self.run_length < HEAD_LENGTH:
+                self.head_others += other
+            self.run_length = min(self.run_length + 1, RUN_STOP)
+            self.run_others = min(self.run_others + other, RUN_STOP)
         if number < length - 1:
             return
         window = self.recent[-length:]
         count = sum(1 for m in range(length) if window[m] == self.pattern[m])
         negated = sum(1 for m in range(length) if window[m] == -self.pattern[m])
-        qualified = self.run_length >= RUN_MIN and RUN_TOLERANCE * self.run_others <= self.run_length
+        stopped = RUN_STOP in (self.run_length, self.run_others)
+        qualified = (self.run_length >= RUN_MIN and self.head_others <= HEAD_OTHERS
+                     and RUN_TOLERANCE * self.run_others <= self.run_length and not stopped)
         if count >= self.minimum and qualified:
             self.match_sym, self.match_cycle = sym, cycle + MATCH_DELAY
         elif count >= self.minimum:
@@ -196,8 +218,11 @@ class Decider:
             self.s_i = self.s_q = 0
             self.n = 0
 
-    def held(self) -> None:
-        """A gain step restarts the reference and the run, after the prompt of its own cycle."""
+    def held(self, cycle: int | None = None) -> None:
+        """A held stream cycle restarts the reference and the run after the prompt of its own cycle, up to the
+        cycle of the first acc_done."""
+        if self.restart_until is not None and cycle is not None and cycle > self.restart_until:
+            return
         self.clear()
         if self.searching and self.number is not None:
             self.restart_run()
@@ -260,12 +285,14 @@ class ItcSfd:
         self.result: SfdResult | None = None
         self.refused: tuple = (None, None, None)
 
-    def decide(self, cfg, acq) -> tuple[list[Decision], int | None, int | None]:
+    def decide(self, cfg, acq, done_cycle: int | None = None) -> tuple[list[Decision], int | None, int | None]:
         """Decisions of every prompt lane and the match: (decisions, match symbol k, match cycle).
 
-        Deciding goes on after the match with the reference frozen.
+        Deciding goes on after the match with the reference frozen. done_cycle is the cycle of the first
+        acc_done, None while it has not come.
         """
         decider = Decider(cfg)
+        decider.restart_until = done_cycle
         framed = acq.valid & acq.framed
         held = framed & acq.hold
         prompt = prompt_lanes(cfg, acq)
@@ -276,7 +303,7 @@ class ItcSfd:
                 decider.prompt(int(acq.y_i[row, lane]), int(acq.y_q[row, lane]), bool(held[row]),
                                int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY, bool(acq.seeded[row]))
             if held[row]:
-                decider.held()
+                decider.held(acq.offset + row)
         self.refused = (decider.refused_sym, decider.refused_cycle, decider.refusal)
         return decider.decisions, decider.match_sym, decider.match_cycle
 
@@ -310,7 +337,7 @@ class ItcSfd:
 
     def run(self, cfg, acq, records, fpd_result, accumulation, decisions=None) -> SfdResult:
         if decisions is None:
-            decisions, match_sym, match_cycle = self.decide(cfg, acq)
+            decisions, match_sym, match_cycle = self.decide(cfg, acq, accumulation.done_cycle)
         else:
             given = decisions
             decisions, match_sym, match_cycle = given[:3]

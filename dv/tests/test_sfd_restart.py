@@ -7,8 +7,9 @@ import numpy as np
 import pytest
 
 from itc_env import run
-from model.receive import RX_INFO
-from model.sfd import DECISION_DELAY, REFUSAL_DELAY, RUN_MIN, Decider, negated_threshold
+from model.receive import RX_INFO, config_errors
+from model.regs import status
+from model.sfd import DECISION_DELAY, REFUSAL_DELAY, RUN_MIN, RUN_STOP, Decider, negated_threshold
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
@@ -37,6 +38,7 @@ MINUS_ONLY = (-1,) * 8
 NEGATED = (-1, 1, -1, -1, 1, 1, -1, 1)
 ZERO_INSIDE = (-1, 1, -1, 0, 1, 1, -1, 1)
 ZERO_TAIL = (1, 1, 0, 0)
+MINUS_ZERO_TAIL = (1, -1, 0, 0)
 POSITIONS = [(1, 20), (2, 5), (0, 40), (1, 50)]
 SFD_TIMEOUT = 1200
 TAIL_CYCLES = 1200
@@ -62,6 +64,7 @@ RESTARTS = {
     "zero_symbol": Restart(ZERO_INSIDE, 7, 12, 3, snr_db=12.0, noise_seed=1),
     "later_minus_symbol": Restart(NEGATED, 8, 12, 3),
     "zero_tail": Restart(ZERO_TAIL, 4, 13, 2, snr_db=12.0, noise_seed=2),
+    "minus_zero_tail": Restart(MINUS_ZERO_TAIL, 4, 13, 2, snr_db=12.0, noise_seed=2),
 }
 
 # seeds 16 and 17 symbols ahead of the pattern, two instances each
@@ -221,7 +224,7 @@ def check_model(name: str, frame) -> list[str]:
                                 f"{best} of T_neg {threshold}, {outcome.events}")
         else:
             # a reference started from noise ends the search by the timeout or by a refusal, never by a match
-            zeros = pattern[symbol:] if name == "zero_tail" else pattern[symbol:symbol + 1]
+            zeros = pattern[symbol:] if name.endswith("zero_tail") else pattern[symbol:symbol + 1]
             if any(zeros) or not (timeout_end(outcome) or refused_end(outcome)):
                 failures.append(f"antenna {index}: seeded on a {pattern[symbol]:+d} symbol, {outcome.events}, "
                                 f"marker {sfd.marker_sym} of true {marker}")
@@ -333,9 +336,11 @@ def decide_run(run: int, others=(), pattern=PATTERN):
     (RUN_MIN, (3,), True),
     (2 * RUN_MIN - 1, (3, 20), False),
     (2 * RUN_MIN, (3, 20), True),
+    (2 * RUN_MIN, (3, 10), False),
 ])
 def test_run_tolerance_model(run, others, found):
-    """At most one decision in 16 of the run may be other than +1, and the run must hold at least 16."""
+    """The run holds at least 16 decisions, at most one of its first 16 and at most one in every 16 of all of them
+    other than +1."""
     decider = decide_run(run, others)
     last = run + len(PATTERN)
     if found:
@@ -344,15 +349,11 @@ def test_run_tolerance_model(run, others, found):
         assert decider.match_sym is None and decider.refused_sym == last and decider.refusal == "run"
 
 
-def test_run_counters_saturate_model():
-    """A run longer than the counters with 4,096 other decisions is refused, although it holds fewer than one in
-    16, because the test is made on R stopped at 65,535 and X stopped at 4,096."""
-    run = 70_000
-    others = set(range(1, run + 1, 17))
-    assert len(others) >= 4096 and 16 * len(others) <= run
-    decider = decide_run(run, others)
-    assert decider.match_sym is None and decider.refusal == "run"
-    assert decide_run(run, set(sorted(others)[:4095])).match_sym == run + len(PATTERN)
+@pytest.mark.parametrize("run,found", [(RUN_STOP - 1, True), (RUN_STOP, False)])
+def test_run_stop_model(run, found):
+    """R stops at 2^16 - 1, and a run that has stopped is not qualified."""
+    decider = decide_run(run)
+    assert (decider.match_sym is not None) == found, (decider.match_sym, decider.refusal)
 
 
 def test_zero_tail_timestamp_model():
@@ -402,9 +403,31 @@ async def restart_on_later_minus_symbol(dut):
 
 @cocotb.test()
 async def restart_on_zero_tail(dut):
-    """Pattern +1 +1 0 0 at 12 dB, seeded on pattern symbol 2: the reference starts from noise, and each
-    instance ends as the model does, by the SFD timeout or as CIR short, with no group."""
-    await restart_run(dut, "zero_tail")
+    """Pattern +1 +1 0 0 with SFD_MATCH 4: the preamble window +1 +1 +1 0 agrees in 3 symbols and is one step off
+    in the fourth, so every instance refuses the receive with CFG_ERR and commits no group."""
+    tb = await boot(dut)
+    restart = RESTARTS["zero_tail"]
+    cfg = restart_config(restart)
+    assert config_errors(cfg), "the model accepts the pattern"
+    await each(tb.antennas, configure, cfg)
+    frame = restart_frame(restart, player_start(tb))
+    model_receive(frame)
+    await receive_frame(tb, frame, configure_first=False)
+    failures = []
+    for index in range(ANTENNAS):
+        value = await tb[index].read("STATUS")
+        if value != status("CFG_ERR"):
+            failures.append(f"antenna {index}: STATUS 0x{value:08x}, expected CFG_ERR alone")
+        if await tb[index].read_address(RX_INFO) & (1 << 16):
+            failures.append(f"antenna {index}: a group committed")
+    report(failures)
+
+
+@cocotb.test()
+async def restart_on_minus_zero_tail(dut):
+    """Pattern +1 -1 0 0, which the checks accept, at 12 dB and seeded on pattern symbol 2: the reference starts
+    from noise, and each instance ends as the model does, by the SFD timeout or as CIR short, with no group."""
+    await restart_run(dut, "minus_zero_tail")
 
 
 @cocotb.test()
@@ -459,6 +482,7 @@ RESTART_TESTS = [
     "restart_on_zero_symbol",
     "restart_on_later_minus_symbol",
     "restart_on_zero_tail",
+    "restart_on_minus_zero_tail",
     "zero_tail_timestamp",
     "run_boundary",
     "gain_step_restarts_run",
