@@ -17,7 +17,7 @@ Tests in place
      - reset values, read and write with byte strobes, access types, reserved bits, unmapped addresses, KEY window and PPROT, W1C against a hardware set, irq, four independent instances
      - dv/tests/test_regs.py
    * - Commands and errors
-     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the two pattern checks on both sides of their bounds (4 and 5 zero symbols at SFD_MATCH 5, a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN), timeouts, frame numbers, shadow and active copies, turnaround delay
+     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the pattern rule on both sides of each of its bounds (a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN, +1 +1 0 0 one step off at SFD_MATCH 4 and accepted at 5, eight −1 off only in sign at SFD_MATCH 8, a window into silence agreeing in 5 symbols at SFD_MATCH 6 and 5, SFD_MATCH 0), timeouts, frame numbers, shadow and active copies, turnaround delay
      - dv/tests/test_control.py
    * - Reset
      - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset, a read whose setup phase falls into the reset of its own instance
@@ -88,10 +88,10 @@ Tests in place
      - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB in which a window of one instance straddles the seed and agrees in SFD_MATCH symbols without being taken, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances ending by the SFD timeout or as CIR short, with STATUS, the missing group and the end cycle equal to the model
      - dv/tests/test_sfd_restart.py
    * - Seeded restart followed only by 0 pattern symbols
-     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. Every instance ends by the SFD timeout or as CIR short with no group, equal to the model, and no committed timestamp lies more than 3 units from the arrival, on the model and through itc_top (zero_tail_timestamp)
+     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. The pattern rule refuses it with CFG_ERR in every instance (restart_on_zero_tail), so no timestamp commits through itc_top (zero_tail_timestamp). On the model, which runs the receive whatever the checks, every instance ends by the SFD timeout or as CIR short. The accepted pattern +1 −1 0 0 on the same stimulus ends every instance by the SFD timeout or as CIR short with no group, equal to the model (restart_on_minus_zero_tail)
      - dv/tests/test_sfd_restart.py
    * - Start-of-frame run
-     - at L = 8 seeds 16 and 17 symbols ahead of the pattern on two instances each, so that a run of 15 decisions ends as CIR short 8 cycles after the decision of the true pattern and a run of 16 commits the true marker within 3 units (run_boundary); at L = 31 a gain step two symbols after the seed that restarts the accumulation and the run, which the accumulation still fits ahead of the pattern, ending as CIR short with a run of 15 where the same frame without the step commits on the model (gain_step_restarts_run)
+     - at L = 8 seeds 16 and 17 symbols ahead of the pattern on two instances each, so that a run of 15 decisions ends as CIR short 8 cycles after the decision of the true pattern and a run of 16 commits the true marker within 3 units (run_boundary); at L = 31 a gain step two symbols after the seed that restarts the accumulation and the run, which the accumulation still fits ahead of the pattern, ending as CIR short with a run of 15 where the same frame without the step commits on the model (gain_step_restarts_run); on the model the run lengths 15 and 16, one other decision in the head of 16, two in it and two in a run of 31 refused, two in a run of 32 accepted, and the stop of the run count at 2^16 − 1
      - dv/tests/test_sfd_restart.py
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
