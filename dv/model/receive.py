@@ -429,7 +429,9 @@ class ReceiveChain:
                 units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
                 if units["sfd"].marker_sym != marker:
                     raise AssertionError("the sequence lanes moved the marker that placed them")
-        if loops_on(cfg):
+        # a pass whose loops did not know the first acc_done is run again when a held cycle follows it
+        rerun = accumulation.done_cycle != done_cycle and held_after(acq, accumulation.done_cycle)
+        if loops_on(cfg) and not rerun:
             check_decisions(framing, units["sfd"], rxin.gap_cycle)
         return units
 
