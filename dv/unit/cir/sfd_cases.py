@@ -362,25 +362,46 @@ def negated_threshold(pattern, match_min: int) -> int:
     return max(match_min, peak + 1)
 
 
+RUN_MIN = 16
+RUN_TOLERANCE = 16
+HEAD_LENGTH = 16
+HEAD_OTHERS = 1
+RUN_STOP = (1 << 16) - 1
+
+
 @dataclass
 class Specified:
     decisions: list
     match_sym: int | None
     match_cycle: int | None
     restart_cycle: int | None
-    negated_cycle: int | None   # cycle of the decision that completed the negated pattern
+    negated_cycle: int | None   # cycle of the decision whose window refused the frame, either reason
     tie: bool                   # both counts reached their thresholds on the match decision
+    refusal: str | None = None  # "run" or "negated"
+    refused_sym: int | None = None
+
+    @property
+    def given(self) -> tuple:
+        """Decisions, match and refusal in the form the model takes them."""
+        refused_cycle = self.negated_cycle
+        return (self.decisions, self.match_sym, self.match_cycle,
+                (self.refused_sym, refused_cycle, self.refusal) if refused_cycle is not None else ())
 
 
-def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True):
+def done(events: Events) -> int | None:
+    return None if events.acc_done is None else events.acc_done[0]
+
+
+def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True, done_cycle: int | None = None):
     """(decisions, match symbol, match cycle, cycle of the restart prompt) of one receive."""
-    spec = specified(cfg, stream, restart)
+    spec = specified(cfg, stream, restart, done_cycle=done_cycle)
     return spec.decisions, spec.match_sym, spec.match_cycle, spec.restart_cycle
 
 
 def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart: bool = True,
-              threshold: int | None = None) -> Specified:
-    """One receive: since_restart False and another threshold give the rules that the design replaced."""
+              threshold: int | None = None, done_cycle: int | None = None) -> Specified:
+    """One receive, done_cycle the stream cycle of the first acc_done. since_restart False and another
+    threshold give the negated rules that the design replaced, without numbers or run."""
     pattern = list(cfg.pattern)
     length = len(pattern)
     t_neg = negated_threshold(pattern, cfg.match_min) if threshold is None else threshold
@@ -389,9 +410,10 @@ def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart
     restarted = False
     restart_cycle = None
     match_sym = match_cycle = None
-    negated_cycle = None
+    refused_cycle = refused_sym = refusal = None
     tie = False
-    fresh = 0
+    number = None               # number of the next decision, None before the seeded restart
+    numbered: list[int] = []    # decisions from the restart's own on
     history: list[int] = []
     decisions: list[Decision] = []
     for c in range(len(stream.valid)):
@@ -401,18 +423,19 @@ def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart
                  if stream.tap[c, lane] == cfg.peak_tap and stream.use_lag[c, lane]]
         starts = stream.sym_start[c].astype(bool)
         held = bool(stream.hold[c])
+        searching = match_sym is None and refused_cycle is None
         if lanes and (sym_seen or starts[:lanes[0] + 1].any()):
             lane = lanes[0]
             y_i = int(stream.y_i[c, lane])
             y_q = int(stream.y_q[c, lane])
             sym = int(stream.sym[c] + np.count_nonzero(starts[1:lane + 1])) & SYM_MASK
-            restart_now = False
             if restart and stream.seeded[c] and not restarted:
                 restarted = True
                 restart_cycle = c
                 if match_sym is None:
                     s_i = s_q = n = 0
-                    restart_now = True
+                if searching:
+                    number, numbered = 0, []
             if held:
                 value = 0
             elif n == 0:
@@ -430,28 +453,46 @@ def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart
                 s_i += value * y_i
                 s_q += value * y_q
             decisions.append(Decision(sym, value, c + DECISION_DELAY, y_i, y_q))
-            if restart_now:
-                fresh = 1
-            elif restarted:
-                fresh += 1
-            if match_sym is None and negated_cycle is None:
-                history.append(value)
-                if len(history) >= length:
-                    window = history[-length:]
-                    found = sum(window[m] == pattern[m] for m in range(length)) >= cfg.match_min
-                    # only windows from the seeded restart on, and after the last held clear
-                    counted = fresh >= length or not since_restart
-                    negated = counted and sum(window[m] == -pattern[m] for m in range(length)) >= t_neg
-                    if found:
-                        match_sym, match_cycle = sym, c + DECISION_DELAY
-                        tie = negated
-                    elif negated:
-                        negated_cycle = c + DECISION_DELAY
+            history.append(value)
+            if searching and not since_restart:
+                # the replaced negated rule: every window of the receive, no run
+                window = history[-length:]
+                if len(window) == length:
+                    count = sum(window[m] == pattern[m] for m in range(length))
+                    negated = sum(window[m] == -pattern[m] for m in range(length))
+                    if count >= cfg.match_min:
+                        match_sym, match_cycle, tie = sym, c + DECISION_DELAY, negated >= t_neg
+                    elif negated >= t_neg:
+                        refused_cycle, refused_sym, refusal = c + DECISION_DELAY, sym, "negated"
+            elif searching and number is not None:
+                numbered.append(value)
+                i = number
+                number += 1
+                if i >= length - 1:
+                    window = numbered[i - length + 1:i + 1]
+                    run = numbered[1:i - length + 1]
+                    count = sum(window[m] == pattern[m] for m in range(length))
+                    negated = sum(window[m] == -pattern[m] for m in range(length))
+                    others = sum(v != 1 for v in run)
+                    head = sum(v != 1 for v in run[:HEAD_LENGTH])
+                    # both counts stop at 2^16 - 1, and a stopped run is not qualified
+                    qualified = (len(run) >= RUN_MIN and head <= HEAD_OTHERS and RUN_TOLERANCE * others <= len(run)
+                                 and len(run) < RUN_STOP)
+                    if count >= cfg.match_min and qualified:
+                        match_sym, match_cycle, tie = sym, c + DECISION_DELAY, negated >= t_neg
+                    elif count >= cfg.match_min:
+                        refused_cycle, refused_sym, refusal = c + DECISION_DELAY, sym, "run"
+                    elif negated >= t_neg:
+                        refused_cycle, refused_sym, refusal = c + DECISION_DELAY, sym, "negated"
         sym_seen = sym_seen or bool(starts.any())
-        if held and match_sym is None:
-            s_i = s_q = n = 0
-            fresh = 0
-    return Specified(decisions, match_sym, match_cycle, restart_cycle, negated_cycle, tie)
+
+        # a held cycle up to the first acc_done clears the reference and restarts the numbers
+        if held and (done_cycle is None or c <= done_cycle):
+            if match_sym is None:
+                s_i = s_q = n = 0
+            if number is not None and match_sym is None and refused_cycle is None:
+                number, numbered = 0, []
+    return Specified(decisions, match_sym, match_cycle, restart_cycle, refused_cycle, tie, refusal, refused_sym)
 
 
 class Bench:
@@ -587,7 +628,7 @@ async def long_code_latency(dut):
     rng = np.random.default_rng(seed() + 11)
     bench = await start_bench(dut)
     cfg = config(127, peak_tap=1015, pattern=(1, 1, -1, -1), match_min=4)
-    frame = Frame(preamble=6, after=2, acc_first=0, acc_last=1, fp_offset=-400, rates=(-PPM_40_RATE,),
+    frame = Frame(preamble=20, after=2, acc_first=0, acc_last=1, fp_offset=-400, rates=(-PPM_40_RATE,),
                   record_shift=tracked(cfg), lead_cycles=10)
     stream, events, starts = generate(rng, cfg, frame)
     seen = await bench.receive(cfg, stream, events)
@@ -760,7 +801,7 @@ async def decisions_without_match(dut):
 SEED_CFG = dict(length=8, peak_tap=29, pattern=(1, -1, 1, 1, -1, -1, 1, -1), match_min=8)
 SEED_SYMBOL = 14
 SEED_ROTATION = 2.04
-SEED_KINDS = ("restart", "held restart", "seed after the match", "restart again")
+SEED_KINDS = ("restart", "held restart", "seed after the pattern", "restart again")
 
 
 def seeded_frames(rng):
@@ -776,11 +817,11 @@ def seeded_frames(rng):
 
     # the restart prompt in a held cycle
     stream, events, starts = generate(rng, cfg, frame)
-    _, _, _, restart_cycle = specified_decisions(cfg, stream)
+    _, _, _, restart_cycle = specified_decisions(cfg, stream, done_cycle=done(events))
     stream.hold[restart_cycle] = 1
     receives.append((cfg, frame, stream, events, starts))
 
-    # a seed after the match leaves the frozen reference
+    # a seed after the pattern numbers no window that could match
     frame = Frame(preamble=30, seed_symbol=30 + len(cfg.pattern) + 2, rotation=0.03, acc_first=8, acc_last=24,
                   tail=(1, -1, -1, 1, -1, 1), record_shift=tracked(cfg))
     receives.append((cfg, frame, *generate(rng, cfg, frame)))
@@ -799,11 +840,12 @@ async def seeded_restart(dut):
     assert len(receives) == len(SEED_KINDS)
     for index, (cfg, frame, stream, events, starts) in enumerate(receives):
         dut._log.info("seeded receive: %s", SEED_KINDS[index])
-        decisions, match_sym, match_cycle, restart_cycle = specified_decisions(cfg, stream)
-        without, *_ = specified_decisions(cfg, stream, restart=False)
+        decisions, match_sym, match_cycle, restart_cycle = specified_decisions(cfg, stream,
+                                                                               done_cycle=done(events))
+        without, *_ = specified_decisions(cfg, stream, restart=False, done_cycle=done(events))
         seen = await bench.receive(cfg, stream, events)
-        want = check(dut, cfg, stream, events, seen, starts, expect_short=0,
-                     decisions=(decisions, match_sym, match_cycle))
+        check(dut, cfg, stream, events, seen, starts, expect_short=0, expect_match=index != 2,
+              decisions=(decisions, match_sym, match_cycle))
         restart = next(d for d in decisions if d.cycle == restart_cycle + DECISION_DELAY)
         held = bool(stream.hold[restart_cycle])
         if index in (0, len(SEED_KINDS) - 1):
@@ -812,8 +854,11 @@ async def seeded_restart(dut):
         elif index == 1:
             assert restart_cycle + DECISION_DELAY < match_cycle and restart.value == 0 and held
         elif index == 2:
-            assert restart_cycle + DECISION_DELAY > match_cycle
-            assert any(d.value == -1 for d in want.after_match), "the case does not test the frozen reference"
+            last_pattern = frame.preamble + cfg.sfd_len - 1
+            assert restart.sym > last_pattern and restart.value == 1 and not held
+            assert match_sym is None and seen.matches == [] and seen.negated == [] and seen.results == []
+            assert any(d.value == -1 for d in decisions if d.cycle > restart.cycle), (
+                "no -1 pattern symbol is decided after the restart")
 
 
 # negated pattern, written from the specification apart from the model
@@ -824,8 +869,13 @@ def prompt_cycles(cfg: RxConfig, stream: Stream) -> list[int]:
     return [d.cycle - DECISION_DELAY for d in spec.decisions]
 
 
-def check_negated(cfg: RxConfig, stream: Stream, seen: Seen, spec: Specified, until: int | None = None) -> None:
-    """Decisions, no match, and the CIR-short result 8 cycles after the negated match."""
+def check_negated(cfg: RxConfig, stream: Stream, seen: Seen, spec: Specified, until: int | None = None,
+                  done_cycle: int | None = None) -> None:
+    """Decisions, no match, and the CIR-short result 8 cycles after the refusal, which the model also makes."""
+    model = ItcSfd()
+    model.decide(cfg, model_stream(stream), done_cycle)
+    assert model.refused == (spec.refused_sym, spec.negated_cycle, spec.refusal), (
+        f"model refusal {model.refused}, specified {(spec.refused_sym, spec.negated_cycle, spec.refusal)}")
     last = len(stream.valid) + 4 if until is None else until
     want = [(d.cycle, d.sym, d.value) for d in spec.decisions if d.cycle <= last]
     assert seen.decisions == want, (
@@ -862,7 +912,7 @@ async def negated_seed_on_pattern(dut):
     cfg = config(8, peak_tap=12, pattern=H1_PATTERN, match_min=8)
     frame = negated_frame(cfg)
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream)
+    spec = specified(cfg, stream, done_cycle=done(events))
     last_pattern = frame.preamble + cfg.sfd_len - 1
     assert spec.negated_cycle == next(d.cycle for d in spec.decisions if d.sym == last_pattern)
     seen = await bench.receive(cfg, stream, events)
@@ -878,21 +928,22 @@ async def negated_zero_symbol(dut):
     assert negated_threshold(cfg.pattern, cfg.match_min) == 8
     frame = negated_frame(cfg, preamble=20)
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream)
+    spec = specified(cfg, stream, done_cycle=done(events))
     assert spec.negated_cycle is not None
     seen = await bench.receive(cfg, stream, events)
     check_negated(cfg, stream, seen, spec)
 
     # a pattern of -1 symbols only is never found negated, and the +1 symbols after it, decided -1, match it
+    # over a run whose head is the inverted pattern, so the frame is refused
     cfg = config(8, peak_tap=30, pattern=(-1,) * 8, match_min=6)
     assert negated_threshold(cfg.pattern, cfg.match_min) == 9
     frame = negated_frame(cfg, preamble=20)
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream)
-    assert spec.negated_cycle is None and spec.match_sym > frame.preamble + cfg.sfd_len - 1
+    spec = specified(cfg, stream, done_cycle=done(events))
+    assert spec.match_sym is None and spec.refusal == "run"
+    assert spec.refused_sym > frame.preamble + cfg.sfd_len - 1
     seen = await bench.receive(cfg, stream, events)
-    assert seen.negated == [] and seen.matches == [spec.match_cycle]
-    assert seen.decisions == [(d.cycle, d.sym, d.value) for d in spec.decisions]
+    check_negated(cfg, stream, seen, spec)
 
 
 @cocotb.test()
@@ -902,13 +953,13 @@ async def negated_tie(dut):
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=5, pattern=(0, 0, 0, -1, 0, 1, -1, 1), match_min=5)
     assert negated_threshold(cfg.pattern, cfg.match_min) == 5
-    frame = Frame(preamble=12, body=(1, 1, 0, 0), acc_first=2, acc_last=8, record_shift=tracked(cfg))
+    frame = Frame(preamble=32, body=(1, 1, 0, 0), acc_first=2, acc_last=8, record_shift=tracked(cfg))
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream)
+    spec = specified(cfg, stream, done_cycle=done(events))
     assert spec.tie and spec.negated_cycle is None, "the case has no tie"
     seen = await bench.receive(cfg, stream, events)
     check(dut, cfg, stream, events, seen, starts, expect_short=0,
-          decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+          decisions=spec.given)
     assert seen.negated == []
 
 
@@ -928,7 +979,7 @@ async def negated_before_restart(dut):
         frame = Frame(preamble=64, seed_symbol=seed_symbol, rotation_unseeded=rotation, rotation=0.0, phase=0.3,
                       acc_first=seed_symbol + 2, acc_last=seed_symbol + 33, record_shift=tracked(cfg), noise=60)
         stream, events, starts = generate(rng, cfg, frame)
-        spec = specified(cfg, stream)
+        spec = specified(cfg, stream, done_cycle=done(events))
         if rotation == np.pi / 2:
             # a quarter turn per symbol decides +1, 0, -1, 0 and so on
             values = [d.value for d in spec.decisions[:8]]
@@ -939,7 +990,7 @@ async def negated_before_restart(dut):
         dut._log.info("seed on symbol %d, unrestricted count fires on symbol %d", seed_symbol, fires)
         seen = await bench.receive(cfg, stream, events)
         check(dut, cfg, stream, events, seen, starts, expect_short=0,
-              decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+              decisions=spec.given)
         assert seen.negated == []
 
 
@@ -952,13 +1003,13 @@ async def negated_clean_preamble(dut):
     assert negated_threshold(cfg.pattern, cfg.match_min) == 9
     frame = Frame(preamble=24, seed_symbol=3, acc_first=5, acc_last=14, record_shift=tracked(cfg))
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream)
+    spec = specified(cfg, stream, done_cycle=done(events))
     before = specified(cfg, stream, threshold=max(cfg.match_min, cfg.pattern.count(-1) + 1))
     assert before.negated_cycle is not None, "the former threshold does not fire on the case"
     assert spec.negated_cycle is None and spec.match_sym == frame.preamble + cfg.sfd_len - 1
     seen = await bench.receive(cfg, stream, events)
     check(dut, cfg, stream, events, seen, starts, expect_short=0,
-          decisions=(spec.decisions, spec.match_sym, spec.match_cycle))
+          decisions=spec.given)
     assert seen.negated == []
 
 
@@ -969,7 +1020,7 @@ async def negated_abort_boundary(dut):
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=12, pattern=H1_PATTERN, match_min=8)
     stream, events, starts = generate(rng, cfg, negated_frame(cfg))
-    spec = specified(cfg, stream)
+    spec = specified(cfg, stream, done_cycle=done(events))
     for delay in (RESULT_AFTER_MATCH - 1, RESULT_AFTER_MATCH):
         abort_cycle = spec.negated_cycle + delay
         stream.abort = np.zeros(len(stream.valid), dtype=np.int64)
@@ -1044,14 +1095,14 @@ async def restart_mid_frame(dut):
     rng = np.random.default_rng(seed() + 26)
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=29, pattern=(1, -1, 1, 1, -1, -1, 1, -1), match_min=8)
-    frames = [Frame(preamble=18, acc_first=3, acc_last=10, record_shift=tracked(cfg), seed_symbol=2),
+    frames = [Frame(preamble=24, acc_first=3, acc_last=10, record_shift=tracked(cfg), seed_symbol=2),
               Frame(preamble=30, acc_first=8, acc_last=20, record_shift=tracked(cfg), seed_symbol=6,
                     rotation_unseeded=SEED_ROTATION),
               Frame(preamble=10, acc_first=1, acc_last=4, record_shift=tracked(cfg), seed_symbol=1),
               Frame(preamble=22, acc_first=6, acc_last=16, record_shift=tracked(cfg), seed_symbol=4,
                     rotation_unseeded=SEED_ROTATION, rates=(PPM_40_RATE,), mu_values=(40, -300))]
     generated = [generate(rng, cfg, frame) for frame in frames]
-    specs = [specified(cfg, stream) for stream, _, _ in generated]
+    specs = [specified(cfg, stream, done_cycle=done(events)) for stream, events, _ in generated]
 
     # cut after the match, after the seeded restart and in the pattern, with a prompt 0, 1 and 2 cycles back
     prompts = [prompt_cycles(cfg, stream) for stream, _, _ in generated]
@@ -1083,4 +1134,66 @@ async def restart_mid_frame(dut):
 
     last_stream, last_events, last_starts = generated[-1]
     check(dut, cfg, last_stream, last_events, shifted(seen, offsets[-1], None), last_starts, expect_short=0,
-          decisions=(specs[-1].decisions, specs[-1].match_sym, specs[-1].match_cycle))
+          decisions=specs[-1].given)
+
+
+# the run since the restart
+
+RUN_CFG = dict(length=8, peak_tap=14, pattern=(1, -1, 1, 1, -1, -1, 1, -1), match_min=8)
+
+# (preamble, body ahead of the pattern, refused): 0 symbols at run decisions 3 and 5, at 3 alone, and at 20
+# and 22, each time with 16 X <= R
+HEAD_FRAMES = (
+    (3, (0, 1, 0) + (1,) * 40, True),
+    (3, (0,) + (1,) * 42, False),
+    (20, (0, 1, 0) + (1,) * 30, False),
+)
+
+
+@cocotb.test()
+async def run_head(dut):
+    """Two decisions other than +1 among the first 16 of the run refuse the frame, one does not, and two
+    later in the run do not."""
+    rng = np.random.default_rng(seed() + 27)
+    bench = await start_bench(dut)
+    cfg = config(**RUN_CFG)
+    for preamble, body, refused in HEAD_FRAMES:
+        start = preamble + len(body)
+        frame = Frame(preamble=preamble, body=body, acc_first=start - 12, acc_last=start - 4,
+                      record_shift=tracked(cfg))
+        stream, events, starts = generate(rng, cfg, frame)
+        spec = specified(cfg, stream, done_cycle=done(events))
+        run = [d.value for d in spec.decisions[1:start]]
+        assert run.count(0) == body.count(0) and 16 * run.count(0) <= start - 1, "the run is not as planned"
+        dut._log.info("0 symbols at run decisions %s", [i + 1 for i, v in enumerate(run) if v != 1])
+        seen = await bench.receive(cfg, stream, events)
+        if refused:
+            assert spec.refusal == "run" and spec.refused_sym == start + cfg.sfd_len - 1
+            check_negated(cfg, stream, seen, spec, done_cycle=done(events))
+        else:
+            assert spec.match_sym == start + cfg.sfd_len - 1
+            check(dut, cfg, stream, events, seen, starts, expect_short=0, decisions=spec.given)
+
+
+@cocotb.test()
+async def held_after_acc_done(dut):
+    """A held cycle in the cycle of the first acc_done restarts the run, so a frame that ends 10 symbols later
+    is refused. One in the cycle after keeps the run, and the frame matches."""
+    rng = np.random.default_rng(seed() + 28)
+    bench = await start_bench(dut)
+    cfg = config(**RUN_CFG)
+    frame = Frame(preamble=40, acc_first=28, acc_last=36, record_shift=tracked(cfg))
+    for delay, refused in ((0, True), (1, False)):
+        stream, events, starts = generate(rng, cfg, frame)
+        held = done(events) + delay
+        assert stream.valid[held] and stream.framed[held]
+        stream.hold[held] = 1
+        spec = specified(cfg, stream, done_cycle=done(events))
+        dut._log.info("held cycle %d after acc_done", delay)
+        seen = await bench.receive(cfg, stream, events)
+        if refused:
+            assert spec.refusal == "run" and spec.refused_sym == frame.preamble + cfg.sfd_len - 1
+            check_negated(cfg, stream, seen, spec, done_cycle=done(events))
+        else:
+            assert spec.match_sym == frame.preamble + cfg.sfd_len - 1
+            check(dut, cfg, stream, events, seen, starts, expect_short=0, decisions=spec.given)
