@@ -258,6 +258,8 @@ def config_errors(cfg: RxConfig) -> list[str]:
         errors += pattern_errors(cfg.pattern, cfg.match_min)
     if not 1 <= cfg.acc_symbols <= 1024:
         errors.append(f"accumulation count {cfg.acc_symbols} outside 1 to 1,024")
+    if cfg.lock_symbols > cfg.acc_symbols - 2:
+        errors.append(f"lock count {cfg.lock_symbols} above the accumulation count less 2")
     if cfg.peak_tap >= cfg.period:
         errors.append(f"peak tap {cfg.peak_tap} not below N = {cfg.period}")
     return errors
@@ -335,23 +337,14 @@ class ReceiveChain:
             sts_codes = sts.frame_codes(key, counter, sts_blocks, cfg.code_len)
         limit = ports.cycles + 1 if end_limit is None else min(end_limit, ports.cycles + 1)
         lock_cycle = None
-        done_cycle = None
         for _ in range(LOCK_ITERATIONS):
             units = self._chain(cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection,
-                                sts_blocks, sts_codes, done_cycle)
-            accumulation = units.get("accumulation")
-            new_lock = accumulation.lock_cycle if accumulation else None
+                                sts_blocks, sts_codes)
+            new_lock = units["accumulation"].lock_cycle if units.get("accumulation") else None
             # lock freezes only the gain and the DC estimate
-            lock_settled = new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift)
-
-            # the loops need the first acc_done only when a held cycle comes after it
-            new_done = accumulation.done_cycle if accumulation else None
-            done_settled = new_done == done_cycle or not held_after(units["acq"], new_done)
-            if lock_settled and done_settled:
+            if new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift):
                 break
-            if cfg.agc_enable or cfg.dc_shift:
-                lock_cycle = new_lock
-            done_cycle = new_done
+            lock_cycle = new_lock
         units["start"] = start
         if sts_cfg is not None and sts_blocks:
             units["sts"] = sts.receive_sequence(cfg, sts_cfg, units, key, counter)
@@ -362,7 +355,7 @@ class ReceiveChain:
         return self._sequence(cfg, ports, start, frame, abort_cycle, units)
 
     def _chain(self, cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection=None,
-               sts_blocks: int = 0, sts_codes=None, done_cycle: int | None = None) -> dict:
+               sts_blocks: int = 0, sts_codes=None) -> dict:
         units: dict = {}
         rxin = self.rxin.run(cfg, ports, start, limit, lock_cycle, settle_cycles)
         units["rxin"] = rxin
@@ -381,7 +374,7 @@ class ReceiveChain:
 
         if loops_on(cfg):
             trk, framing = self.trk.track(cfg, rxin, start, detection.cycle, detection.peak_time, offset,
-                                          sts_blocks, sts_codes, done_cycle)
+                                          sts_blocks, sts_codes)
             units["trk"] = trk
             correlation = None
             units["seeded_cycle"] = framing.seeded_cycle
@@ -429,9 +422,7 @@ class ReceiveChain:
                 units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
                 if units["sfd"].marker_sym != marker:
                     raise AssertionError("the sequence lanes moved the marker that placed them")
-        # a pass whose loops did not know the first acc_done is run again when a held cycle follows it
-        rerun = accumulation.done_cycle != done_cycle and held_after(acq, accumulation.done_cycle)
-        if loops_on(cfg) and not rerun:
+        if loops_on(cfg):
             check_decisions(framing, units["sfd"], rxin.gap_cycle)
         return units
 
@@ -548,14 +539,6 @@ class ReceiveChain:
             group[FP_VALUE + 8 * index] = fpd.fp_i[index] & 0xFFFFFFFF
             group[FP_VALUE + 8 * index + 4] = fpd.fp_q[index] & 0xFFFFFFFF
         return group
-
-
-def held_after(acq, cycle: int | None) -> bool:
-    """A framed, valid and held cycle of the stream after the given cycle."""
-    if cycle is None:
-        return False
-    rows = np.flatnonzero(acq.valid & acq.framed & acq.hold)
-    return bool(np.any(acq.offset + rows > cycle))
 
 
 def check_decisions(framing, sfd, gap_cycle) -> None:

@@ -237,6 +237,7 @@ FIELDS = {
     "NEG": ("SFD_PATTERN", 31, 16),
     "MATCH": ("SFD_MATCH", 4, 0),
     "ACC": ("RX_ACC", 10, 0),
+    "LOCK": ("RX_ACC", 26, 16),
     "PEAK": ("RX_PEAK", 9, 0),
     "TS": ("LED_CFG0", 9, 0),
     "TSTEP": ("LED_CFG0", 14, 10),
@@ -386,6 +387,8 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors += pattern_errors(pattern, field(values, "MATCH"))
     if not 1 <= field(values, "ACC") <= 1024:
         errors.append("accumulation count outside 1 to 1,024")
+    if field(values, "LOCK") > field(values, "ACC") - 2:
+        errors.append("lock count above the accumulation count less 2")
     if field(values, "PEAK") >= 8 * length:
         errors.append("peak tap at or above 8·L")
     if field(values, "K") > MAX_BLOCKS:

@@ -66,11 +66,11 @@ def silence_window(pattern, j: int) -> list[int]:
 
 
 def pattern_errors(pattern, minimum: int) -> list[str]:
-    """Patterns that a window of the preamble, of silence, or of either joined to the pattern comes too close to."""
+    """Patterns that a window of the preamble, of silence, or of either joined to the pattern comes too close to:
+    an agreement of match_min, or of match_min - 1 with one position off by one step."""
     errors = []
     length = len(pattern)
 
-    # ahead of the pattern one decision off by one step must not reach match_min
     for j in range(length):
         window = preamble_window(pattern, j)
         agreement = sum(1 for m in range(length) if window[m] == pattern[m])
@@ -79,10 +79,13 @@ def pattern_errors(pattern, minimum: int) -> list[str]:
             errors.append(f"preamble window W_{j} too close to the pattern")
             break
 
+    # after it only the pattern symbols of the window count for the step
     for j in range(1, length + 1):
         window = silence_window(pattern, j)
-        if sum(1 for m in range(length) if window[m] == pattern[m]) >= minimum:
-            errors.append(f"silence window V_{j} agrees with the pattern in SFD_MATCH or more symbols")
+        agreement = sum(1 for m in range(length) if window[m] == pattern[m])
+        one_step = any(abs(window[m] - pattern[m]) == 1 for m in range(length - j))
+        if agreement >= minimum or (agreement == minimum - 1 and one_step):
+            errors.append(f"silence window V_{j} too close to the pattern")
             break
     return errors
 
@@ -142,8 +145,6 @@ class Decider:
         self.run_length = 0
         self.run_others = 0
         self.head_others = 0
-        # stream cycle of the first acc_done, after which a held cycle no longer restarts
-        self.restart_until: int | None = None
 
     @property
     def searching(self) -> bool:
@@ -218,11 +219,8 @@ class Decider:
             self.s_i = self.s_q = 0
             self.n = 0
 
-    def held(self, cycle: int | None = None) -> None:
-        """A held stream cycle restarts the reference and the run after the prompt of its own cycle, up to the
-        cycle of the first acc_done."""
-        if self.restart_until is not None and cycle is not None and cycle > self.restart_until:
-            return
+    def held(self) -> None:
+        """A gain step restarts the reference and the run, after the prompt of its own cycle."""
         self.clear()
         if self.searching and self.number is not None:
             self.restart_run()
@@ -285,14 +283,12 @@ class ItcSfd:
         self.result: SfdResult | None = None
         self.refused: tuple = (None, None, None)
 
-    def decide(self, cfg, acq, done_cycle: int | None = None) -> tuple[list[Decision], int | None, int | None]:
+    def decide(self, cfg, acq) -> tuple[list[Decision], int | None, int | None]:
         """Decisions of every prompt lane and the match: (decisions, match symbol k, match cycle).
 
-        Deciding goes on after the match with the reference frozen. done_cycle is the cycle of the first
-        acc_done, None while it has not come.
+        Deciding goes on after the match with the reference frozen.
         """
         decider = Decider(cfg)
-        decider.restart_until = done_cycle
         framed = acq.valid & acq.framed
         held = framed & acq.hold
         prompt = prompt_lanes(cfg, acq)
@@ -303,7 +299,7 @@ class ItcSfd:
                 decider.prompt(int(acq.y_i[row, lane]), int(acq.y_q[row, lane]), bool(held[row]),
                                int(acq.sym[row, lane]), acq.offset + row + DECISION_DELAY, bool(acq.seeded[row]))
             if held[row]:
-                decider.held(acq.offset + row)
+                decider.held()
         self.refused = (decider.refused_sym, decider.refused_cycle, decider.refusal)
         return decider.decisions, decider.match_sym, decider.match_cycle
 
@@ -337,7 +333,7 @@ class ItcSfd:
 
     def run(self, cfg, acq, records, fpd_result, accumulation, decisions=None) -> SfdResult:
         if decisions is None:
-            decisions, match_sym, match_cycle = self.decide(cfg, acq, accumulation.done_cycle)
+            decisions, match_sym, match_cycle = self.decide(cfg, acq)
         else:
             given = decisions
             decisions, match_sym, match_cycle = given[:3]

@@ -286,15 +286,13 @@ class ItcTrk:
         return self.output_cycle(start, rise_r)
 
     def track(self, cfg, rxin, start: int, detect_cycle: int, peak_time: int, acq_offset: int,
-              sts_blocks: int = 0, sts_codes=None, done_cycle: int | None = None) -> tuple[TrkStream, Framing]:
+              sts_blocks: int = 0, sts_codes=None) -> tuple[TrkStream, Framing]:
         """Closed-loop run from a detection: resampled stream, framing, records, decisions and updates.
 
         rxin is steered in place with the carrier loop's words. sts_codes are the chips of the sequence
-        blocks, which the correlator uses for the lags of symbols marker to marker + K - 1. done_cycle is the
-        cycle of the first acc_done, after which a held cycle no longer restarts the reference.
+        blocks, which the correlator uses for the lags of symbols marker to marker + K - 1.
         """
         tracker = Tracker(self, cfg, rxin, start, detect_cycle, peak_time, acq_offset, sts_blocks, sts_codes)
-        tracker.decider.restart_until = done_cycle
         tracker.run()
         self.framing = tracker.framing
         return tracker.stream, tracker.framing
@@ -609,7 +607,7 @@ class Tracker:
 
             # held cycles ahead of the prompt restart the reference
             while held_index < len(held_rows) and held_rows[held_index] < row:
-                self.decider.held(self.acq_offset + held_rows[held_index])
+                self.decider.held()
                 held_index += 1
             chips = self._code_of(symbol)
             y_p = self._correlate(prompt, chips)
@@ -618,7 +616,7 @@ class Tracker:
             seeded = not self.decider.seed_seen and self._seeded_row(row)
             decision = self.decider.prompt(y_p[0], y_p[1], held, symbol & SYM_MASK, decision_cycle, seeded)
             if held_index < len(held_rows) and held_rows[held_index] == row:
-                self.decider.held(self.acq_offset + row)
+                self.decider.held()
                 held_index += 1
             decisions[symbol] = decision.value
             self.prompt_rows.append(row)

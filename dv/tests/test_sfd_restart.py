@@ -349,23 +349,6 @@ def test_run_tolerance_model(run, others, found):
         assert decider.match_sym is None and decider.refused_sym == last and decider.refusal == "run"
 
 
-@pytest.mark.parametrize("done_ahead,found", [(False, False), (True, True)])
-def test_held_cycle_after_acc_done_model(done_ahead, found):
-    """A held cycle 10 symbols ahead of the pattern, after a run of 20, restarts the run when acc_done is first
-    seen in its own cycle or later, so the window is refused, and leaves the run alone when acc_done came a
-    cycle earlier."""
-    decider = Decider(restart_config(RUN_BOUNDARY))
-    held_number = 11
-    held_cycle = 10 * held_number - DECISION_DELAY
-    decider.restart_until = held_cycle - 1 if done_ahead else held_cycle
-    prompts = [PROMPT] * 21 + [PROMPT * symbol for symbol in PATTERN]
-    for number, prompt in enumerate(prompts):
-        decider.prompt(prompt, 0, number == held_number, number, 10 * number, number == 0)
-        if number == held_number:
-            decider.held(held_cycle)
-    assert (decider.match_sym is not None) == found, (decider.match_sym, decider.refusal)
-
-
 @pytest.mark.parametrize("run,found", [(RUN_STOP - 1, True), (RUN_STOP, False)])
 def test_run_stop_model(run, found):
     """R stops at 2^16 - 1, and a run that has stopped is not qualified."""
