@@ -233,7 +233,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
@@ -246,7 +246,7 @@ The pattern rule keeps the start-of-frame search from taking a window of the pre
    W_j(m) = +1 for m < M - j,   s(m - M + j) otherwise      0 <= j < M   preamble running into the pattern
    V_j(m) = s(m + j) for m < M - j,   0 otherwise           1 <= j <= M  pattern running into silence
 
-W_0 is the preamble alone and V_M is silence alone. The agreement of a window is the number of m with window(m) = s(m), and a window is one step off at m when window(m) and s(m) differ by one (a 0 against +1 or −1). The receive is refused when some W_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with at least one position one step off, or when some V_j agrees in SFD_MATCH or more symbols. The W_j come before the true pattern, so one small decision error must not bring them to SFD_MATCH. The V_j come after it and are searched only when noise has already made the true window miss. For example, +1 +1 0 0 with SFD_MATCH 4 is refused, because W_3 = +1 +1 +1 0 agrees in 3 and is one step off at m = 2, while eight −1 with SFD_MATCH 8 starts, because W_7 agrees in 7 but differs only in sign at m = 0, and V_1 agrees in 7.
+W_0 is the preamble alone and V_M is silence alone. The agreement of a window is the number of m with window(m) = s(m), and a window is one step off at m when window(m) and s(m) differ by one (a 0 against +1 or −1). The receive is refused when some W_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with at least one position one step off, or when some V_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with a position m < M − j one step off. One small decision error must not bring a window ahead of the true pattern to SFD_MATCH, nor one just after it, where an error in a pattern symbol also makes the true window miss. For example, +1 +1 0 0 with SFD_MATCH 4 is refused, because W_3 = +1 +1 +1 0 agrees in 3 and is one step off at m = 2, while eight −1 with SFD_MATCH 8 starts, because W_7 agrees in 7 but differs only in sign at m = 0, and V_1 agrees in 7 and differs only at m = 7, which is silence.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

@@ -75,7 +75,7 @@ so S is the running sum of the decision-weighted prompt values over the first 64
 
 The first prompt lane of the receive in a cycle with seeded set clears S and n before its decision, so the reference is built only from prompts that were derotated with the seeded carrier word and resampled at the seeded rate. Before the seed a clock offset turns the prompt by a large angle from symbol to symbol (about 117° at 40 ppm and L = 127 for a 7.9872 GHz carrier), and a sum over those prompts does not match the prompts that follow the seed. That prompt is decided +1 by the n = 0 rule below, or 0 in a held cycle. A seed inside the pattern makes a pattern symbol the first prompt of the reference. When that symbol is −1 the reference is inverted, and when it is 0 the reference starts from noise. The run of the pattern match keeps either from committing a marker.
 
-A framed, valid and held cycle of acq_sfd_stream before the match, up to the cycle in which acc_done is first seen, clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
+A framed, valid and held cycle of acq_sfd_stream before the match clears S and n, because a gain step changes the prompt amplitude. The next prompt value then starts a new reference. Decisions, updates and clears take effect in stream order. Within one cycle the decision of the prompt lane comes first, so a held cycle whose prompt decision completes the match does not clear the reference.
 
 Decision
 --------
@@ -102,9 +102,9 @@ Pattern match
 
 Pattern symbol m (0 ≤ m < M, M = sfd.len) is s(m) = +1 when pos[m] is set and neg[m] clear, −1 when neg[m] is set and pos[m] clear, and 0 otherwise. Pattern symbol 0 is sent first.
 
-The search counts decisions from the restarts of the reference. The seeded restart is one, and every clear of a held cycle after it is another, up to the cycle in which acc_done is first seen. The decision i = 0 is the restart's own: the decision of the prompt that the seeded restart clears the reference for, or the first decision after a held clear. Later decisions are numbered i = 1, 2 and so on until the next restart. Decisions made before the seeded restart have no number and never count, because they come from prompts that may turn from symbol to symbol. A receive without a seeded restart never finds the pattern.
+The search counts decisions from the restarts of the reference. The seeded restart is one, and every clear of a held cycle after it is another. The decision i = 0 is the restart's own: the decision of the prompt that the seeded restart clears the reference for, or the first decision after a held clear. Later decisions are numbered i = 1, 2 and so on until the next restart. Decisions made before the seeded restart have no number and never count, because they come from prompts that may turn from symbol to symbol. A receive without a seeded restart never finds the pattern.
 
-A held cycle from the cycle after acc_done is first seen on cir_sfd_status neither clears the reference nor restarts the count, and its prompt is decided 0 as in every held cycle. Such a cycle comes only from a gain step that was decided before lock and reaches the correlator after the last accumulated symbol. The gain is frozen from lock on, so the reference keeps its scale within one gain step, and restarting the count there would refuse a frame whose accumulation lies wholly in the preamble.
+Held cycles reach the search only before the accumulation ends. The control unit refuses a lock count above RX_ACC[10:0] − 2, so a gain step decided before lock reaches the correlator while the accumulation still runs, and its held cycles restart the accumulation as well as the count.
 
 Windows
 ~~~~~~~
@@ -142,11 +142,11 @@ A reference that was started inside the pattern or after the frame is not the co
 
 The head of the run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so the first 16 decisions of the run reach past the end of the pattern, and a qualified window lies wholly after the frame. The symbols right after the pattern are silence, a sequence block or, after the gap, a payload burst. Silence is decided 0 against every reference. A sequence block is despread with the preamble code, so its projection is a sum of L chips of random sign, and it passes half of the reference only by chance. The head therefore fails for every restart inside the pattern that meets silence within its first 16 decisions, and the window after a head that does not fail lies in silence, where it agrees with the pattern only on its 0 symbols.
 
-The configuration check (interface specification, Configuration checks) refuses the patterns that a window of the preamble running into the pattern matches with match_min or more, or with match_min − 1 and one decision off by one step (a +1 or −1 decided 0, or a 0 decided +1 or −1), and those that a window of the pattern running into silence, or of silence alone, matches with match_min or more. The first would be taken ahead of the true pattern in a noiseless frame or after one small decision error, and the second after noise has made the true window miss. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
+The configuration check (interface specification, Configuration checks) refuses the patterns that a window of the preamble running into the pattern, of the pattern running into silence, or of silence alone matches with match_min or more, or with match_min − 1 and one decision off by one step (a +1 or −1 decided 0, or a 0 decided +1 or −1). For a window of the pattern running into silence only its pattern symbols count for the step, because an error there also makes the true window miss. Such a window would be taken ahead of the true pattern or just after it, in a noiseless frame or after one small decision error. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
 
-The run starts again at every held clear before acc_done, because the new reference is taken from whichever symbol follows the gain step. The accumulation also restarts at a held cycle, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last held clear. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run. With fewer, a frame whose last gain step lies fewer than 17 symbols before the pattern is refused.
+The run starts again at every held clear, because the new reference is taken from whichever symbol follows the gain step. The accumulation also restarts at a held cycle, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last held clear. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run. With fewer, a frame whose last gain step lies fewer than 17 symbols before the pattern is refused.
 
-The rule cannot tell a payload from a preamble when the payload repeats the code at the symbol period. A payload of constant data whose bursts, despread with the preamble code, reach more than half of the projection of a code symbol can form a head for a restart on one of the last pattern symbols when the gap before the payload is shorter than 15 symbols, and for a restart inside the payload itself, and the data that follows then decides whether a window matches. This needs more than half of the nonzero chips of the code within the burst length B.
+The rule cannot tell a payload from a preamble when the payload repeats the code at the symbol period. A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol is decided +1 in every framing symbol. It can then give a head, with at most one other decision, to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows decides whether a window matches. A sequence block or a payload of changing data does not hold such a projection for 16 symbols.
 
 The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the pattern checks needs neither.
 
@@ -161,9 +161,9 @@ In noise alone a decision against any reference is +1 with probability at most 1
    P_win  = C(N1, A) * 2^-A
    P      <= P_run * P_win
 
-P_run uses the ratio of the run alone, and the head only lowers it. A receive restarts at the seed and at each held clear before acc_done, so its bound is P times the number of restarts. For eight nonzero symbols with match_min = 8 P is 4.2e-6, and for sixteen with match_min = 14 it is 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only.
+P_run uses the ratio of the run alone, and the head only lowers it. A receive restarts at the seed and at each held clear, so its bound is P times the number of restarts. For eight nonzero symbols with match_min = 8 P is 4.2e-6, and for sixteen with match_min = 14 it is 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only.
 
-A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble running into the pattern at least two one-step errors from match_min, or one decision of the wrong sign, and a window after the true one is searched only when noise has made the true window miss, which takes at least one further error. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
+A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble or of the pattern running into the other's neighbour at least two one-step errors from match_min, or one decision of the wrong sign, counting the error that makes the true window miss. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
 
 Timestamp
 ---------

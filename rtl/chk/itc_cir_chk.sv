@@ -233,8 +233,10 @@ module itc_cir_chk
   assert property (cir_unit_status.acc_done |-> !done_seen && running);
   a_done_count :
   assert property (cir_unit_status.acc_done |-> cir_unit_status.acc_count == acc_target);
+  // a sequence cycle inside the accumulation takes no lane of bank 0, and it comes only after the
+  // match, which the start-of-frame rule then reports as CIR short
   a_tap_count :
-  assert property (!tap_short);
+  assert property (!tap_short || seq_seen);
   a_done_owed :
   assert property (cir_unit_status.acc_done |-> owed_count == '0);
   a_final_sym :

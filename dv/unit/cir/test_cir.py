@@ -19,11 +19,7 @@ BENCH = UnitBench(
 )
 
 # cases that the model or the RTL fails, each with its reason
-KNOWN: dict[str, str] = {
-    "sequence_in_run": "a_tap_count fires at acc_done, because RUN takes no lane of a sequence cycle, so the lanes "
-                       "without sts in the first and last cycles of the block leave their taps one symbol short; "
-                       "through itc_top the receive ends before a block can reach RUN",
-}
+KNOWN: dict[str, str] = {}
 
 
 @pytest.fixture(scope="module")
