@@ -32,10 +32,12 @@ module itc_ctl_check
   localparam int unsigned SEQ_NS_W = PAY_GAP_W + 3;
   localparam int unsigned SPLIT = LED_TS_W / 2;
   localparam int unsigned STS_CODE_LEN_MIN = 16;
+  localparam int unsigned LOCK_MARGIN = 2;
 
   logic                          rx_code_ok;
   logic                          rx_sfd_ok;
   logic                          rx_acc_ok;
+  logic                          rx_lock_ok;
   logic                          rx_peak_ok;
   logic                          rx_pattern_ok;
   logic                          tx_code_ok;
@@ -89,6 +91,10 @@ module itc_ctl_check
                    && reg_chk_rx_cfg.sfd.len <= SFD_LEN_W'(SFD_LEN_MAX);
   assign rx_acc_ok  = reg_chk_rx_cfg.cir.acc_symbols != '0
                    && reg_chk_rx_cfg.cir.acc_symbols <= ACC_SYM_W'(CIR_TAPS);
+
+  // lock at most two symbols before the accumulation ends, so every gain step lands inside it
+  assign rx_lock_ok = {1'b0, reg_chk_rx_cfg.cir.lock_symbols} + (ACC_SYM_W + 1)'(LOCK_MARGIN)
+                   <= {1'b0, reg_chk_rx_cfg.cir.acc_symbols};
 
   assign rx_symbol_taps = TAP_W'(reg_chk_rx_cfg.code.len) * TAP_W'(CHIP_NS);
   assign rx_peak_ok = reg_chk_rx_cfg.cir.peak_tap < rx_symbol_taps;
@@ -167,7 +173,7 @@ module itc_ctl_check
       chk_seq_led_ok <= 1'b0;
     end else begin
       chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_pattern_ok
-                        && rx_blocks_ok && rx_pay_ok;
+                        && rx_blocks_ok && rx_pay_ok && rx_lock_ok;
       chk_seq_tx_ok <= tx_code_ok && tx_sfd_ok && tx_npre_ok && tx_blocks_ok && tx_pay_ok;
       chk_seq_led_ok <= led_range_ok && led_gap_ok;
     end

@@ -77,7 +77,7 @@ async def agree(dut, tb, packet: Packet, seed: int, frame_number: int = 1) -> tu
     rng = np.random.default_rng(seed)
     code = code_of(packet.length, rng)
     cfg = rx_config(code=code, peak_tap=packet.peak_tap, preamble=packet.preamble, acc_symbols=packet.acc_symbols,
-                    lock_symbols=min(16, packet.acc_symbols), chan_window=packet.chan_window)
+                    lock_symbols=min(16, packet.acc_symbols - 2), chan_window=packet.chan_window)
     symbol = 2 * (8 * (packet.burst - 1) + packet.chan_window + LAYOUT_PIPE_NS) + int(rng.integers(0, 9))
     gap = 8 * packet.length * packet.blocks + LAYOUT_GAP_NS + int(rng.integers(0, 100))
     pay = tx.PayConfig(sym_ns=symbol, burst=packet.burst, bytes=packet.bytes,

@@ -40,7 +40,7 @@ CLEARED = ("STATUS", "STATE", "RX_INFO", "STS_INFO", "PAY_INFO")
 
 def frame_setup(seed: int, counter: int):
     rng = np.random.default_rng(seed)
-    cfg = rx_config(code=CODE_31, peak_tap=200, preamble=40, acc_symbols=16, lock_symbols=16, chan_window=8)
+    cfg = rx_config(code=CODE_31, peak_tap=200, preamble=40, acc_symbols=16, lock_symbols=14, chan_window=8)
     symbol = 2 * (8 * (BURST - 1) + cfg.chan_window + LAYOUT_PIPE_NS) + 4
     gap = 8 * cfg.code_len * BLOCKS + LAYOUT_GAP_NS + 20
     pay = tx.PayConfig(sym_ns=symbol, burst=BURST, bytes=BYTES, burst_code=0b0110, gap_ns=gap)

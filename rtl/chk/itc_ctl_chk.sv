@@ -93,14 +93,16 @@ module itc_ctl_chk
         return 1'b0;
       end
     end
-    // pattern running into silence
+    // pattern running into silence, one step off only on its pattern symbols
     for (int j = 1; j <= length; j++) begin
       agree = 0;
+      step  = 1'b0;
       for (int m = 0; m < length; m++) begin
         window = (m < length - j) ? symbol[m+j] : 0;
         agree += int'(window == symbol[m]);
+        step |= m < length - j && (window == 0) != (symbol[m] == 0);
       end
-      if (agree >= int'(sfd.match_min)) begin
+      if (agree + int'(step) >= int'(sfd.match_min)) begin
         return 1'b0;
       end
     end
@@ -204,6 +206,11 @@ module itc_ctl_chk
   // the start-of-frame search never gets a pattern that silence or the preamble can match
   a_rx_pattern_rule :
   assert property (ctl_rx_cmd.start |-> pattern_accepted(ctl_rx_cfg.sfd));
+
+  // every gain step decided before lock lands inside the accumulation
+  a_rx_lock_rule :
+  assert property (ctl_rx_cmd.start |->
+                   int'(ctl_rx_cfg.cir.lock_symbols) + 2 <= int'(ctl_rx_cfg.cir.acc_symbols));
 
   // a listen starts only with a de sample delay that every comparator model meets
   a_led_de_delay :

@@ -44,11 +44,24 @@ def after_windows(pattern) -> list[list[int]]:
     return [list(pattern[j:]) + [0] * j for j in range(1, length + 1)]
 
 
-def counts(pattern) -> tuple[int, int]:
-    """The highest count of a window ahead of the pattern, one more with a position one step off, and after it."""
-    ahead = max(sum(a == b for a, b in zip(window, pattern)) + any(abs(a - b) == 1 for a, b in zip(window, pattern))
+def agreement(window, pattern) -> int:
+    return sum(a == b for a, b in zip(window, pattern))
+
+
+def one_step(window, pattern, positions: int) -> bool:
+    """A 0 against +1 or -1 at one of the first positions."""
+    return any(abs(a - b) == 1 for a, b in list(zip(window, pattern))[:positions])
+
+
+def counts(pattern, silence_steps: bool = False) -> tuple[int, int]:
+    """The highest count of a window ahead of the pattern and of one after it, each one more with a position one
+    step off. A window after the pattern is one step off only on its pattern symbols, m < M - j, unless
+    silence_steps also counts its silence (a wrong rule that the boundary cases tell apart)."""
+    length = len(pattern)
+    ahead = max(agreement(window, pattern) + one_step(window, pattern, length)
                 for window in ahead_windows(pattern))
-    after = max(sum(a == b for a, b in zip(window, pattern)) for window in after_windows(pattern))
+    after = max(agreement(window, pattern) + one_step(window, pattern, length if silence_steps else length - j)
+                for j, window in enumerate(after_windows(pattern), start=1))
     return ahead, after
 
 
@@ -96,9 +109,12 @@ def report(failures: list[str], count: int) -> None:
     assert not failures, f"{len(failures)} of {count} differ, first: " + "; ".join(failures[:5])
 
 
-# examples of the interface specification: (pattern, match_min, accepted)
+# examples of the interface specification, and -1 -1 0 0 worked by hand, where V_1 = -1 0 0 0 agrees in 3 and is
+# one step off at m = 1: (pattern, match_min, accepted)
 EXAMPLES = [
     ((1, 1, 0, 0), 4, False),
+    ((-1, -1, 0, 0), 4, False),
+    ((-1, -1, 0, 0), 5, True),
     ((-1,) * 8, 8, True),
     ((-1,) * 8, 7, False),
     ((1, 1, 1, 1, -1, -1, -1, -1), 7, False),
@@ -143,6 +159,41 @@ async def boundary_every_length(dut):
         for match_min in (limit, limit + 1):
             if match_min <= MATCH_MAX:
                 await expect(dut, failures, len(pattern), pos, neg, match_min)
+                count += 1
+    report(failures, count)
+
+
+def step_into_silence(rng: random.Random, length: int) -> tuple[tuple[int, ...], tuple[int, ...]]:
+    """Two patterns of one length: one that only the step of a window into silence refuses at the highest count,
+    and one whose highest count would be one more if the silence of such a window counted for the step."""
+    deciding = silent = None
+    for _ in range(100_000):
+        pattern = tuple(rng.choice((1, -1, 0)) for _ in range(length))
+        ahead, after = counts(pattern)
+        plain = max(agreement(window, pattern) for window in after_windows(pattern))
+        if deciding is None and after > max(ahead, plain):
+            deciding = pattern
+        if silent is None and max(counts(pattern, silence_steps=True)) > max(ahead, after):
+            silent = pattern
+        if deciding is not None and silent is not None:
+            return deciding, silent
+    raise AssertionError(f"M {length}: no pattern found for the step into silence")
+
+
+@cocotb.test()
+async def boundary_step_into_silence(dut):
+    """Every length with a pattern decided by the step of a window into silence, and one whose step would lie
+    in silence, each with match_min at the highest count (refused) and one above it (accepted)."""
+    await reset(dut)
+    rng = random.Random(seed() + 3)
+    failures = []
+    count = 0
+    for length in range(SFD_LEN_MIN, SFD_LEN_MAX + 1):
+        for pattern in step_into_silence(rng, length):
+            pos, neg = fields(pattern)
+            limit = highest_count(pattern)
+            for match_min in (limit, limit + 1):
+                await expect(dut, failures, length, pos, neg, match_min)
                 count += 1
     report(failures, count)
 
