@@ -17,7 +17,7 @@ Tests in place
      - reset values, read and write with byte strobes, access types, reserved bits, unmapped addresses, KEY window and PPROT, W1C against a hardware set, irq, four independent instances
      - dv/tests/test_regs.py
    * - Commands and errors
-     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the pattern rule on both sides of each of its bounds (a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN, +1 +1 0 0 one step off at SFD_MATCH 4 and accepted at 5, eight −1 off only in sign at SFD_MATCH 8, a window into silence agreeing in 5 symbols at SFD_MATCH 6 and 5, SFD_MATCH 0), timeouts, frame numbers, shadow and active copies, turnaround delay
+     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the pattern rule on both sides of each of its bounds (a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN, +1 +1 0 0 one step off at SFD_MATCH 4 and accepted at 5, eight −1 off only in sign at SFD_MATCH 8, a window into silence agreeing in 5 symbols at SFD_MATCH 6 and 5, +1 −1 +1 0 0 with a window into silence one step off on a pattern symbol at SFD_MATCH 4 and accepted at 5, SFD_MATCH 0), the lock count at 14 and 15 with RX_ACC[10:0] = 16 and an accumulation of 2, timeouts, frame numbers, shadow and active copies, turnaround delay
      - dv/tests/test_control.py
    * - Reset
      - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset, a read whose setup phase falls into the reset of its own instance
