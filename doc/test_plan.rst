@@ -70,7 +70,7 @@ Tests in place
      - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, a start without an abort with returns still in flight, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
-     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, a sequence block inside the accumulation (an expected failure of a_tap_count), the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap, two other decisions in the head of the run against one and against two later in it, a held cycle in the cycle of the first acc_done and in the cycle after it
+     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, a sequence block inside the accumulation (an expected failure of a_tap_count), the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap, two other decisions in the head of the run against one and against two later in it, a held cycle in the cycle of the first acc_done and one in the cycle after it, each restarting the run
      - dv/unit/cir
    * - Tracking and timestamp
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold

@@ -236,8 +236,7 @@ module itc_sfd
     end
   end
 
-  // a held cycle after the first acc_done keeps the reference and the run
-  assign clear_in = acq_sfd_stream.hold && !acc_done_seen;
+  assign clear_in = acq_sfd_stream.hold;
 
   // a tap-p lane ahead of the first symbol start belongs to no framed symbol
   always_comb begin

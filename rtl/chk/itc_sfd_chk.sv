@@ -27,7 +27,6 @@ module itc_sfd_chk
     input logic                 prompt_s2,
     input logic                 clear_s2,
     input logic                 held_in,
-    input logic                 acc_done_in,
     input logic                 fill_full,
     input logic                 refuse_pulse,
     input logic                 negated_armed,
@@ -73,7 +72,6 @@ module itc_sfd_chk
   logic restart_out;
   logic fresh_open;
   logic clear_out;
-  logic acc_done_late;
   logic clear_expect_s1;
   logic clear_expect_s2;
 
@@ -168,21 +166,16 @@ module itc_sfd_chk
     end
   end
 
-  // held clears up to the cycle of the first acc_done
+  // every held cycle of the stream clears
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_done_late   <= 1'b0;
       clear_expect_s1 <= 1'b0;
       clear_expect_s2 <= 1'b0;
     end else if (ctl_rx_cmd.start || ctl_rx_cmd.abort) begin
-      acc_done_late   <= 1'b0;
       clear_expect_s1 <= 1'b0;
       clear_expect_s2 <= 1'b0;
     end else begin
-      if (running && acc_done_in) begin
-        acc_done_late <= 1'b1;
-      end
-      clear_expect_s1 <= held_in && !acc_done_late;
+      clear_expect_s1 <= held_in;
       clear_expect_s2 <= clear_expect_s1;
     end
   end
@@ -457,7 +450,6 @@ bind itc_sfd itc_sfd_chk u_sfd_chk (
     .prompt_s2        (prompt_s2),
     .clear_s2         (clear_s2),
     .held_in          (stream_take && acq_sfd_stream.hold),
-    .acc_done_in      (cir_sfd_status.acc_done),
     .fill_full        (fill_full),
     .refuse_pulse     (refuse_pulse),
     .negated_armed    (negated_armed),

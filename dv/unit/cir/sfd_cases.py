@@ -388,20 +388,16 @@ class Specified:
                 (self.refused_sym, refused_cycle, self.refusal) if refused_cycle is not None else ())
 
 
-def done(events: Events) -> int | None:
-    return None if events.acc_done is None else events.acc_done[0]
-
-
-def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True, done_cycle: int | None = None):
+def specified_decisions(cfg: RxConfig, stream: Stream, restart: bool = True):
     """(decisions, match symbol, match cycle, cycle of the restart prompt) of one receive."""
-    spec = specified(cfg, stream, restart, done_cycle=done_cycle)
+    spec = specified(cfg, stream, restart)
     return spec.decisions, spec.match_sym, spec.match_cycle, spec.restart_cycle
 
 
 def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart: bool = True,
-              threshold: int | None = None, done_cycle: int | None = None) -> Specified:
-    """One receive, done_cycle the stream cycle of the first acc_done. since_restart False and another
-    threshold give the negated rules that the design replaced, without numbers or run."""
+              threshold: int | None = None) -> Specified:
+    """One receive: since_restart False and another threshold give the negated rules that the design replaced,
+    without numbers or run."""
     pattern = list(cfg.pattern)
     length = len(pattern)
     t_neg = negated_threshold(pattern, cfg.match_min) if threshold is None else threshold
@@ -486,8 +482,8 @@ def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart
                         refused_cycle, refused_sym, refusal = c + DECISION_DELAY, sym, "negated"
         sym_seen = sym_seen or bool(starts.any())
 
-        # a held cycle up to the first acc_done clears the reference and restarts the numbers
-        if held and (done_cycle is None or c <= done_cycle):
+        # a held cycle clears the reference and restarts the numbers
+        if held:
             if match_sym is None:
                 s_i = s_q = n = 0
             if number is not None and match_sym is None and refused_cycle is None:
@@ -817,7 +813,7 @@ def seeded_frames(rng):
 
     # the restart prompt in a held cycle
     stream, events, starts = generate(rng, cfg, frame)
-    _, _, _, restart_cycle = specified_decisions(cfg, stream, done_cycle=done(events))
+    _, _, _, restart_cycle = specified_decisions(cfg, stream)
     stream.hold[restart_cycle] = 1
     receives.append((cfg, frame, stream, events, starts))
 
@@ -840,9 +836,8 @@ async def seeded_restart(dut):
     assert len(receives) == len(SEED_KINDS)
     for index, (cfg, frame, stream, events, starts) in enumerate(receives):
         dut._log.info("seeded receive: %s", SEED_KINDS[index])
-        decisions, match_sym, match_cycle, restart_cycle = specified_decisions(cfg, stream,
-                                                                               done_cycle=done(events))
-        without, *_ = specified_decisions(cfg, stream, restart=False, done_cycle=done(events))
+        decisions, match_sym, match_cycle, restart_cycle = specified_decisions(cfg, stream)
+        without, *_ = specified_decisions(cfg, stream, restart=False)
         seen = await bench.receive(cfg, stream, events)
         check(dut, cfg, stream, events, seen, starts, expect_short=0, expect_match=index != 2,
               decisions=(decisions, match_sym, match_cycle))
@@ -869,11 +864,10 @@ def prompt_cycles(cfg: RxConfig, stream: Stream) -> list[int]:
     return [d.cycle - DECISION_DELAY for d in spec.decisions]
 
 
-def check_negated(cfg: RxConfig, stream: Stream, seen: Seen, spec: Specified, until: int | None = None,
-                  done_cycle: int | None = None) -> None:
+def check_negated(cfg: RxConfig, stream: Stream, seen: Seen, spec: Specified, until: int | None = None) -> None:
     """Decisions, no match, and the CIR-short result 8 cycles after the refusal, which the model also makes."""
     model = ItcSfd()
-    model.decide(cfg, model_stream(stream), done_cycle)
+    model.decide(cfg, model_stream(stream))
     assert model.refused == (spec.refused_sym, spec.negated_cycle, spec.refusal), (
         f"model refusal {model.refused}, specified {(spec.refused_sym, spec.negated_cycle, spec.refusal)}")
     last = len(stream.valid) + 4 if until is None else until
@@ -912,7 +906,7 @@ async def negated_seed_on_pattern(dut):
     cfg = config(8, peak_tap=12, pattern=H1_PATTERN, match_min=8)
     frame = negated_frame(cfg)
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream, done_cycle=done(events))
+    spec = specified(cfg, stream)
     last_pattern = frame.preamble + cfg.sfd_len - 1
     assert spec.negated_cycle == next(d.cycle for d in spec.decisions if d.sym == last_pattern)
     seen = await bench.receive(cfg, stream, events)
@@ -928,7 +922,7 @@ async def negated_zero_symbol(dut):
     assert negated_threshold(cfg.pattern, cfg.match_min) == 8
     frame = negated_frame(cfg, preamble=20)
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream, done_cycle=done(events))
+    spec = specified(cfg, stream)
     assert spec.negated_cycle is not None
     seen = await bench.receive(cfg, stream, events)
     check_negated(cfg, stream, seen, spec)
@@ -939,7 +933,7 @@ async def negated_zero_symbol(dut):
     assert negated_threshold(cfg.pattern, cfg.match_min) == 9
     frame = negated_frame(cfg, preamble=20)
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream, done_cycle=done(events))
+    spec = specified(cfg, stream)
     assert spec.match_sym is None and spec.refusal == "run"
     assert spec.refused_sym > frame.preamble + cfg.sfd_len - 1
     seen = await bench.receive(cfg, stream, events)
@@ -955,7 +949,7 @@ async def negated_tie(dut):
     assert negated_threshold(cfg.pattern, cfg.match_min) == 5
     frame = Frame(preamble=32, body=(1, 1, 0, 0), acc_first=2, acc_last=8, record_shift=tracked(cfg))
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream, done_cycle=done(events))
+    spec = specified(cfg, stream)
     assert spec.tie and spec.negated_cycle is None, "the case has no tie"
     seen = await bench.receive(cfg, stream, events)
     check(dut, cfg, stream, events, seen, starts, expect_short=0,
@@ -979,7 +973,7 @@ async def negated_before_restart(dut):
         frame = Frame(preamble=64, seed_symbol=seed_symbol, rotation_unseeded=rotation, rotation=0.0, phase=0.3,
                       acc_first=seed_symbol + 2, acc_last=seed_symbol + 33, record_shift=tracked(cfg), noise=60)
         stream, events, starts = generate(rng, cfg, frame)
-        spec = specified(cfg, stream, done_cycle=done(events))
+        spec = specified(cfg, stream)
         if rotation == np.pi / 2:
             # a quarter turn per symbol decides +1, 0, -1, 0 and so on
             values = [d.value for d in spec.decisions[:8]]
@@ -1003,7 +997,7 @@ async def negated_clean_preamble(dut):
     assert negated_threshold(cfg.pattern, cfg.match_min) == 9
     frame = Frame(preamble=24, seed_symbol=3, acc_first=5, acc_last=14, record_shift=tracked(cfg))
     stream, events, starts = generate(rng, cfg, frame)
-    spec = specified(cfg, stream, done_cycle=done(events))
+    spec = specified(cfg, stream)
     before = specified(cfg, stream, threshold=max(cfg.match_min, cfg.pattern.count(-1) + 1))
     assert before.negated_cycle is not None, "the former threshold does not fire on the case"
     assert spec.negated_cycle is None and spec.match_sym == frame.preamble + cfg.sfd_len - 1
@@ -1020,7 +1014,7 @@ async def negated_abort_boundary(dut):
     bench = await start_bench(dut)
     cfg = config(8, peak_tap=12, pattern=H1_PATTERN, match_min=8)
     stream, events, starts = generate(rng, cfg, negated_frame(cfg))
-    spec = specified(cfg, stream, done_cycle=done(events))
+    spec = specified(cfg, stream)
     for delay in (RESULT_AFTER_MATCH - 1, RESULT_AFTER_MATCH):
         abort_cycle = spec.negated_cycle + delay
         stream.abort = np.zeros(len(stream.valid), dtype=np.int64)
@@ -1102,7 +1096,7 @@ async def restart_mid_frame(dut):
               Frame(preamble=22, acc_first=6, acc_last=16, record_shift=tracked(cfg), seed_symbol=4,
                     rotation_unseeded=SEED_ROTATION, rates=(PPM_40_RATE,), mu_values=(40, -300))]
     generated = [generate(rng, cfg, frame) for frame in frames]
-    specs = [specified(cfg, stream, done_cycle=done(events)) for stream, events, _ in generated]
+    specs = [specified(cfg, stream) for stream, events, _ in generated]
 
     # cut after the match, after the seeded restart and in the pattern, with a prompt 0, 1 and 2 cycles back
     prompts = [prompt_cycles(cfg, stream) for stream, _, _ in generated]
@@ -1162,14 +1156,14 @@ async def run_head(dut):
         frame = Frame(preamble=preamble, body=body, acc_first=start - 12, acc_last=start - 4,
                       record_shift=tracked(cfg))
         stream, events, starts = generate(rng, cfg, frame)
-        spec = specified(cfg, stream, done_cycle=done(events))
+        spec = specified(cfg, stream)
         run = [d.value for d in spec.decisions[1:start]]
         assert run.count(0) == body.count(0) and 16 * run.count(0) <= start - 1, "the run is not as planned"
         dut._log.info("0 symbols at run decisions %s", [i + 1 for i, v in enumerate(run) if v != 1])
         seen = await bench.receive(cfg, stream, events)
         if refused:
             assert spec.refusal == "run" and spec.refused_sym == start + cfg.sfd_len - 1
-            check_negated(cfg, stream, seen, spec, done_cycle=done(events))
+            check_negated(cfg, stream, seen, spec)
         else:
             assert spec.match_sym == start + cfg.sfd_len - 1
             check(dut, cfg, stream, events, seen, starts, expect_short=0, decisions=spec.given)
@@ -1177,23 +1171,24 @@ async def run_head(dut):
 
 @cocotb.test()
 async def held_after_acc_done(dut):
-    """A held cycle in the cycle of the first acc_done restarts the run, so a frame that ends 10 symbols later
-    is refused. One in the cycle after keeps the run, and the frame matches."""
+    """A held cycle in the cycle of the first acc_done, or in the cycle after it, restarts the run, so a frame
+    that ends 10 symbols later is refused. Without the held cycle the frame matches."""
     rng = np.random.default_rng(seed() + 28)
     bench = await start_bench(dut)
     cfg = config(**RUN_CFG)
     frame = Frame(preamble=40, acc_first=28, acc_last=36, record_shift=tracked(cfg))
-    for delay, refused in ((0, True), (1, False)):
+    for delay, refused in ((0, True), (1, True), (None, False)):
         stream, events, starts = generate(rng, cfg, frame)
-        held = done(events) + delay
-        assert stream.valid[held] and stream.framed[held]
-        stream.hold[held] = 1
-        spec = specified(cfg, stream, done_cycle=done(events))
+        if delay is not None:
+            held = events.acc_done[0] + delay
+            assert stream.valid[held] and stream.framed[held]
+            stream.hold[held] = 1
+        spec = specified(cfg, stream)
         dut._log.info("held cycle %d after acc_done", delay)
         seen = await bench.receive(cfg, stream, events)
         if refused:
             assert spec.refusal == "run" and spec.refused_sym == frame.preamble + cfg.sfd_len - 1
-            check_negated(cfg, stream, seen, spec, done_cycle=done(events))
+            check_negated(cfg, stream, seen, spec)
         else:
             assert spec.match_sym == frame.preamble + cfg.sfd_len - 1
             check(dut, cfg, stream, events, seen, starts, expect_short=0, decisions=spec.given)

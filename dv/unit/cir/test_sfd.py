@@ -40,9 +40,8 @@ def test_model_seeded_restart():
     from model.sfd import ItcSfd
 
     rng = np.random.default_rng(int(sfd_cases.seed()) + 17)
-    for cfg, _, stream, events, _ in sfd_cases.seeded_frames(rng):
-        done = sfd_cases.done(events)
-        decisions, match_sym, match_cycle, _ = sfd_cases.specified_decisions(cfg, stream, done_cycle=done)
-        model, model_sym, model_cycle = ItcSfd().decide(cfg, sfd_cases.model_stream(stream), done)
+    for cfg, _, stream, _, _ in sfd_cases.seeded_frames(rng):
+        decisions, match_sym, match_cycle, _ = sfd_cases.specified_decisions(cfg, stream)
+        model, model_sym, model_cycle = ItcSfd().decide(cfg, sfd_cases.model_stream(stream))
         assert [(d.cycle, d.sym, d.value) for d in model] == [(d.cycle, d.sym, d.value) for d in decisions]
         assert (model_sym, model_cycle) == (match_sym, match_cycle)
