@@ -382,6 +382,6 @@ Checks
 
 rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the refusal and the result pulse at most once per receive, and that a receive never has both a match and a refusal. The result comes only after one of them, and exactly 8 cycles after a refusal with cir_short set and neither marker nor timestamp. No decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s. The reference count never exceeds 64 and its empty flag follows it. The seeded restart comes at most once per receive and only with a prompt, and it leaves a count of at most 1 and a decision other than −1. Every decision against a reference sees P and 2n·S formed from the current S and n. A result without cir_short comes only after a first-path result and the means, and every symbol added to the accumulation sums is found among the kept values.
 
-The search is checked against a shadow that the checker keeps from the decisions on sfd_trk_decision. The checker checks that every framed, valid and held cycle of the stream while the unit runs clears the reference, and the shadow numbers the decisions from the seeded restart and every such clear. It counts the decisions other than +1 after the restart's own, and those among decisions 1 to 16, without saturation, and it takes X as the first count less the other decisions of the window. Its run is qualified only while R is below 65,535. A match or a refusal comes only with a decision whose window lies wholly after the seeded restart and the last held clear, so never before the seed, and T_neg is formed by then. The first such window whose count reaches match_min or whose negated count reaches T_neg always ends the search. A match needs both the count and a qualified run of the shadow. A refusal needs a count that reaches match_min over a run that is not qualified, or a negated count that reaches T_neg.
+The search is checked against a shadow that the checker keeps from the decisions on sfd_trk_decision. The checker requires a clear for every framed, valid and held cycle of the stream while the unit runs, and the shadow numbers the decisions from the seeded restart and every such clear. It counts the decisions other than +1 after the restart's own, and those among decisions 1 to 16, without saturation, and it takes X as the first count less the other decisions of the window. Its run is qualified only while R is below 65,535. A match or a refusal comes only with a decision whose window lies wholly after the seeded restart and the last held clear, so never before the seed, and T_neg is formed by then. The first such window whose count reaches match_min or whose negated count reaches T_neg always ends the search. A match needs both the count and a qualified run of the shadow. A refusal needs a count that reaches match_min over a run that is not qualified, or a negated count that reaches T_neg.
 
 The checker also tags every operation. A counter advances at every start and abort, and shadows of the prompt, record, averaging and result pipelines carry the count at which their data entered. It checks that start clears the reference, that every decision, match, reference update and result, every symbol written to the ring, every sum event and the division belong to the current count, that the reference a decision is taken against was built in the current operation, and that the marker record and the means of a result were written in it.
