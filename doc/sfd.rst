@@ -165,6 +165,13 @@ P_run uses the ratio of the run alone, and the head only lowers it. A receive re
 
 A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble or of the pattern running into the other's neighbour at least two one-step errors from match_min, or one decision of the wrong sign, counting the error that makes the true window miss. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
 
+Run counters
+~~~~~~~~~~~~
+
+R and X are held in two 16-bit counters (run_length and run_others), and H in a 2-bit counter (run_head_others). The seeded restart and every held clear set all three to 0. A decision i with i ≥ M adds decision i − M + 1 to them, which is the decision that the next window leaves out. It is added to H only while R is below 16, so H covers decisions 1 to 16 of the run. The run of a window is thus complete one decision ahead, and its qualification is registered long before the next prompt, so the match reads it from a flop and keeps its latency of 3 cycles.
+
+R and X stop at 65,535, and H stops at 2, which fails the head test as any larger value would. The registered qualification is R ≥ 16, H ≤ 1 and 16·X ≤ R with neither R nor X at 65,535, so a run whose counter has stopped is never qualified, as the window rule requires.
+
 Timestamp
 ---------
 
@@ -313,8 +320,14 @@ The table lists every register that could carry a valid flag, a count, a sum or 
      - Carries
      - Start, abort, or why no clear is needed
    * - running, sym_seen, restart_taken, fill_open, fill
-     - Run flag, first symbol start, seeded restart, negated window fill
+     - Run flag, first symbol start, seeded restart, number of the next decision
      - Cleared by start and abort, running set again by start
+   * - run_length, run_others, run_head_others
+     - R, X and H of the run
+     - Cleared by start and abort, and again by the seeded restart and every held clear
+   * - run_qualified
+     - Qualification of the run
+     - Formed from run_length, run_others and run_head_others in every cycle while the unit runs, and first read M − 1 decisions after the seeded restart
    * - prompt_s1, clear_s1, restart_s1, prompt_s2, clear_s2, restart_s2, decision_out.valid
      - Prompt pipeline
      - Nothing enters in the cycle of start or abort, and the later stages drop what they hold in that cycle
@@ -324,8 +337,8 @@ The table lists every register that could carry a valid flag, a count, a sum or 
    * - ref_term, power_i, power_q, power, scaled_ref_i, scaled_ref_q
      - Shared multiplier and its products
      - Run only while the unit runs and settle 6 cycles after the start clears the reference. The first decision of a receive is taken with ref_empty and reads none of them
-   * - history, history_count, matched, match_pulse, negated_pulse, negated, marker_sym
-     - Decision history and match
+   * - history, matched, match_pulse, refuse_pulse, refused, marker_sym
+     - Decision history, match and refusal
      - Cleared by start and abort
    * - agree_old, negated_old
      - Agreement counts of the history
@@ -338,7 +351,7 @@ The table lists every register that could carry a valid flag, a count, a sum or 
      - Cleared by start and abort
    * - marker_record, fp_offset, fp_frac, cir_short
      - Marker, first path, short flag
-     - marker_record is cleared by start and captured only after the match. fp_offset and fp_frac are read only with fp_seen, cir_short only after the match or negated match that writes it
+     - marker_record is cleared by start and captured only after the match. fp_offset and fp_frac are read only with fp_seen, cir_short only after the match or refusal that writes it
    * - result_done, stage_valid
      - Result pipeline
      - Cleared by start and abort
@@ -367,6 +380,8 @@ The table lists every register that could carry a valid flag, a count, a sum or 
 Checks
 ------
 
-rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the negated match and the result pulse at most once per receive, that the match and the negated match never both occur in one receive, that the result comes only after one of them and exactly 8 cycles after a negated match, that a negated match comes only after M decisions since the seeded restart and the last held clear, and with T_neg formed, that no decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s, that the reference count never exceeds 64 and its empty flag follows it, that the seeded restart comes at most once per receive and only with a prompt, and leaves a count of at most 1 and a decision other than −1, that every decision against a reference sees P and 2n·S formed from the current S and n, that the result without cir_short comes only after a first-path result and the means, and that every symbol added to the accumulation sums is found among the kept values.
+rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the refusal and the result pulse at most once per receive, and that a receive never has both a match and a refusal. The result comes only after one of them, and exactly 8 cycles after a refusal with cir_short set and neither marker nor timestamp. No decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s. The reference count never exceeds 64 and its empty flag follows it. The seeded restart comes at most once per receive and only with a prompt, and it leaves a count of at most 1 and a decision other than −1. Every decision against a reference sees P and 2n·S formed from the current S and n. A result without cir_short comes only after a first-path result and the means, and every symbol added to the accumulation sums is found among the kept values.
+
+The search is checked against a shadow that the checker keeps from the decisions on sfd_trk_decision. The checker requires a clear for every framed, valid and held cycle of the stream while the unit runs, and the shadow numbers the decisions from the seeded restart and every such clear. It counts the decisions other than +1 after the restart's own, and those among decisions 1 to 16, without saturation, and it takes X as the first count less the other decisions of the window. Its run is qualified only while R is below 65,535. A match or a refusal comes only with a decision whose window lies wholly after the seeded restart and the last held clear, so never before the seed, and T_neg is formed by then. The first such window whose count reaches match_min or whose negated count reaches T_neg always ends the search. A match needs both the count and a qualified run of the shadow. A refusal needs a count that reaches match_min over a run that is not qualified, or a negated count that reaches T_neg.
 
 The checker also tags every operation. A counter advances at every start and abort, and shadows of the prompt, record, averaging and result pipelines carry the count at which their data entered. It checks that start clears the reference, that every decision, match, reference update and result, every symbol written to the ring, every sum event and the division belong to the current count, that the reference a decision is taken against was built in the current operation, and that the marker record and the means of a result were written in it.

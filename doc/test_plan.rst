@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, and the payload receiver with its Viterbi decoder also have unit testbenches, which take their expected values from the same model. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
+The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, and the payload receiver with its Viterbi decoder also have unit testbenches, which take their expected values from the same model. The pattern rule of the control unit has a unit testbench that computes the rule from the interface specification. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
 
 Tests in place
 --------------
@@ -17,7 +17,7 @@ Tests in place
      - reset values, read and write with byte strobes, access types, reserved bits, unmapped addresses, KEY window and PPROT, W1C against a hardware set, irq, four independent instances
      - dv/tests/test_regs.py
    * - Commands and errors
-     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, timeouts, frame numbers, shadow and active copies, turnaround delay
+     - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the pattern rule on both sides of each of its bounds (a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN, +1 +1 0 0 one step off at SFD_MATCH 4 and accepted at 5, eight −1 off only in sign at SFD_MATCH 8, a window into silence agreeing in 5 symbols at SFD_MATCH 6 and 5, +1 −1 +1 0 0 with a window into silence one step off on a pattern symbol at SFD_MATCH 4 and accepted at 5, SFD_MATCH 0), the lock count at 14 and 15 with RX_ACC[10:0] = 16 and an accumulation of 2, timeouts, frame numbers, shadow and active copies, turnaround delay
      - dv/tests/test_control.py
    * - Reset
      - reset in mid-transfer and mid-operation, one instance alone, an access in the first cycle after release, timebase check after reset, a read whose setup phase falls into the reset of its own instance
@@ -70,7 +70,7 @@ Tests in place
      - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, a start without an abort with returns still in flight, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
-     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, a sequence block inside the accumulation (an expected failure of a_tap_count), the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap
+     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, a sequence block inside the accumulation (an expected failure of a_tap_count), the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap, two other decisions in the head of the run against one and against two later in it, a held cycle in the cycle of the first acc_done and one in the cycle after it, each restarting the run
      - dv/unit/cir
    * - Tracking and timestamp
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
@@ -85,13 +85,16 @@ Tests in place
      - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model; at L = 127 with two sequence blocks, a frame that still owes tap p − 1 at the match in every instance ends as CIR short before the first sequence lane, with STATUS, the end, CIR0 and the Trigg-Leach state in CIR1 equal to the model in every instance
      - dv/tests/test_rx_slip.py
    * - Preamble too short
-     - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated match, a pattern starting with +1, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart
+     - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated pattern, a pattern starting with +1 whose window agrees in full but has no run ahead of it and ends as CIR short 8 cycles after its last decision, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart
      - dv/tests/test_rx_short_preamble.py
-   * - Seeded restarts the negated threshold misses
-     - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances with STATUS, the missing group and the end cycle equal to the model
+   * - Seeded restarts inside the pattern
+     - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB in which a window of one instance straddles the seed and agrees in SFD_MATCH symbols without being taken, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances ending by the SFD timeout or as CIR short, with STATUS, the missing group and the end cycle equal to the model
      - dv/tests/test_sfd_restart.py
    * - Seeded restart followed only by 0 pattern symbols
-     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. STATUS, the group, CIR0 and the end cycle equal the model, in which one instance commits a group whose marker lies 18 symbols after the true one. The check that every committed timestamp lies within 3 units of the arrival, on the model and through itc_top, fails on that group and is kept as an expected failure of a known issue
+     - the pattern +1 +1 0 0 with SFD_MATCH 4 at L = 8 and 12 dB, seeded on pattern symbol 2 in all four instances, so that the reference starts from a prompt of noise. The pattern rule refuses it with CFG_ERR in every instance (restart_on_zero_tail), so no timestamp commits through itc_top (zero_tail_timestamp). On the model, which runs the receive whatever the checks, every instance ends by the SFD timeout or as CIR short. The accepted pattern +1 −1 0 0 on the same stimulus ends every instance by the SFD timeout or as CIR short with no group, equal to the model (restart_on_minus_zero_tail)
+     - dv/tests/test_sfd_restart.py
+   * - Start-of-frame run
+     - at L = 8 seeds 16 and 17 symbols ahead of the pattern on two instances each, so that a run of 15 decisions ends as CIR short 8 cycles after the decision of the true pattern and a run of 16 commits the true marker within 3 units (run_boundary); at L = 31 a gain step two symbols after the seed that restarts the accumulation and the run, which the accumulation still fits ahead of the pattern, ending as CIR short with a run of 15 where the same frame without the step commits on the model (gain_step_restarts_run); on the model the run lengths 15 and 16, one other decision in the head of 16, two in it and two in a run of 31 refused, two in a run of 32 accepted, and the stop of the run count at 2^16 − 1
      - dv/tests/test_sfd_restart.py
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
@@ -156,6 +159,9 @@ Tests in place
    * - Payload receiver
      - combining and soft values, Viterbi decoder with random noisy soft inputs, the longest payload, all-zero and all-one data and metrics at their limits, CRC outcome and output cycles
      - dv/unit/dem
+   * - Pattern checks
+     - the pattern rule of the receive checks, with the examples of the interface specification, match_min at the highest count of every example pattern and one above it for every length from 4 to 16, pattern bits from M on and symbols with both bits set, 20,000 random configurations, and the result refused in reset and following a change after one clock edge
+     - dv/unit/ctl
    * - Mutants
      - one-line faults from dv/mutants/mutants.tsv, each against its catching test
      - make mutants

@@ -66,6 +66,49 @@ module itc_ctl_chk
       | (WORD_W'(1) << ST_SFD_TIMEOUT) | (WORD_W'(1) << ST_FRAME_TIMEOUT)
       | (WORD_W'(1) << ST_CIR_SHORT) | (WORD_W'(1) << ST_TX_LATE) | (WORD_W'(1) << ST_LISTEN_LATE);
 
+  // pattern rule of the receive checks, window by window
+  function automatic logic pattern_accepted(input sfd_cfg_t sfd);
+    int   symbol [SFD_LEN_MAX];
+    int   length;
+    int   window;
+    int   agree;
+    logic step;
+    length = int'(sfd.len);
+    if (length > SFD_LEN_MAX) begin
+      return 1'b0;
+    end
+    for (int m = 0; m < length; m++) begin
+      symbol[m] = int'(sfd.pos[m] && !sfd.neg[m]) - int'(sfd.neg[m] && !sfd.pos[m]);
+    end
+    // preamble running into the pattern
+    for (int j = 0; j < length; j++) begin
+      agree = 0;
+      step  = 1'b0;
+      for (int m = 0; m < length; m++) begin
+        window = (m < length - j) ? 1 : symbol[m-length+j];
+        agree += int'(window == symbol[m]);
+        step |= (window == 0) != (symbol[m] == 0);
+      end
+      if (agree + int'(step) >= int'(sfd.match_min)) begin
+        return 1'b0;
+      end
+    end
+    // pattern running into silence, one step off only on its pattern symbols
+    for (int j = 1; j <= length; j++) begin
+      agree = 0;
+      step  = 1'b0;
+      for (int m = 0; m < length; m++) begin
+        window = (m < length - j) ? symbol[m+j] : 0;
+        agree += int'(window == symbol[m]);
+        step |= m < length - j && (window == 0) != (symbol[m] == 0);
+      end
+      if (agree + int'(step) >= int'(sfd.match_min)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -159,6 +202,15 @@ module itc_ctl_chk
   assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
                    32'(ctl_tx_cfg.pay.gap_ns)
                    >= 32'(ctl_tx_cfg.sts.blocks) * 32'(ctl_tx_cfg.code.len) * CHIP_NS);
+
+  // the start-of-frame search never gets a pattern that silence or the preamble can match
+  a_rx_pattern_rule :
+  assert property (ctl_rx_cmd.start |-> pattern_accepted(ctl_rx_cfg.sfd));
+
+  // every gain step decided before lock lands inside the accumulation
+  a_rx_lock_rule :
+  assert property (ctl_rx_cmd.start |->
+                   int'(ctl_rx_cfg.cir.lock_symbols) + 2 <= int'(ctl_rx_cfg.cir.acc_symbols));
 
   // a listen starts only with a de sample delay that every comparator model meets
   a_led_de_delay :
