@@ -204,6 +204,16 @@ abort-soak:
 	ITC_ABORT_OPERATIONS=$(ABORT_OPERATIONS) ITC_ABORT_SEED=$(ABORT_SEED) ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} \
 	  $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/abort_soak.py
 
+# 400 model packets with a 1,024-symbol preamble at the acquisition-target SNR, with every lost packet's decisions,
+# outside make test because it takes about 10 CPU-minutes
+LONG_PREAMBLE_PACKETS ?= 200
+
+.PHONY: sfd-long-preamble
+
+sfd-long-preamble:
+	ITC_LONG_PREAMBLE_PACKETS=$(LONG_PREAMBLE_PACKETS) ITC_JOBS=$${ITC_JOBS:-2} \
+	  $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/sfd_long_preamble.py
+
 # the sequence tolerance measurement at its full count on the model, one process per case, outside make test
 # because it takes about 95 CPU-minutes
 
