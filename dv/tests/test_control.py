@@ -949,8 +949,8 @@ CHIP_MINIMUM_CODES = {
 def chip_minimum_config(acc_symbols: int, code=CODE_8):
     """L = 8, seeded about 30 symbols before the pattern."""
     return track_config(code=code, peak_tap=20, preamble=45, pattern=PATTERN, match_min=len(PATTERN),
-                        acc_symbols=acc_symbols, warmup=2, dwell=1, noise_mult=0x40, peak_frac=0x60, noise_log2=6,
-                        sb_window=8, sfd_timeout=1400)
+                        acc_symbols=acc_symbols, lock_symbols=max(acc_symbols - 2, 0), warmup=2, dwell=1,
+                        noise_mult=0x40, peak_frac=0x60, noise_log2=6, sb_window=8, sfd_timeout=1400)
 
 
 @pytest.mark.parametrize("chips", list(CHIP_MINIMUM_CODES))
