@@ -207,9 +207,16 @@ abort-soak:
 # the sequence tolerance measurement at its full count on the model, one process per case, outside make test
 # because it takes about 95 CPU-minutes
 
-.PHONY: sts-tolerance
+.PHONY: sts-tolerance sfd-noise
 
 sts-tolerance:
 	export ITC_TOLERANCE_FULL=1; \
 	$(PYTHON) -m pytest -p no:cacheprovider -q --collect-only dv/tests/test_sts_tolerance.py | grep '::' \
 	  | xargs -P $(TEST_JOBS) -I{} $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX {}
+
+# the start-of-frame noise run on the model at its full count per SNR, on ITC_JOBS processes, outside make test
+SFD_NOISE_RECEIVES ?= 10000
+
+sfd-noise:
+	ITC_SFD_NOISE_RECEIVES=$(SFD_NOISE_RECEIVES) ITC_JOBS=$${ITC_JOBS:-$(TEST_JOBS)} \
+	  $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/test_sfd_noise.py
