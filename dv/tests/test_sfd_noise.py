@@ -108,25 +108,37 @@ def noisy_receive(task):
     counts = accepted_accumulations(seeds.cfg)
     cfg = seeds.cfg.replace(acc_symbols=counts[int(rng.integers(0, len(counts)))])
 
-    quiet, detection = seeds.detection(target)
+    quiet, _ = seeds.detection(target)
     gain = np.sqrt(SNRS[snr_name] * noise_variance(cfg)) / unit_gain_peak(cfg, quiet)
     link = noisy_link(quiet, gain, float(rng.uniform(0.0, 2.0 * np.pi)),
                       float(rng.uniform(-OFFSET_PPM, OFFSET_PPM)), int(rng.integers(1 << 31)))
     frame = make_frame(cfg, link, BOOT_TIME, preamble=SHORT_PREAMBLE, lead_symbols=LEAD_SYMBOLS,
                        tail_cycles=frame_tail(cfg, NOISE_TIMEOUT))
 
+    # the clock offset can move the seeded restart of the first pattern symbol onto the last preamble symbol, and
+    # the detection three symbols later, taken from the same noiseless twin, then seeds inside the pattern again
+    for aim in (target, target + 3):
+        outcome = seeded_receive(frame, seeds, aim)
+        landed = seed_position(frame, outcome)
+        if landed is None or round(landed) >= 0:
+            break
+    kind = ending(outcome)
+    error = arrival_error(frame, outcome.timestamp, 0) if outcome.committed else None
+    return length, name, cfg.acc_symbols, target, None if landed is None else round(landed), kind, error
+
+
+def seeded_receive(frame, seeds: Seeder, target: int):
+    """The receive of the noisy frame from the detection that seeds its noiseless twin on pattern symbol target."""
+    cfg = frame.cfg
+    quiet, detection = seeds.detection(target)
+
     # the detection follows the arrival that the clock offset moved by the seeded symbol
-    symbol_tx = frame.marker_tx + 512 * cfg.code_len * (target - size)
+    symbol_tx = frame.marker_tx + 512 * cfg.code_len * (target - len(cfg.pattern))
     drift = frame.reception.arrival_time(symbol_tx, 0) - quiet.reception.arrival_time(symbol_tx, 0)
     peak_time = (detection.peak_time + 64 * round(drift / 64.0)) & TIME_MASK
     detection = Detection(detection.cycle + round(drift / 192.0), peak_time, peak_time, detection.first_hits,
                           detection.first_hit_time)
-
-    outcome = run_seeded(frame, cfg, detection, max(target, 0), spare=NOISE_TIMEOUT)
-    landed = seed_position(frame, outcome)
-    kind = ending(outcome)
-    error = arrival_error(frame, outcome.timestamp, 0) if outcome.committed else None
-    return length, name, cfg.acc_symbols, target, None if landed is None else round(landed), kind, error
+    return run_seeded(frame, cfg, detection, max(target, 0), spare=NOISE_TIMEOUT)
 
 
 def run_receives(tasks):
