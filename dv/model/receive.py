@@ -10,7 +10,7 @@ import numpy as np
 from . import acq as acq_unit
 from . import sts
 from .acq import ItcAcq
-from .cir import ItcCir
+from .cir import DONE_DELAY, ItcCir
 from .fpd import ItcFpd
 from .rxin import ItcRxin, PortStream
 from .sfd import ItcSfd, pattern_errors
@@ -335,14 +335,23 @@ class ReceiveChain:
             sts_codes = sts.frame_codes(key, counter, sts_blocks, cfg.code_len)
         limit = ports.cycles + 1 if end_limit is None else min(end_limit, ports.cycles + 1)
         lock_cycle = None
+        done_cycle = None
         for _ in range(LOCK_ITERATIONS):
             units = self._chain(cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection,
-                                sts_blocks, sts_codes)
-            new_lock = units["accumulation"].lock_cycle if units.get("accumulation") else None
+                                sts_blocks, sts_codes, done_cycle)
+            accumulation = units.get("accumulation")
+            new_lock = accumulation.lock_cycle if accumulation else None
             # lock freezes only the gain and the DC estimate
-            if new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift):
+            lock_settled = new_lock == lock_cycle or not (cfg.agc_enable or cfg.dc_shift)
+
+            # the loops need the first acc_done only when a held cycle comes after it
+            new_done = accumulation.done_cycle if accumulation else None
+            done_settled = new_done == done_cycle or not held_after(units["acq"], new_done)
+            if lock_settled and done_settled:
                 break
-            lock_cycle = new_lock
+            if cfg.agc_enable or cfg.dc_shift:
+                lock_cycle = new_lock
+            done_cycle = new_done
         units["start"] = start
         if sts_cfg is not None and sts_blocks:
             units["sts"] = sts.receive_sequence(cfg, sts_cfg, units, key, counter)
@@ -353,7 +362,7 @@ class ReceiveChain:
         return self._sequence(cfg, ports, start, frame, abort_cycle, units)
 
     def _chain(self, cfg, ports, start, limit, lock_cycle, settle_cycles, listen, detection=None,
-               sts_blocks: int = 0, sts_codes=None) -> dict:
+               sts_blocks: int = 0, sts_codes=None, done_cycle: int | None = None) -> dict:
         units: dict = {}
         rxin = self.rxin.run(cfg, ports, start, limit, lock_cycle, settle_cycles)
         units["rxin"] = rxin
@@ -372,7 +381,7 @@ class ReceiveChain:
 
         if loops_on(cfg):
             trk, framing = self.trk.track(cfg, rxin, start, detection.cycle, detection.peak_time, offset,
-                                          sts_blocks, sts_codes)
+                                          sts_blocks, sts_codes, done_cycle)
             units["trk"] = trk
             correlation = None
             units["seeded_cycle"] = framing.seeded_cycle
@@ -394,14 +403,35 @@ class ReceiveChain:
             fpd = self.fpd.run(cfg, accumulation.bank_i, accumulation.bank_q, accumulation.done_cycle)
         units["fpd"] = fpd
         units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
-        if loops_on(cfg):
-            marker = units["sfd"].marker_sym
-            if sts_codes and marker is not None:
+        marker = units["sfd"].marker_sym
+        if sts_codes and marker is not None:
+            lanes = sts.sequence_lanes(cfg, acq, trk, marker, list(sts_codes)[:sts_blocks])
+            acq.sts = lanes.sts
+            again = loops_on(cfg)
+            if again:
                 # the prompts of the blocks are despread with the block codes
-                lanes = sts.sequence_lanes(cfg, acq, trk, marker, list(sts_codes)[:sts_blocks])
                 acq.y_i = np.where(lanes.sts, lanes.y_i, acq.y_i)
                 acq.y_q = np.where(lanes.sts, lanes.y_q, acq.y_q)
+
+            # a sequence cycle ends OWE and is skipped by RUN, so an accumulation that reaches the first one is
+            # taken again
+            rows = np.flatnonzero(lanes.sts.any(axis=1))
+            done = accumulation.done_cycle
+            if rows.size and (done is None or done - acq.offset - DONE_DELAY >= rows[0]):
+                again = True
+                accumulation = self.cir.accumulate(cfg, acq)
+                units["accumulation"] = accumulation
+                fpd = None
+                if accumulation.done_cycle is not None:
+                    fpd = self.fpd.run(cfg, accumulation.bank_i, accumulation.bank_q, accumulation.done_cycle)
+                units["fpd"] = fpd
+            if again:
                 units["sfd"] = self.sfd.run(cfg, acq, framing.records, fpd, accumulation)
+                if units["sfd"].marker_sym != marker:
+                    raise AssertionError("the sequence lanes moved the marker that placed them")
+        # a pass whose loops did not know the first acc_done is run again when a held cycle follows it
+        rerun = accumulation.done_cycle != done_cycle and held_after(acq, accumulation.done_cycle)
+        if loops_on(cfg) and not rerun:
             check_decisions(framing, units["sfd"], rxin.gap_cycle)
         return units
 
@@ -518,6 +548,14 @@ class ReceiveChain:
             group[FP_VALUE + 8 * index] = fpd.fp_i[index] & 0xFFFFFFFF
             group[FP_VALUE + 8 * index + 4] = fpd.fp_q[index] & 0xFFFFFFFF
         return group
+
+
+def held_after(acq, cycle: int | None) -> bool:
+    """A framed, valid and held cycle of the stream after the given cycle."""
+    if cycle is None:
+        return False
+    rows = np.flatnonzero(acq.valid & acq.framed & acq.hold)
+    return bool(np.any(acq.offset + rows > cycle))
 
 
 def check_decisions(framing, sfd, gap_cycle) -> None:
