@@ -153,7 +153,7 @@ def run_receives(tasks):
     return results
 
 
-@pytest.mark.parametrize("snr_name", list(SNRS))
+@pytest.mark.parametrize("snr_name", list(SNRS), ids=["12dB", "acquisition_target"])
 def test_seeded_in_pattern_or_after(snr_name):
     results = run_receives([(snr_name, number) for number in range(RECEIVES)])
     counts = {"right": 0, "refused": 0, "timeout": 0, "wrong": 0}
