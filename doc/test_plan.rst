@@ -94,7 +94,7 @@ Tests in place
      - at L = 8 seeds 16 and 17 symbols ahead of the pattern on two instances each, so that a run of 15 decisions ends as CIR short 8 cycles after the decision of the true pattern and a run of 16 commits the true marker within 3 units (run_boundary); at L = 31 a gain step two symbols after the seed that restarts the accumulation and the run, which the accumulation still fits ahead of the pattern, ending as CIR short with a run of 15 where the same frame without the step commits on the model (gain_step_restarts_run); on the model the run lengths 15 and 16, one other decision in the head of 16, two in it and two in a run of 31 refused, two in a run of 32 accepted, and the stop of the run count at 2^16 − 1
      - dv/tests/test_sfd_restart.py
    * - Start-of-frame screen
-     - on the model without noise, receives seeded by a forced detection on every symbol from 20 symbols ahead of the pattern to 32 after the end of the frame and 40 and 88 symbols ahead of it, at L = 8, 16 and 127, accumulations of 1, 2, 4, 8, 16 and 64 symbols (each raised to the smallest count the configuration check accepts) and every receive pattern of this plan that the configuration check accepts (all but +1 +1 0 0 with SFD_MATCH 4), each taken from one of three frames whose arrivals lie on the three lanes. No committed timestamp lies more than 3 units from the arrival, no receive seeded less than 17 symbols ahead of the pattern commits, and every receive seeded at least 17 symbols and the accumulation plus 3 symbols ahead of it commits. A detection in the silence after the frame leaves the loops unseeded and ends by the SFD timeout, and one on a 0 pattern symbol seeds on a later symbol, under which the receive is counted. At L = 127 the screen takes the seeds 20 to 17 symbols ahead of the pattern, every seed from 4 ahead of it to the fourth after the frame and every fourth one after that, to keep make test short
+     - on the model without noise, receives seeded by a forced detection on every symbol from 20 symbols ahead of the pattern to 32 after the end of the frame and 40 and 88 symbols ahead of it, at L = 8, 16 and 127, accumulations of 1, 2, 4, 8, 16 and 64 symbols (each raised to the smallest count the configuration check accepts, so 2 for 1, with the lock count lowered to the count less 2 where needed) and every receive pattern of this plan that the configuration check accepts (all but +1 +1 0 0 with SFD_MATCH 4), each taken from one of three frames whose arrivals lie on the three lanes. No committed timestamp lies more than 3 units from the arrival, no receive seeded less than 17 symbols ahead of the pattern commits, and every receive seeded at least 17 symbols and the accumulation plus 3 symbols ahead of it commits. A detection in the silence after the frame leaves the loops unseeded and ends by the SFD timeout, and one on a 0 pattern symbol seeds on a later symbol, under which the receive is counted. At L = 127 the screen takes the seeds 20 to 17 symbols ahead of the pattern, every seed from 4 ahead of it to the fourth after the frame and every fourth one after that, to keep make test short
      - dv/tests/test_sfd_screen.py
    * - Start-of-frame noise
      - on the model, receives seeded by a forced detection on a pattern symbol or up to 32 symbols after the frame, with the symbol, L = 8, 16 or 127, the pattern, the accumulation, a clock offset up to ±40 ppm and the carrier phase drawn from a fixed seed, at 12 dB per symbol and at the SNR of the acquisition target (14.96 dB). The SNR per symbol is the power of the prompt correlation of one symbol over the noise power of one of its components, as for the acquisition target. The SFD timeout is M + 64 symbols from the detection, and a receive whose seeded restart the clock offset moves onto the last preamble symbol is seeded three symbols later instead. No receive commits a wrong marker, which is a timestamp further from the arrival than the searchback window plus one tap, because the first-path search cannot place the true marker's timestamp there. The committed, refused (CIR short) and timed-out receives are counted. make test runs 6 receives at each SNR, and make sfd-noise 10,000 at each SNR

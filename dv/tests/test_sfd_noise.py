@@ -26,6 +26,7 @@ from test_sfd_screen import (
     screen_config,
     screen_frames,
     seed_position,
+    with_accumulation,
 )
 
 RECEIVES = int(os.environ.get("ITC_SFD_NOISE_RECEIVES", "6"))
@@ -106,7 +107,7 @@ def noisy_receive(task):
     size = len(pattern)
     target = int(rng.integers(0, size + AFTER + 1))
     counts = accepted_accumulations(seeds.cfg)
-    cfg = seeds.cfg.replace(acc_symbols=counts[int(rng.integers(0, len(counts)))])
+    cfg = with_accumulation(seeds.cfg, counts[int(rng.integers(0, len(counts)))])
 
     quiet, _ = seeds.detection(target)
     gain = np.sqrt(SNRS[snr_name] * noise_variance(cfg)) / unit_gain_peak(cfg, quiet)

@@ -35,6 +35,7 @@ PATTERNS = {
 }
 
 ACCUMULATIONS = (1, 2, 4, 8, 16, 64)
+LOCK_SYMBOLS = 4
 # a short preamble serves the seeds from BEFORE symbols ahead of the pattern on, and a long one the early seeds
 SHORT_PREAMBLE = 32
 PREAMBLE = 96
@@ -63,11 +64,16 @@ def screen_config(length: int, pattern, match_min: int, acc_symbols: int = 16, *
                         **acq_settings(length), **values)
 
 
+def with_accumulation(cfg, count: int):
+    """The count with the lock count of the screen, lowered as far as the configuration check needs."""
+    return cfg.replace(acc_symbols=count, lock_symbols=max(0, min(LOCK_SYMBOLS, count - 2)))
+
+
 def accepted_accumulations(cfg) -> list[int]:
     """The screened counts, each raised to the smallest count at or above it that the configuration check takes."""
     counts = []
     for wanted in ACCUMULATIONS:
-        count = next((value for value in range(wanted, 1025) if not config_errors(cfg.replace(acc_symbols=value))),
+        count = next((value for value in range(wanted, 1025) if not config_errors(with_accumulation(cfg, value))),
                      None)
         if count is not None and count not in counts:
             counts.append(count)
@@ -221,7 +227,7 @@ def test_noiseless_screen(length, name, index):
     failures = []
     lines = []
     for acc_symbols in accepted_accumulations(cfg):
-        acc_cfg = cfg.replace(acc_symbols=acc_symbols)
+        acc_cfg = with_accumulation(cfg, acc_symbols)
         counts = {"committed": 0, "refused": 0, "timeout": 0}
         unseeded = 0
         later = 0
