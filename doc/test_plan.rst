@@ -118,7 +118,7 @@ Tests in place
      - the packet of the +40 ppm run that gives none, its pattern prompts split on the model into the noiseless signal, run through the NCO words and delays that the loops took, and the noise, with the one pattern symbol decided 0 taken there by the noise alone and the noise of the preamble against the SNR of the run; the packet through the RTL against the model, ended by the start-of-frame timeout
      - dv/tests/test_offset_lost_packet.py
    * - Long preamble at the acquisition SNR
-     - model only: 200 packets at L = 8 and 200 at L = 127 with a 1,024-symbol preamble, an accumulation of 64 symbols, a random delay and clock offset within ±40 ppm, the patterns of the test plan in turn, at the single-correlation SNR of the acquisition target; no committed marker other than the true one, every lost packet listed with its last 40 preamble decisions, its pattern decisions and their projections against the thresholds, and every loss expected to come from a pattern symbol that the noise alone takes past a threshold (an expected failure while a carrier seed error can invert the reference); the pattern +1 +1 0 0 with a second symbol weak enough to be decided 0 must not commit another marker (an expected failure). It runs outside make test, by make sfd-long-preamble
+     - model only: 200 packets at L = 8 and 200 at L = 127 with a 1,024-symbol preamble, an accumulation of 64 symbols, a random delay and clock offset within ±40 ppm, the receive patterns of the test plan that the pattern check accepts in turn, at the single-correlation SNR of the acquisition target; no committed marker other than the true one, every lost packet listed with its last 40 preamble decisions, its pattern decisions and their projections against the thresholds, and every loss expected to come from a pattern symbol that the noise alone takes past a threshold (an expected failure while a carrier seed error can invert the reference); and +1 +1 0 0 with SFD_MATCH 4, which commits a marker one symbol early when its second symbol is decided 0, refused by the pattern check. It runs outside make test, by make sfd-long-preamble
      - dv/tests/sfd_long_preamble.py
    * - Back-to-back receives
      - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline and the next start two cycles after the abort, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency

@@ -28,19 +28,19 @@ BASE_DELAY = 1000.0
 LEAD_SYMBOLS = 1.3
 HISTORY = 40
 HALF = 0.5
-INVARIANT_UNITS = 3.0
 # preamble symbols from the seed on that the noise estimate leaves out, so that the loops have settled
 SETTLE_SYMBOLS = 70
-WEAK_LEVEL = 0.3
 
 # the receive patterns of the test plan with the SFD_MATCH they run with, one pattern per packet in turn
+# refused by the pattern check, because W_3 agrees in 3 symbols and is one step off
+ZERO_TAIL = ((1, 1, 0, 0), 4)
+
 PATTERNS = {
     "alternating": ((1, -1, 1, 1, -1, -1, 1, -1), 8),
     "short": ((1, -1, 1, -1), 4),
     "zero_minus": ((1, 0, -1, -1), 4),
     "negated": ((-1, 1, -1, -1, 1, 1, -1, 1), 8),
     "zero_inside": ((-1, 1, -1, 0, 1, 1, -1, 1), 7),
-    "zero_tail": ((1, 1, 0, 0), 4),
     "minus_only": ((-1,) * 8, 8),
     "plus_first": ((1, 1, -1, -1, 1, 1, -1, 1), 8),
     "halves": ((-1, -1, -1, -1, 1, 1, 1, 1), 7),
@@ -54,9 +54,6 @@ REFERENCE_REASON = ("known issue: a carrier seed whose four products leave a fre
                     "symbol or more lets the prompt turn away from the young reference until its decisions are 0, "
                     "which stops the carrier updates, and the loop then settles with the reference inverted, so the "
                     "whole preamble is decided -1 and the pattern is refused or never found")
-EARLY_REASON = ("known issue: the pattern checks admit +1 +1 0 0 with SFD_MATCH 4, whose preamble window W_3 agrees "
-                "in 3 symbols, so one pattern symbol decided 0 commits a marker one symbol early")
-
 
 def long_config(length: int, pattern, match_min: int) -> RxConfig:
     return RxConfig(code=CODES[length], preamble=PREAMBLE, pattern=pattern, match_min=match_min,
@@ -290,19 +287,9 @@ def test_lost_only_to_pattern_noise(packets):
     assert not other, "\n".join(describe(packet) for packet in other)
 
 
-@pytest.mark.xfail(reason=EARLY_REASON, strict=True)
 @pytest.mark.parametrize("length", LENGTHS)
 def test_weak_pattern_symbol(length):
-    """Noiseless +1 +1 0 0 whose second symbol arrives weak enough to be decided 0, as noise of half the prompt
-    amplitude would leave it. The packet may be lost, but it must not commit another marker."""
-    cfg = long_config(length, *PATTERNS["zero_tail"]).replace(preamble=128)
-    link = channel.Channel(delay=BASE_DELAY + 777.0, antenna_delays=(0.0,), antenna_phases=(0.0,),
-                           clock_offset_ppm=10.0)
-    frame = make_frame(cfg, link, 0x12_3456_0000, pattern=(1, WEAK_LEVEL, 0, 0), lead_symbols=LEAD_SYMBOLS)
-    outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=8)
-    decisions = [(decision.sym, decision.value) for decision in outcome.units["sfd"].decisions[-6:]]
-    if outcome.committed:
-        error = arrival_error(frame, outcome.timestamp, 0)
-        assert abs(error) <= INVARIANT_UNITS, (
-            f"timestamp {error:+.1f} units ({error / (64 * cfg.period):+.2f} symbols) from the arrival, "
-            f"last decisions {decisions}")
+    """+1 +1 0 0 with SFD_MATCH 4 commits a marker one symbol early when its second symbol is decided 0, so the
+    pattern check must refuse it."""
+    cfg = long_config(length, *ZERO_TAIL).replace(preamble=128)
+    assert config_errors(cfg), "+1 +1 0 0 with SFD_MATCH 4 is accepted by the configuration check"
