@@ -678,6 +678,127 @@ A committed listen hand-off used to stay valid across a timebase jump, so a late
      - They are not affected by the step itself, and a step without tb_sync also ends the listen.
      - test_listen.py end_near_result (make test)
 
+Review of the start-of-frame run
+--------------------------------
+
+A seeded restart inside the start-of-frame pattern, after the frame or on noise could commit a marker whole symbols late, because the reference of the decisions was then built from a pattern symbol of the wrong sign or from noise, and the accumulation taken after the restart lay in the same symbols, so the CIR-short rule could not see it. The search now counts only decisions made after the seeded restart and after each held clear, and a match needs a qualified run of decisions before its window: at least 16, with at most one of the first 16 and at most one in every 16 of all of them other than +1. The first window that reaches either threshold ends the search, and every stop that is not a qualified match is a refusal, reported as CIR short. The receive check refuses patterns that a window of the preamble, of silence or of either joined to the pattern matches within one small decision error, and a lock count above the accumulation count less 2. The rule went to a reader who had no part in it and was given only the requirements and the changed specification. The reader worked seeds 1 to 20 symbols ahead of the pattern and on every +1, −1 and 0 pattern symbol, silence, a sequence and a payload after the frame, gain steps early and late and accumulations of 1, 2, 8 and 64 symbols, by hand and with a symbol-level model written from the text (1,464,162 noiseless cases over every pattern up to M = 8 and 3,000 random longer ones). The fixes went to a second reader, who repeated the brute force on the changed text (1,188,566 cases) without a wrong marker. The faults of both readings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A restart on pattern symbol 1 of +1 +1 0 0 (SFD_MATCH 4) at L = 16, followed by a payload of zero bytes whose bursts are decided +1 in every framing symbol. The ratio of the whole run qualified after 190 payload decisions, and the marker came 204 symbols late.
+     - high
+     - The first 16 decisions of the run must hold at most one other than +1, so a restart that meets the end of the pattern or silence in them never qualifies. A payload that repeats the code at the symbol period is stated as the limit of the rule (start-of-frame specification, Why the run).
+     - run_head in dv/unit/cir (itc_sfd unit bench), test_sfd_screen.py and make sfd-noise (model). The payload limit is known issue 21 of the README
+   * - Q2
+     - A correctly seeded frame with +1 +1 0 0 at SFD_MATCH 4 and 12 dB per prompt. One 0 decision of pattern symbol 1 made the window that ends on pattern symbol 2 match, one symbol early (5.4e-3 of frames on the reader's model).
+     - high
+     - The receive check refuses a pattern when a window of the preamble running into it agrees in SFD_MATCH − 1 symbols and is one step off at some position, so one small decision error cannot reach SFD_MATCH ahead of the true window.
+     - the pattern boundary cases of test_control.py config_checks_refuse, boundary_every_length in dv/unit/ctl, sfd_long_preamble.py test_weak_pattern_symbol (make sfd-long-preamble)
+   * - Q3
+     - L = 127, RX_ACC 40 with a lock count of 40. A gain step decided before lock reached the correlator after the last accumulated symbol, and its held cycle restarted the run about 9 decisions before the pattern, so a frame whose CIR lay in the preamble was refused.
+     - medium
+     - A lock count above the accumulation count less 2 is refused at start, so every gain step decided before lock reaches the accumulation while it runs and restarts it with the run. The first fix, keeping held cycles after acc_done out of the search, was withdrawn after Q9 to Q11.
+     - test_control.py config_checks_refuse (lock counts 14 and 15 at RX_ACC 16), a_rx_lock_rule in itc_ctl_chk
+   * - Q4
+     - A false detection on noise with both timeouts at 0 ran past 65,536 decisions, where wrapping and saturating counters of the run give different answers.
+     - medium
+     - R and X stop at 2^16 − 1, and a run is not qualified once either has stopped.
+     - test_sfd_restart.py test_run_stop_model (model only, known issue 25 of the README)
+   * - Q5
+     - A restart in noise followed by two gain steps before lock gives three chances of a wrong marker, not one.
+     - low
+     - The noise bound is stated per restart and multiplied by the number of restarts.
+     - text (start-of-frame specification, Noise)
+   * - Q6
+     - The preamble budget named two seed symbols, but the carrier seed takes five prompts and the NCO latency (about six symbols), and the 17 symbols of the run count from the last gain step as well. The transmitter still accepts a 16-symbol preamble, which no receive can take.
+     - low
+     - The budget gives the seed of the loops and the count from the last gain step, and the transmit limit is stated as the format's.
+     - text (interface specification, CIR short)
+   * - Q7
+     - The checks and the state table still named the negated match only, and a seed after the match was described although no match comes without a seed.
+     - low
+     - Refusal in the checks, the run counters in the state table, the sentence removed.
+     - text (start-of-frame specification, State across operations and Checks)
+   * - Q8
+     - L = 120 with a code of 19 nonzero chips, a payload of 64 ns symbols with one-pulse bursts of constant data, and a restart on the last pattern symbol: each framing symbol holds several bursts whose despread sum is decided +1, so the limit stated for Q1 (more than half of the nonzero chips within the burst) was not the real one.
+     - medium
+     - The limit is stated as the despread projection of a payload framing symbol and is listed as a known issue.
+     - known issue (README)
+   * - Q9
+     - −1 −1 −1 −1 0 0 0 0 at SFD_MATCH 8, pattern symbol 4 decided −1: the true window misses with 7 and the window one symbol later, the pattern running into silence, reaches 8 (2.0e-3 of frames at 12 dB on the reader's model).
+     - high
+     - The one-step rule also covers the windows of the pattern running into silence, counting only their pattern positions for the step.
+     - boundary_step_into_silence in dv/unit/ctl, test_control.py config_checks_refuse
+   * - Q10
+     - With held cycles kept out of the search after acc_done, their 0 decisions still counted in H and X, so a step with a settle of two prompts refused the frame however long the preamble.
+     - medium
+     - Withdrawn with the first fix of Q3, since the lock check keeps held cycles ahead of acc_done.
+     - as Q3
+   * - Q11
+     - With the reference kept across a held cycle after acc_done, a gain step down of 6 dB or more halves the prompts and every later decision is 0. Held cycles between the lane that ends the accumulation and acc_done still restarted the run.
+     - low
+     - Withdrawn with the first fix of Q3.
+     - as Q3
+   * - Q12
+     - The checks, the state table and the receive steps row were still stale after the first fixes.
+     - low
+     - Updated.
+     - text
+
+
+Start-of-frame robustness
+-------------------------
+
+The items below were worked after the run was built. Each names what was found and what the design does now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A restart on pattern symbol 2 of +1 +1 0 0 (SFD_MATCH 4) at L = 8 and 12 dB built the reference from noise, and one of four instances committed a marker 17.94 symbols late (+73,463 units). On the model 96 of 13,443 receives seeded inside the pattern did the same.
+     - high
+     - The run of the start-of-frame search (Q1 to Q12). The pattern itself is now refused by the pattern check, and +1 −1 0 0, which the check accepts, ends without a group in the same scenario.
+     - test_sfd_restart.py zero_tail_timestamp, restart_on_minus_zero_tail, run_boundary and gain_step_restarts_run (make test)
+   * - V2
+     - No test covered seeds across the pattern and after the frame, with and without noise.
+     - high
+     - A noiseless screen of every seed from 20 before the pattern to 32 after the frame, and a noisy run of 10,000 receives at each of two SNRs. Ranging, acquisition and CLOCK_OFFSET were measured again with unchanged figures.
+     - test_sfd_screen.py (make test), make sfd-noise, test_ranging_target.py, test_acq_opening.py, test_clock_offset.py
+   * - V3
+     - Noiseless receives with an accumulation of one symbol committed 8 units from the arrival. The cause is the first-path interpolation of a small CIR, which errs by up to 3.2 units for a quantized pulse off tap p, and the rounding of the filter, not the loops or the seed.
+     - medium
+     - An accumulation of fewer than 8 chips (RX_ACC times the nonzero chips) is refused, the lock check refuses RX_ACC 1, and the receive interface states the input level at which the bound holds. Normalizing the taps ahead of the filter is not built (known issue 23 of the README).
+     - test_control.py accumulation_chip_minimum and test_chip_minimum_levels_model (make test)
+   * - V4
+     - With a 1,024-symbol preamble at the acquisition SNR, 6 of 400 model packets were lost. With the run in place 8 of 400 were, 3 to pattern symbols that noise takes past a threshold and 5 to a reference that turns over after a carrier seed with a frequency error of 6° per symbol or more.
+     - medium
+     - The noise losses are within the specification. The carrier seed fault is not fixed, and a seed from the sum of 16 products is proposed (known issue 24 of the README).
+     - make sfd-long-preamble (test_lost_only_to_pattern_noise is an expected failure)
+   * - V5
+     - The model of a whole receive did not end the owed lanes of tap p − 1 at a sequence cycle.
+     - low
+     - The model ends them as the CIR specification gives, and the specification states what bank 0 keeps. Through itc_top a frame that owes lanes at the match is CIR short and ends before the first sequence lane.
+     - owed_cut and sequence_in_run in dv/unit/cir, test_rx_slip.py owed_at_sequence_l127, test_ts_latency.py latency_l127_owed (make test)
+   * - V6
+     - The specification did not say how a listen phase lines up with a symbol longer than the longest Ts (L = 127).
+     - low
+     - The window repeats every Ts, so it lines up when Ts divides N, and firmware pairs the listen with the receive accordingly.
+     - test_listen.py handoff_longer_symbol (make test)
+
 Findings while building
 -----------------------
 

@@ -19,12 +19,12 @@ Itchen-UWB is an impulse-radio ultra-wideband ranging baseband for one transmit 
 
 ## Features
 
-- Receive: ADC ingest with gap detection, DC tracking, saturation count, gain loop with a settle handshake, carrier NCO loaded from the timebase and steered by the carrier loop, Farrow fractional-delay filter with a delay-lock loop whose slips are taken at the sample ahead of the prompt with a skip lane that keeps every tap label exact, clock-offset estimate, 127-tap ternary correlator at three lags per cycle on a gated clock, Trigg-Leach acquisition with a confirmed scan and dwell verification, coherent accumulation of an exact symbol count into two 1,024-tap CIR banks, first-path search with a searchback that wraps through tap 0, 8x upsampling and peak interpolation to 1/64 ns, start-of-frame match, and the RX timestamp and NCO phase referred to the centre of the accumulation.
+- Receive: ADC ingest with gap detection, DC tracking, saturation count, gain loop with a settle handshake, carrier NCO loaded from the timebase and steered by the carrier loop, Farrow fractional-delay filter with a delay-lock loop whose slips are taken at the sample ahead of the prompt with a skip lane that keeps every tap label exact, clock-offset estimate, 127-tap ternary correlator at three lags per cycle on a gated clock, Trigg-Leach acquisition with a confirmed scan and dwell verification, coherent accumulation of an exact symbol count into two 1,024-tap CIR banks, first-path search with a searchback that wraps through tap 0, 8x upsampling and peak interpolation to 1/64 ns, start-of-frame match that commits only after a run of preamble decisions since the seed and refuses a restart inside the pattern or after the frame, and the RX timestamp and NCO phase referred to the centre of the accumulation.
 - Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths, for codes of 16 chips or more.
 - Payload: CRC-32, rate-1/2 convolutional code (133, 171) and burst-position BPSK in the transmitter, and channel combining, decision-directed carrier phase, soft values, 64-state soft Viterbi decoding and the CRC check in the receiver.
 - Transmit: start of the first pulse at an exact time to 1/64 ns with a late check that never sends late, immediate start, preamble, start-of-frame, sequence and payload chips, fine delay, the TX timestamp, and a turnaround receive at an exact delay.
 - Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition that a timebase step drops.
-- Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
+- Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, configuration checks that refuse a start-of-frame pattern close to the preamble or to silence, a late lock and an accumulation of fewer than 8 chips, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
 
 The register map and the port behaviour are given in the [Interface](doc/interface.rst) specification, and each unit has a specification of its own in doc/. Synthesis, layout and gate-level simulation are described in [Synthesis, layout and gate-level sign-off](doc/signoff.rst).
 
@@ -78,11 +78,14 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Acquisition at the SNR of Pd 0.8 and Pfa 1e-6, receiver listening before the preamble, settings per code length (Correlator and acquisition, Settings per code length) | 99% of 500 within 8 symbols, at most 10 false alarms in 1e7 noise lags | 500 of 500 at L = 127, 16, 9 and 8, within 7 symbols. No false alarm in 1.02e7 lags at L = 127 or in 1.00e7 at L = 16, 9 and 8 | make test (test_acq_opening.py, model) |
 | The same, receiver opened exactly at the first preamble symbol | as above | 500 of 500 at L = 127 (within 6 symbols), 16, 9 and 8 (within 7 symbols) | make test (test_acq_opening.py, model) |
 | Noiseless L = 127 acquisition hand-off | peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
+| Listen hand-off into a receive at L = 127 (1,016 ns symbol), Ts of 508 and 254 ns on the arrivals, 508 ns with the phase 128 ns away, and 500 ns | the found phase lines up as the listen interface specifies (Listen then receive) | equal to the model in STATUS, the timestamp group and CIR0 in all four instances. The two aligned periods commit, the phase 128 ns away ends by the preamble timeout, and 500 ns acquires about 22 symbols later | make test (test_listen.py handoff_longer_symbol) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model −2.00 to +2.00 units over 192 positions. RTL bit-exact with the model and within 3 units, over four instances and three runs | make test (test_rx_track.py) |
 | 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +1.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs | make test (test_rx_slip.py) |
-| Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 31.2 ps, mean +2.0 ps, worst +89.4 ps | make test (test_ranging_target.py, model) |
+| Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 31.2 ps, mean +2.0 ps, worst +89.4 ps, unchanged by the start-of-frame run | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 183.2 ps, mean +34.9 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
-| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 102.4 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 368.5 cycles at L = 127 (first path almost a symbol ahead of the peak), equal to the model on every instance | make test (test_ts_latency.py) |
+| Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
+| Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
+| Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 102.4 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 368.5 cycles at L = 127 (first path almost a symbol ahead of the peak), and 368.8 cycles at L = 127 and +40 ppm with an owed lane of tap p − 1 taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past the limit, after 92 word changes before the marker. Held on the model in the frame of the design review (no payload decision other than 0 past the limit) and in one with 156 such decisions | make test (dv/unit/trk, test_sequence_end.py) |
@@ -95,10 +98,10 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, again in this state of the design, and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +877 ps setup at the slow corner on the data paths, 492,513 cells. Not counted: the reset recovery paths (−1,702 ps) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth |
-| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl and itc_led | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
+| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led and itc_cir | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout (known issue 10) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_cir, itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_sfd, itc_fpd and itc_dem have no finished layout, while the itc_ctl layout is of the state before its new checks (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.4 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 98.9% of lines (1,402 of 1,417), 98.7% of branches (1,547 of 1,568), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 4.0 minutes, 3.9 minutes of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -108,6 +111,7 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
+| itc_cir | 41,118 of 41,118 | 0 | +579 ps | +44 ps | +1,393 ps | +6 ps | 42,229 | 9,591 µm² | make pnr UNIT=itc_cir |
 | itc_led | 9,318 of 9,318 | 0 | +1,188 ps | +48 ps | +1,675 ps | +2 ps | 9,729 | 1,666 µm² | make pnr UNIT=itc_led |
 | itc_rxin | 20,295 of 20,295 | 0 | +367 ps | +48 ps | +1,279 ps | +11 ps | 21,169 | 2,650 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,481 of 19,481 | 0 | +712 ps | +64 ps | +1,418 ps | +19 ps | 19,848 | 2,368 µm² | make pnr UNIT=itc_sts |
@@ -124,30 +128,30 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a restart inside the start-of-frame pattern can commit a wrong timestamp (known issue 3) and the layouts of itc_cir, itc_sfd, itc_fpd, itc_dem and itc_acq_line are missing or miss the target (known issue 10).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and the layouts of itc_sfd, itc_fpd, itc_dem and itc_acq_line are missing or miss the target, and itc_ctl is to be laid out again (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
-3. Data corruption: a seeded restart inside the start-of-frame pattern, which a preamble shorter than the acquisition, the seed and the accumulation allows (for example a receiver opened late in the preamble), can commit a timestamp whole symbols late, as the start-of-frame specification states (Pattern match). A restart on a 0 pattern symbol followed only by 0 symbols builds the reference from noise, and a chance match in the silence after the frame passes the CIR-short rule. test_sfd_restart.py zero_tail_timestamp commits +73,463 units (17.94 symbols) late in one of four instances at L = 8, through the RTL and the model alike, and is xfail. On the model 8 of 2,366 receives seeded inside the pattern committed such a marker (all at 12 dB, none noiseless at an accumulation of 16 symbols), and a symbol-level screen shows noiseless wrong commits at accumulations of 8 symbols and fewer. The design has no rule yet that rejects such a match, so this blocks the release. Restarts that the negated pattern catches end as CIR short (test_rx_short_preamble.py).
-4. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
-5. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
-6. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16.
-7. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
-8. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-9. The listen hand-off window is tested at L = 31 only, because a listen Ts of at most 1,000 ns is shorter than the 1,016 ns symbol of L = 127 and the specification does not say how a hand-off lines up there.
-10. The layout sign-off is not complete. itc_cir, itc_sfd, itc_fpd and itc_dem have no finished layout. The first attempt at itc_cir met setup with +575 ps at WC after global routing and was stopped for time in detailed routing, with 12,317 violations left in the router's second pass after 2 h 40 min on a machine shared with other runs, and the first attempt at itc_sfd was stopped in global routing for memory. itc_dem now has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. The itc_ctl layout predates the DE sample delay bound of its configuration check. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
-11. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
-12. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
-13. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd.
-14. .ci/run is just over the half-hour aim of the requirements on eight cores (30.2 minutes idle in an earlier state, and this state was timed only on four loaded cores), and lint, test and elab take 15.5 minutes against the ten-minute aim, because the run needs about 150 CPU-minutes (sign-off chapter, CI run time).
-15. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
-16. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
-17. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
-18. A start at tb_sync, a receive with RX_FRAME_TIMEOUT 0 and RX_PRE_TIMEOUT 0 (waiting for a preamble) or RX_SFD_TIMEOUT 0 (waiting for the pattern after any detection, a false one included), and a receive with RX_FRAME_TIMEOUT 0 whose sequence or payload group never comes wait without a bound in the block, until an abort, a reset, a timebase jump or, for a running receive, another error (interface specification, Operations and Receive sequencing). The specification leaves these bounds to firmware, which sets RX_FRAME_TIMEOUT for every receive with a sequence or a payload.
-19. The control unit pulses a receive abort at every end of a receive and starts no unit in the cycle of an abort or the one after it (control specification, Ends and restarts), which itc_ctl_chk asserts in every test. The faults of a start without an abort in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) therefore cannot be reached through itc_top and are tested on the unit testbenches only.
-20. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the specification's bound, compares no result group of a receive that locks onto the rest of an aborted frame, and would miss a lost ABORTED when a restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort. Its random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
-21. make test runs the cases of its short files in groups of up to six per pytest process, so state that one case leaves in Python could reach the next case of its group. A new long file has to be added to SLOW_TESTS in the Makefile to run one case per process.
-22. The model of the CIR engine does not end the owed lanes of tap p − 1 at a sequence cycle in a whole receive, because it accumulates before the sequence is known. This differs from the RTL only in a frame that is already CIR short, and no top-level latency case has owed symbols.
-23. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
-24. A model probe at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols lost 6 of 400 packets (L = 8 and 127), 3 as CIR short on the negated pattern and 3 without a pattern match. They were not examined, and no make target runs that setting.
-25. In the same probe, three noiseless receives with an accumulation of one symbol, seeded one or two symbols before the pattern, committed the right marker 8 units from the arrival, outside the 3-unit invariant. They were not examined.
+3. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
+4. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
+5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16.
+6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
+7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
+8. The layout sign-off is not complete. itc_sfd, itc_fpd and itc_dem have no finished layout, and itc_sfd and itc_ctl have changed since their last layout (the start-of-frame run and the pattern, lock and chip checks), so the itc_ctl row of the layout table is of an earlier state and itc_sfd is to be laid out again. The first attempt at itc_sfd was stopped in global routing for memory. itc_dem has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
+10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
+11. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd. Row 42, drawn from the pattern check of itc_ctl when it was added, is caught by random_configurations in dv/unit/ctl. itc_sfd.sv itself has no row, because no draw has fallen on it.
+12. .ci/run is just over the half-hour aim of the requirements on eight cores (30.2 minutes idle in an earlier state, and this state was timed only on four loaded cores), and lint, test and elab take 15.5 minutes against the ten-minute aim, because the run needs about 150 CPU-minutes (sign-off chapter, CI run time).
+13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
+14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
+15. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
+16. A start at tb_sync, a receive with RX_FRAME_TIMEOUT 0 and RX_PRE_TIMEOUT 0 (waiting for a preamble) or RX_SFD_TIMEOUT 0 (waiting for the pattern after any detection, a false one included), and a receive with RX_FRAME_TIMEOUT 0 whose sequence or payload group never comes wait without a bound in the block, until an abort, a reset, a timebase jump or, for a running receive, another error (interface specification, Operations and Receive sequencing). The specification leaves these bounds to firmware, which sets RX_FRAME_TIMEOUT for every receive with a sequence or a payload.
+17. The control unit pulses a receive abort at every end of a receive and starts no unit in the cycle of an abort or the one after it (control specification, Ends and restarts), which itc_ctl_chk asserts in every test. The faults of a start without an abort in itc_trk, itc_acq, itc_cir, itc_fpd and itc_sts (design review, X2 to X5 and X8) therefore cannot be reached through itc_top and are tested on the unit testbenches only.
+18. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the specification's bound, compares no result group of a receive that locks onto the rest of an aborted frame, and would miss a lost ABORTED when a restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort. Its random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
+19. make test runs the cases of its short files in groups of up to six per pytest process, so state that one case leaves in Python could reach the next case of its group. A new long file has to be added to SLOW_TESTS in the Makefile to run one case per process.
+20. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
+21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
+22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
+23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model).
+24. A model run at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols (make sfd-long-preamble) commits no wrong marker, but loses packets in two ways. Some lose one pattern symbol to noise that the specification allows (12 of 2,800 packets, against about 8.6 expected from the noise along the reference). Others lose the reference after the carrier seed: the four seed products leave a frequency error of 6° per symbol or more, the prompt drifts from the young reference until it is decided 0, which stops the carrier updates, and the loop settles with the reference inverted, so the pattern comes out negated and the frame is refused (16 of 2,000 packets at L = 8 and 13 of 800 at L = 127). A seed from the angle of the sum of 16 seed products removed them in a trial on the model, but it seeds 12 symbols later and is not built. test_lost_only_to_pattern_noise is an expected failure for this reason.
+25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
