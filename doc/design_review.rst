@@ -681,7 +681,7 @@ A committed listen hand-off used to stay valid across a timebase jump, so a late
 Review of the start-of-frame run
 --------------------------------
 
-A seeded restart inside the start-of-frame pattern, after the frame or on noise could commit a marker whole symbols late, because the reference of the decisions was then built from a pattern symbol of the wrong sign or from noise, and the accumulation taken after the restart lay in the same symbols, so the CIR-short rule could not see it. The search now counts only decisions made after the seeded restart and after each held clear, and a match needs a qualified run of decisions before its window: at least 16, with at most one of the first 16 and at most one in every 16 of all of them other than +1. The first window that reaches either threshold ends the search, and every stop that is not a qualified match is a refusal, reported as CIR short. The receive check refuses patterns that a window of the preamble, of silence or of either joined to the pattern matches within one small decision error, and a lock count above the accumulation count less 2. The rule went to a reader who had no part in it and was given only the requirements and the changed specification. The reader worked seeds 1 to 20 symbols ahead of the pattern and on every +1, −1 and 0 pattern symbol, silence, a sequence and a payload after the frame, gain steps early and late and accumulations of 1, 2, 8 and 64 symbols, by hand and with a symbol-level model written from the text (1,464,162 noiseless cases over every pattern up to M = 8 and 3,000 random longer ones). The fixes went to a second reader, who repeated the brute force on the changed text (1,188,566 cases) without a wrong marker. The faults of both readings are below.
+A seeded restart inside the start-of-frame pattern, after the frame or on noise could commit a marker whole symbols late, because the reference of the decisions was then built from a pattern symbol of the wrong sign or from noise, and the accumulation taken after the restart lay in the same symbols, so the CIR-short rule could not see it. The search now counts only decisions made after the seeded restart and after each held clear, and a match needs a qualified run of decisions before its window: at least 16, with at most one of the first 16 and at most one in every 16 of all of them other than +1. The first window that reaches either threshold ends the search, and every stop that is not a qualified match is a refusal, reported as CIR short. The receive check refuses patterns that a window of the preamble, of silence or of either joined to the pattern matches within one small decision error, and a lock count above the accumulation count less 2. The rule went to a reader who had no part in it and was given only the requirements and the changed specification. The reader worked seeds 1 to 20 symbols ahead of the pattern and on every +1, −1 and 0 pattern symbol, silence, a sequence and a payload after the frame, gain steps early and late and accumulations of 1, 2, 8 and 64 symbols, by hand and with a symbol-level model written from the text (1,464,162 noiseless cases over every pattern up to M = 8 and 3,000 random longer ones). The fixes went to a second reader, who repeated the brute force on the changed text (1,188,566 cases) without a wrong marker and found the faults Q8 to Q12. Their fixes (the one-step rule into silence and the lock check) were not read again by a third reader. The faults of both readings are below.
 
 .. list-table::
    :header-rows: 1
