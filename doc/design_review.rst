@@ -786,7 +786,7 @@ The items below were worked after the run was built. Each names what was found a
    * - V4
      - With a 1,024-symbol preamble at the acquisition SNR, 6 of 400 model packets were lost. With the run in place 8 of 400 were, 3 to pattern symbols that noise takes past a threshold and 5 to a reference that turns over after a carrier seed with a frequency error of 6° per symbol or more.
      - medium
-     - The noise losses are within the specification. The carrier seed fault is not fixed, and a seed from the sum of 16 products is proposed (known issue 24 of the README).
+     - The noise losses are within the specification. The carrier seed fault is not fixed, and a seed from the sum of 16 products is proposed. A later run of the same setting lost one packet at L = 8 on the head of the run, whose first two decisions after the seed came out 0, which is a fault of the head and is not fixed either (known issue 24 of the README).
      - make sfd-long-preamble (test_lost_only_to_pattern_noise is an expected failure)
    * - V5
      - The model of a whole receive did not end the owed lanes of tap p − 1 at a sequence cycle.
