@@ -47,7 +47,7 @@ The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every
 Synthesis
 ---------
 
-The whole block is mapped module by module, because ABC ran past an hour on the flattened block. Before placement, ``make synth`` on this state of the design gives the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
+The whole block is mapped module by module, because ABC ran past an hour on the flattened block. Before placement, ``make synth`` on the state before the start-of-frame run and the new configuration checks gives the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
 
 Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,702 ps of slack, because the reset net drives about 13,000 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair.
 
@@ -73,14 +73,14 @@ The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corne
      - 48,798 (47,559 before the reset of the searchback flag, 64,206 before the shared upsampling and threshold multipliers)
      - +669 ps
    * - itc_sfd
-     - 43,161 (56,570 before its multipliers were shared and its dividers trimmed)
-     - +224 ps
+     - 43,137 (43,161 before the start-of-frame run, 56,570 before its multipliers were shared and its dividers trimmed)
+     - +87 ps (+224 ps before the start-of-frame run)
    * - itc_cir
      - 41,087 (39,694 before the owed lanes of tap p − 1 and the start flush)
      - +653 ps
    * - itc_ctl
-     - 37,775 (37,943 before the DE sample delay bound)
-     - +624 ps
+     - 42,870 (37,775 before the pattern, lock and chip checks, 37,943 before the DE sample delay bound)
+     - +727 ps
    * - itc_rxin
      - 20,622
      - +661 ps
@@ -272,10 +272,10 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - every control output known
    * - itc_ctl
      - synthesized
-     - 37,775
-     - 8 s
-     - 9 s
-     - 545 MB
+     - 42,870
+     - 4 s
+     - 4 s
+     - 598 MB
      - every control output known
    * - itc_cir
      - synthesized
@@ -286,9 +286,9 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - every control output known
    * - itc_sfd
      - synthesized
-     - 43,161
-     - 6 s
-     - 8 s
+     - 43,137
+     - 3 s
+     - 3 s
      - 472 MB
      - every control output known
    * - itc_fpd
@@ -414,7 +414,7 @@ Top-level cases on a unit netlist
      - synthesized (``make synth UNIT=itc_ctl``)
      - test_regs.py read_write_strobes, test_rx.py single_path
      - passed since the start-up fix of the checkers, failed at power-on before
-     - 927 s
+     - 524 s
    * - itc_cir
      - synthesized (``make synth UNIT=itc_cir``)
      - test_rx.py single_path
@@ -429,7 +429,7 @@ Top-level cases on a unit netlist
      - synthesized (``make synth UNIT=itc_sfd``)
      - test_rx.py single_path
      - passed
-     - 1,076 s
+     - 537 s
    * - itc_fpd
      - synthesized (``make synth UNIT=itc_fpd``)
      - test_rx.py single_path

@@ -98,7 +98,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, again in this state of the design, and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +877 ps setup at the slow corner on the data paths, 492,513 cells. Not counted: the reset recovery paths (−1,702 ps) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | In the state before the start-of-frame run and the new configuration checks, +877 ps setup at the slow corner on the data paths, 492,513 cells. Not counted: the reset recovery paths (−1,702 ps) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth |
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led and itc_cir | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
