@@ -142,7 +142,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd. Row 42, drawn from the pattern check of itc_ctl when it was added, is caught by random_configurations in dv/unit/ctl. itc_sfd.sv itself has no row, because no draw has fallen on it.
-12. .ci/run is just over the half-hour aim of the requirements on eight cores (30.2 minutes idle in an earlier state, and this state was timed only on four loaded cores), and lint, test and elab take 15.5 minutes against the ten-minute aim, because the run needs about 150 CPU-minutes (sign-off chapter, CI run time).
+12. .ci/run is near the half-hour aim of the requirements (30.2 minutes on eight idle cores in an earlier state, 29.0 minutes for this state on four cores beside a layout), and lint, test and elab take longer than the ten-minute aim (18.5 minutes for make test on those four cores), because the run needs well over 100 CPU-minutes (sign-off chapter, CI run time).
 13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 15. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
