@@ -55,6 +55,8 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make model | the model-only statistical tests |
 | make long-receive | one receive through itc_top past marker + 2^15 symbols at L = 8, in its own testbench build with an ADC player of 2^20 cycles |
 | make abort-soak | random abort-and-restart sequences of test_abort_restart.py, ABORT_OPERATIONS operations (default 200) from ABORT_SEED (default 1700) |
+| make sfd-noise | the start-of-frame noise run on the model, SFD_NOISE_RECEIVES receives (default 10,000) at each of two SNRs, of which make test runs 6 |
+| make sfd-long-preamble | 200 model packets at each of L = 8 and 127 with a 1,024-symbol preamble at the acquisition-target SNR, with the decisions of every lost packet |
 | make sts-tolerance | the sequence tolerance measurement at its full count on the model (about 95 CPU-minutes), of which make test runs the first 32 frames of three points |
 | make synth | synthesis and floorplan of the whole block, or of one unit or sub-module with UNIT=itc_acq |
 | make pnr UNIT=itc_tx | one unit or sub-module to a routed layout, the whole block without UNIT |
