@@ -47,7 +47,7 @@ The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every
 Synthesis
 ---------
 
-The whole block is mapped module by module, because ABC ran past an hour on the flattened block. Before placement, ``make synth`` on the state before the start-of-frame run and the new configuration checks gives the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
+The whole block is mapped module by module, because ABC ran past an hour on the flattened block. In this state of the design ``make synth`` stops in ABC, whose speed script fails an internal assertion (Aig_ManDupDfs in aigDup.c) while it maps the module itc_ctl_check, and so does not complete. The unit netlists of itc_ctl map without it, flat and with SYNTH_HIERARCHICAL=1. With ABC_AREA=1, which maps with the flow's area script, the whole block completes in 38 minutes with +878 ps of setup slack on the data paths at the slow corner before placement, 636,161 cells (83,348 µm²), and the same two figures not counted as below (−1,737 ps recovery, −22 ps hold at the survivor macro). The fast corner was not read. Before placement, ``make synth`` on the state before the start-of-frame run and the new configuration checks gave the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
 
 Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,702 ps of slack, because the reset net drives about 13,000 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair.
 
@@ -151,7 +151,7 @@ Layouts
 
 Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. The results of every layout are in the layout table of the README.
 
-itc_cir, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_cir needed 16 GB of memory and 1 h 22 min in detailed routing on six cores, after a first attempt on a shared machine was stopped for time. itc_ctl met every target in an earlier state, and it was laid out before the DE sample delay bound and the pattern, lock and chip checks of its configuration check, so it is to be laid out again. It needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine. itc_sfd (43,161 cells before the start-of-frame run), itc_fpd (48,798) and itc_dem (55,996) have no finished layout. The first attempt at itc_sfd was stopped in global routing, because two detailed routings at once do not fit in 24 GB, and the RTL of itc_sfd has changed since.
+itc_cir, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_cir needed 16 GB of memory and 1 h 22 min in detailed routing on six cores, after a first attempt on a shared machine was stopped for time, and itc_fpd about an hour on four cores beside a CI run. itc_ctl met every target in an earlier state, and it was laid out before the DE sample delay bound and the pattern, lock and chip checks of its configuration check, so it is to be laid out again. It needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine. itc_sfd (43,137 cells) and itc_dem (55,996) have no finished layout. The first attempt at itc_sfd was stopped in global routing, because two detailed routings at once do not fit in 24 GB, and the RTL of itc_sfd has changed since.
 
 itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line missed its target in both attempts. The first stopped at pin placement, because its 5,768 ports do not fit the die edge at 45%. The second, at 35%, left −207 ps of setup at WC on 5,364 endpoints after global routing, all of them tap outputs (worst tap_smp[873]), and was stopped in detailed routing. Each tap output leaves a flop of the delay line, whose port budget gives it 450 ps after the ideal clock edge, and in a layout of the sub-module alone the pins are spread along a die edge far from most of the flops, where in the correlator the taps feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
 
@@ -374,6 +374,13 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - 3 s
      - 3 s
      - 423 MB
+     - every control output known
+   * - itc_fpd
+     - routed
+     - —
+     - 3 s
+     - 3 s
+     - 500 MB
      - every control output known
 
 Top-level cases on a unit netlist

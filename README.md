@@ -100,11 +100,11 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, again in this state of the design, and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | In the state before the start-of-frame run and the new configuration checks, +877 ps setup at the slow corner on the data paths, 492,513 cells. Not counted: the reset recovery paths (−1,702 ps) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth |
-| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led and itc_cir | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | In this state make synth stops in ABC (known issue 26). With ABC_AREA=1, +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
+| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led, itc_cir and itc_fpd | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_cir, itc_ctl, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_sfd, itc_fpd and itc_dem have no finished layout, while the itc_ctl layout is of the state before its new checks (known issue 8) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_cir, itc_ctl, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_sfd and itc_dem have no finished layout, while the itc_ctl layout is of the state before its new checks (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.4 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,433 of 1,448), 98.6% of branches (1,568 of 1,590), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 4.0 minutes, 3.9 minutes of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -115,6 +115,7 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
 | itc_cir | 41,118 of 41,118 | 0 | +579 ps | +44 ps | +1,393 ps | +6 ps | 42,229 | 9,591 µm² | make pnr UNIT=itc_cir |
+| itc_fpd | 47,434 of 47,434 | 0 | +442 ps | +55 ps | +828 ps | +12 ps | 48,906 | 6,048 µm² | make pnr UNIT=itc_fpd |
 | itc_led | 9,318 of 9,318 | 0 | +1,188 ps | +48 ps | +1,675 ps | +2 ps | 9,729 | 1,666 µm² | make pnr UNIT=itc_led |
 | itc_rxin | 20,295 of 20,295 | 0 | +367 ps | +48 ps | +1,279 ps | +11 ps | 21,169 | 2,650 µm² | make pnr UNIT=itc_rxin |
 | itc_sts | 19,481 of 19,481 | 0 | +712 ps | +64 ps | +1,418 ps | +19 ps | 19,848 | 2,368 µm² | make pnr UNIT=itc_sts |
@@ -131,7 +132,7 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and the layouts of itc_sfd, itc_fpd, itc_dem and itc_acq_line are missing or miss the target, and itc_ctl is to be laid out again (known issue 8).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and the layouts of itc_sfd, itc_dem and itc_acq_line are missing or miss the target, and itc_ctl is to be laid out again (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -140,7 +141,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. itc_sfd, itc_fpd and itc_dem have no finished layout, and itc_sfd and itc_ctl have changed since their last layout (the start-of-frame run and the pattern, lock and chip checks), so the itc_ctl row of the layout table is of an earlier state and itc_sfd is to be laid out again. The first attempt at itc_sfd was stopped in global routing for memory. itc_dem has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. itc_sfd and itc_dem have no finished layout, and itc_sfd and itc_ctl have changed since their last layout (the start-of-frame run and the pattern, lock and chip checks), so the itc_ctl row of the layout table is of an earlier state and itc_sfd is to be laid out again. The first attempt at itc_sfd was stopped in global routing for memory. itc_dem has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd. Row 42, drawn from the pattern check of itc_ctl when it was added, is caught by random_configurations in dv/unit/ctl. itc_sfd.sv itself has no row, because no draw has fallen on it.
@@ -158,3 +159,4 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model).
 24. A model run at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols (make sfd-long-preamble) commits no wrong marker, but loses packets in two ways. Some lose one pattern symbol to noise that the specification allows (12 of 2,800 packets, against about 8.6 expected from the noise along the reference). Others lose the reference after the carrier seed: the four seed products leave a frequency error of 6° per symbol or more, the prompt drifts from the young reference until it is decided 0, which stops the carrier updates, and the loop settles with the reference inverted, so the pattern comes out negated and the frame is refused (16 of 2,000 packets at L = 8 and 13 of 800 at L = 127). A seed from the angle of the sum of 16 seed products removed them in a trial on the model, but it seeds 12 symbols later and is not built. In the run of this state one further packet at L = 8 (number 175, pattern −1 −1 −1 −1 +1 +1 +1 +1, −14.5 ppm) was refused on the head of the start-of-frame run, although all its later preamble and pattern decisions were right: the two decisions after its seeded restart came out 0 on prompts of about half the usual amplitude, and two other decisions among the first 16 refuse the whole receive. A head that skips the first decisions, taken against a reference of few prompts, would keep such packets and is not built. test_lost_only_to_pattern_noise is an expected failure for these reasons.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
+26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state was not run at gate level. The ABC fault was not reduced to a smaller case.
