@@ -151,7 +151,7 @@ Layouts
 
 Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. The results of every layout are in the layout table of the README.
 
-itc_cir, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_cir needed 16 GB of memory and 1 h 22 min in detailed routing on six cores, after a first attempt on a shared machine was stopped for time, and itc_fpd about an hour on four cores beside a CI run. itc_ctl met every target in an earlier state, and it was laid out before the DE sample delay bound and the pattern, lock and chip checks of its configuration check, so it is to be laid out again. It needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine. itc_sfd (43,137 cells) and itc_dem (55,996) have no finished layout. The first attempt at itc_sfd was stopped in global routing, because two detailed routings at once do not fit in 24 GB, and the RTL of itc_sfd has changed since.
+itc_cir, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_cir needed 16 GB of memory and 1 h 22 min in detailed routing on six cores, after a first attempt on a shared machine was stopped for time, and itc_fpd 14 GB and 46 minutes in detailed routing on four cores beside a CI run. itc_ctl met every target in an earlier state, and it was laid out before the DE sample delay bound and the pattern, lock and chip checks of its configuration check, so it is to be laid out again. It needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine. itc_sfd (43,137 cells) and itc_dem (55,996) have no finished layout. The first attempt at itc_sfd was stopped in global routing, because two detailed routings at once do not fit in 24 GB, and the RTL of itc_sfd has changed since.
 
 itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line missed its target in both attempts. The first stopped at pin placement, because its 5,768 ports do not fit the die edge at 45%. The second, at 35%, left −207 ps of setup at WC on 5,364 endpoints after global routing, all of them tap outputs (worst tap_smp[873]), and was stopped in detailed routing. Each tap output leaves a flop of the delay line, whose port budget gives it 450 ps after the ideal clock edge, and in a layout of the sub-module alone the pins are spread along a die edge far from most of the flops, where in the correlator the taps feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
 
@@ -380,7 +380,7 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - —
      - 3 s
      - 3 s
-     - 500 MB
+     - 481 MB
      - every control output known
 
 Top-level cases on a unit netlist
