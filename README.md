@@ -101,7 +101,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, again in this state of the design, and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | In this state make synth stops in ABC (known issue 26). With ABC_AREA=1, +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
-| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led, itc_cir and itc_fpd | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
+| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of this state (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led, itc_cir and itc_fpd | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_cir, itc_ctl, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_sfd and itc_dem have no finished layout, while the itc_ctl layout is of the state before its new checks (known issue 8) | make pnr, make pnr-report |
@@ -159,4 +159,4 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model).
 24. A model run at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols (make sfd-long-preamble) commits no wrong marker, but loses packets in two ways. Some lose one pattern symbol to noise that the specification allows (12 of 2,800 packets, against about 8.6 expected from the noise along the reference). Others lose the reference after the carrier seed: the four seed products leave a frequency error of 6° per symbol or more, the prompt drifts from the young reference until it is decided 0, which stops the carrier updates, and the loop settles with the reference inverted, so the pattern comes out negated and the frame is refused (16 of 2,000 packets at L = 8 and 13 of 800 at L = 127). A seed from the angle of the sum of 16 seed products removed them in a trial on the model, but it seeds 12 symbols later and is not built. In the run of this state one further packet at L = 8 (number 175, pattern −1 −1 −1 −1 +1 +1 +1 +1, −14.5 ppm) was refused on the head of the start-of-frame run, although all its later preamble and pattern decisions were right: the two decisions after its seeded restart came out 0 on prompts of about half the usual amplitude, and two other decisions among the first 16 refuse the whole receive. A head that skips the first decisions, taken against a reference of few prompts, would keep such packets and is not built. test_lost_only_to_pattern_noise is an expected failure for these reasons.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
-26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state was not run at gate level. The ABC fault was not reduced to a smaller case.
+26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
