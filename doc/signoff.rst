@@ -320,18 +320,18 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - 1.2 GB
      - every control output known
    * - itc_top (whole block)
-     - synthesized, mapped module by module
-     - 492,513
-     - 61 s
-     - 56 s
-     - 5.3 GB
+     - synthesized with ABC_AREA=1, mapped module by module
+     - 636,161
+     - 45 s
+     - 41 s
+     - 7.1 GB
      - every control output known
    * - itc_top, inputs unknown in reset
-     - synthesized
-     - 492,513
-     - 68 s
-     - 65 s
-     - 5.3 GB
+     - synthesized with ABC_AREA=1
+     - 636,161
+     - —
+     - —
+     - —
      - every control output known
    * - itc_tx
      - routed
