@@ -345,7 +345,7 @@ The table lists every register that could carry a valid flag, a count, a sum or 
      - Formed from the cleared history in every cycle while the unit runs, and first read M decisions after the start
    * - probe, probe_feed, probe_left, probe_on, hits_q, hits_valid, hits_count, count_valid, negated_threshold, negated_armed, window_mask, negated_expect
      - Negated threshold and pattern
-     - Reloaded by start. Abort stops the probe and disarms the negated match
+     - Reloaded by start. Abort stops the probe and disarms the negated count
    * - records, marker_seen, acc_done_seen, fp_seen
      - Marker records, accumulation end, first path
      - Cleared by start and abort
