@@ -505,6 +505,15 @@ CI run time
      - 7 s
      - 3.2 min
      - 6.9 min
+   * - Eight cores, nothing else running, this state of the design
+     - 15.5 min
+     - —
+     - 7 s
+     - 8.1 min (501 cases)
+     - 6 s
+     - 5 s
+     - 1.8 min
+     - 5.2 min
    * - Four cores (taskset -c 0-3) of a machine running one layout in detailed routing on the other cores, this state of the design but for the documents and one mutant row
      - 29.0 min
      - —
@@ -524,6 +533,6 @@ CI run time
      - 3.1 min
      - 11.1 min
 
-The run needs about 150 CPU-minutes, so on two cores it finishes 41 minutes inside the two-hour limit, and on eight cores it is just over the half-hour aim. Lint, test and elab together took 15.5 minutes on eight cores. The two timed runs predate the top-level cases for the DC offset, resets in every phase, the full-scale accumulation, the long sweep, the invariant at L = 8, 16 and 64 and the sequence tolerance, which add about 12 CPU-minutes to ``make test``, and the present state has not been timed on an idle machine. An earlier state took 62.0 minutes on four heavily loaded cores, and the present state, with 501 cases, took 29.0 minutes on four cores beside one layout, so two idle cores are expected near an hour, inside the two-hour limit. Its CPU time was not measured.
+An earlier state needed about 150 CPU-minutes and finished on two cores 41 minutes inside the two-hour limit, with lint, test and elab at 15.5 minutes on eight cores. The present state, with 501 cases, took 15.5 minutes on eight idle cores, with lint, test and elab inside the ten-minute aim at 8.3 minutes, and 29.0 minutes on four cores beside one layout, so two idle cores are expected near an hour, inside the two-hour limit. Its CPU time was not measured.
 
 The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split. The two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it is not used.

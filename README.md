@@ -108,7 +108,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.4 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,433 of 1,448), 98.6% of branches (1,568 of 1,590), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 4.0 minutes, 3.9 minutes of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | 30.2 minutes on eight idle cores and 79.3 minutes on two cores. This state of the design, 501 cases in make test, in 29.0 minutes on four cores beside one layout (make test 18.5 minutes), not timed on eight idle cores or two cores. Lint, test and elab 15.5 minutes on eight cores in an earlier state | .ci/run |
+| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | This state, 501 cases in make test: 15.5 minutes on eight idle cores, of which lint, test and elab 8.3 minutes, and 29.0 minutes on four cores beside a layout. 79.3 minutes on two cores in an earlier state | .ci/run |
 
 The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization (35% for itc_acq_line).
 
@@ -145,7 +145,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd. Row 42, drawn from the pattern check of itc_ctl when it was added, is caught by random_configurations in dv/unit/ctl. itc_sfd.sv itself has no row, because no draw has fallen on it.
-12. .ci/run is near the half-hour aim of the requirements (30.2 minutes on eight idle cores in an earlier state, 29.0 minutes for this state on four cores beside a layout), and lint, test and elab take longer than the ten-minute aim (18.5 minutes for make test on those four cores), because the run needs well over 100 CPU-minutes (sign-off chapter, CI run time).
+12. .ci/run on two cores was timed only in an earlier state (79.3 minutes, inside the two-hour limit). This state took 15.5 minutes on eight idle cores and 29.0 minutes on four cores beside a layout, and its CPU time was not measured (sign-off chapter, CI run time).
 13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 15. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
