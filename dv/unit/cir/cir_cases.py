@@ -510,6 +510,7 @@ async def start_bench(dut) -> Bench:
     dut.load_request.value = 0
     dut.go_request.value = 0
     dut.stop_request.value = 0
+    dut.stop_live.value = 0
     dut.go_idle.value = 0
     bench = Bench(dut)
     cocotb.start_soon(bench.count())
@@ -665,6 +666,44 @@ async def idle_stream(dut):
                                               bool(imag))
                 assert (valid, err, data) == (1, int(want_err), want), (
                     f"bank {bank} tap {tap} imag {imag}: expected {want:#x}, seen {data:#x} err {err}")
+
+
+@cocotb.test()
+async def abort_in_valid_cycle(dut):
+    """An abort in a valid stream cycle of a running receive ends its returns, and the stream after it is idle."""
+    rng = np.random.default_rng(seed() + 15)
+    bench = await start_bench(dut)
+    cfg = config(8, acc_symbols=50, lock_symbols=50, rho_shift=3)
+    stream = generate(rng, cfg, Plan(tl_cycles=60, symbols=60))
+    await bench.configure(cfg, stream, 0)
+    bench.go ^= 1
+    dut.go_request.value = bench.go
+    await ClockCycles(dut.clk, 60 + 10 * 22)
+
+    # abort in a cycle whose stream word is valid, and keep playing
+    while True:
+        await FallingEdge(dut.clk)
+        upcoming = int(dut.cycle.value) + 1
+        if upcoming + 40 < stream.cycles and stream.valid[upcoming]:
+            break
+    dut.stop_live.value = 1
+    bench.stop ^= 1
+    dut.stop_request.value = bench.stop
+    await FallingEdge(dut.clk)
+    abort_cycle = int(dut.cycle.value)
+    assert abort_cycle == upcoming and int(dut.playing.value) == 1, "stream not playing in the abort cycle"
+    await ClockCycles(dut.clk, stream.cycles - abort_cycle + 10)
+
+    # close the record
+    dut.stop_live.value = 0
+    bench.stop ^= 1
+    dut.stop_request.value = bench.stop
+    await ClockCycles(dut.clk, 3)
+    tl, _, _, _, _ = read_record("cir_out.txt")
+    assert any(cycle <= abort_cycle for cycle in tl), "no Trigg-Leach return before the abort"
+    late = sorted(cycle for cycle in tl if cycle > abort_cycle)
+    assert not late, f"Trigg-Leach returns after the abort in stream cycle {abort_cycle}: {late[:5]}"
+    assert owned(dut) == 0, "owned after abort"
 
 
 @cocotb.test()

@@ -10,6 +10,7 @@ module itc_cir_unit_tb
     input logic                go_request,
     input logic                go_idle,
     input logic                stop_request,
+    input logic                stop_live,
     input logic [DEPTH_LOG2:0] length,
     input tb_t                 tag_start,
 
@@ -127,12 +128,15 @@ module itc_cir_unit_tb
       cycle   <= cycle + 1'b1;
       tag     <= tag + tb_t'(TB_STEP);
     end
+    // stop_live aborts with the stream still playing and the record still open
     if (stop_request != stop_acknowledge) begin
       stop_acknowledge <= stop_request;
-      playing          <= 1'b0;
       ctl_rx_cmd.abort <= 1'b1;
-      if (out_file != 0) $fclose(out_file);
-      out_file = 0;
+      if (!stop_live) begin
+        playing <= 1'b0;
+        if (out_file != 0) $fclose(out_file);
+        out_file = 0;
+      end
     end
   end
 
