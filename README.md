@@ -144,7 +144,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 8. The layout sign-off is not complete. itc_sfd and itc_dem have no finished layout, and itc_sfd and itc_ctl have changed since their last layout (the start-of-frame run and the pattern, lock and chip checks), so the itc_ctl row of the layout table is of an earlier state and itc_sfd is to be laid out again. The first attempt at itc_sfd was stopped in global routing for memory. itc_dem has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
-11. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd. Row 42, drawn from the pattern check of itc_ctl when it was added, is caught by random_configurations in dv/unit/ctl. itc_sfd.sv itself has no row, because no draw has fallen on it.
+11. The mutant table holds 38 rows, of which row 4 is waived as equivalent with its reason in dv/mutants/waivers.tsv. make mutants has not been run on the whole table in this state of the design. Rows 8, 12 and 15 were run against their catching tests on copies of rtl/ and are killed. Rows 17, 19, 24, 25 and 26, whose catching tests are top-level test files, have not been run, so whether they build and are killed is open.
 12. .ci/run on two cores was timed only in an earlier state (79.3 minutes, inside the two-hour limit). This state took 15.5 minutes on eight idle cores and 29.0 minutes on four cores beside a layout, and its CPU time was not measured (sign-off chapter, CI run time).
 13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
