@@ -88,7 +88,7 @@ All ports are synchronous to clk except rst_n, led_de and agc_gain_settled. Vect
 Register map
 ------------
 
-Addresses are byte offsets on the APB port. Every register is 32 bits wide, and reserved bits read as zero and ignore writes. Configuration registers (0x0100 to 0x01FF and the code and key windows) are shadowed: a write lands in the staging copy, which reads back, and the active copy used by the datapath is loaded from it when a start command is accepted. An access to an address that is not in the map completes with PSLVERR and, for a read, zero data, and has no effect.
+Addresses are byte offsets on the APB port. Every register is 32 bits wide, and reserved bits read as zero and ignore writes. Configuration registers (0x0100 to 0x01FF and the code and key windows) are shadowed: a write lands in the staging copy, which reads back, and the active copy used by the datapath is loaded from it when a start command is accepted. An access to an address that is not in the map completes with PSLVERR and, for a read, zero data, and has no effect. Only the words listed below are in the map between 0x0100 and 0x01FF, so an unlisted word there completes with PSLVERR, zero read data and no effect.
 
 A 40-bit value is read as a low word followed by a high word. A read of the low word captures the high word, so the pair is consistent even if the value changes between the two reads.
 
@@ -134,11 +134,11 @@ Control
    * - 0x001C
      - TURN_DELAY
      - RW
-     - Delay from the transmit ranging marker to the start of the turnaround receive, in 1/64 ns
+     - [31:0] delay from the transmit ranging marker to the start of the turnaround receive, in 1/64 ns
    * - 0x0020
      - TB_LO
      - RO
-     - Timebase [31:0] as registered at the input; a read captures TB_HI
+     - Timebase [31:0], tb_time of the cycle before the access cycle; a read captures TB_HI
    * - 0x0024
      - TB_HI
      - RO
@@ -237,7 +237,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [4:0] minimum number of the M decisions that must equal the pattern
    * - 0x010C
      - RX_ACC
-     - [10:0] symbols to accumulate (1 to 1,024); [26:16] symbols without a gain step before lock
+     - [10:0] symbols to accumulate (2 to 1,024); [26:16] symbols without a gain step before lock
    * - 0x0110
      - RX_PEAK
      - [9:0] CIR tap p at which the acquired peak is placed

@@ -176,7 +176,7 @@ A report of a group that the receive does not expect (a sequence result with K =
    * - FRAME_TIMEOUT
      - s + RX_FRAME_TIMEOUT, unless the receive ended normally or CIR_SHORT was raised in that cycle or earlier. The timeout thus bounds the whole frame, its sequence and payload groups included
    * - ADC_GAP
-     - The cycle in which the ingest reports a gap in the ADC stream
+     - g + 2 for a cycle g at the ports with adc_valid low. When g + 2 is the commit cycle of a group, the group commits and ADC_GAP is set as well
    * - CIR_SHORT
      - The cycle in which the timestamp is ready with accumulated symbols at or after the first start-of-frame symbol, or in which the result of a refused start-of-frame search arrives (receive interface, CIR short). No group commits
 
@@ -185,7 +185,7 @@ A timeout register of zero disables that timeout. A receive with RX_PRE_TIMEOUT 
 Timebase
 --------
 
-tb_time is checked in every cycle from the second cycle after the reset release. In a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, and tb_sync is low, TB_JUMP is set at the end of cycle j. It is set whether or not an operation runs, and it ends every operation that runs or waits in cycle j. Every step of tb_time, with or without tb_sync, also drops the listen hand-off to acquisition at the end of its cycle (listen interface).
+tb_time is checked in every cycle from cycle X + 3, where rst_n rises in cycle X, so a step in cycle X + 2 is not flagged. In a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, and tb_sync is low, TB_JUMP is set at the end of cycle j. It is set whether or not an operation runs, and it ends every operation that runs or waits in cycle j. Every step of tb_time, with or without tb_sync, also drops the listen hand-off to acquisition at the end of its cycle (listen interface).
 
 A tb_sync in a cycle in which an operation runs sets TS_INVALID. If the operation is a receive, its timestamp group carries RX_INFO[17] set when the tb_sync came up to and including the commit cycle of that group. The operation is not ended. A receive runs in the cycles with rf_rx_on high. A transmit runs from cycle c + 1 until the cycle in which TX_DONE or TX_LATE is raised, and a listen from cycle c + 1 until the cycle in which LISTEN_DONE or LISTEN_LATE is raised, both inclusive. A tb_sync while an operation waits for its start time marks nothing, and the start time is then compared with the new timebase.
 
@@ -248,7 +248,7 @@ The pattern rule keeps the start-of-frame search from taking a window of the pre
 
 W_0 is the preamble alone and V_M is silence alone. The agreement of a window is the number of m with window(m) = s(m), and a window is one step off at m when window(m) and s(m) differ by one (a 0 against +1 or −1). The receive is refused when some W_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with at least one position one step off, or when some V_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with a position m < M − j one step off. One small decision error must not bring a window ahead of the true pattern to SFD_MATCH, nor one just after it, where an error in a pattern symbol also makes the true window miss. For example, +1 +1 0 0 with SFD_MATCH 4 is refused, because W_3 = +1 +1 +1 0 agrees in 3 and is one step off at m = 2, while eight −1 with SFD_MATCH 8 starts, because W_7 agrees in 7 but differs only in sign at m = 0, and V_1 agrees in 7 and differs only at m = 7, which is silence.
 
-The chip rule keeps the preamble CIR large enough for the first-path interpolation. A CIR built from fewer than 8 accumulated chips is so small that the rounding and the bias of the interpolation move the timestamp more than 3 units from the arrival, so L = 8 with four nonzero chips needs RX_ACC[10:0] of at least 2. The input level that the 3-unit bound also needs is given in the receive interface, under Timestamp accuracy.
+The chip rule keeps the preamble CIR large enough for the first-path interpolation. A CIR built from fewer than 8 accumulated chips is so small that the rounding and the bias of the interpolation move the timestamp more than 3 units from the arrival. The input level that the 3-unit bound also needs is given in the receive interface, under Timestamp accuracy.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

@@ -34,9 +34,9 @@ A receive takes the ADC samples from the cycle in which it starts to the cycle i
 Gain handshake
 ~~~~~~~~~~~~~~
 
-At the start of a receive the block puts RX gain_init (AGC_CFG) on agc_gain and pulses agc_gain_update. It then waits until it has seen agc_gain_settled low and afterwards high, both through a two-flop synchronizer, so the port is seen two cycles late. The samples from the start of the receive until the cycle in which the settled level is seen high are marked as settling: they are not used for detection, for the DC estimate or for the CIR.
+At the start of a receive the block puts RX gain_init (AGC_CFG) on agc_gain and pulses agc_gain_update. The pulse, with gain_init on agc_gain, comes in cycle s + 1, the cycle after rf_rx_on rises. It then waits until it has seen agc_gain_settled low and afterwards high, both through a two-flop synchronizer, so the port is seen two cycles late. The samples from the start of the receive until the cycle in which the settled level is seen high are marked as settling: they are not used for detection, for the DC estimate or for the CIR.
 
-With the gain loop enabled (AGC_CFG bit 0), the block then measures the power over windows of 2^window_log2 cycles and steps the code by one after a window whose power is above AGC_POWER[15:0] (down) or below AGC_POWER[31:16] (up), within 0 to 31. Every step repeats the handshake and marks the samples as settling again. Steps stop at lock, after which agc_gain keeps its value until the receive ends. The exact power measure, window timing and hold cycles are given in the front-end specification.
+With the gain loop enabled (AGC_CFG bit 0), the block then measures the power over windows of 2^window_log2 cycles and steps the code by one after a window whose power is above AGC_POWER[15:0] (down) or below AGC_POWER[31:16] (up), within 0 to 31. Every step repeats the handshake and marks the samples as settling again. Steps stop at lock, after which agc_gain keeps its value until the receive ends. The exact power measure, window timing and hold cycles are given in the front-end specification. A receive with the loop on can acquire only when the power window is at least one symbol long (2^window_log2 ≥ N/3 cycles) and the band of AGC_POWER is wider than the swing of the window power over the code. A shorter window sees the window power of a sparse code swing past the band, so the loop steps through the preamble and every step restarts the warm-up of the detector.
 
 An update pulse in cycle u with agc_gain_settled low in cycles u + 1 to u + S (S ≥ 1) and high again from u + S + 1 marks the samples presented on adc_i and adc_q in cycles u − 1 to u + S + 2 as settling. A front end that never pulls agc_gain_settled low keeps the samples settling, and the receive then ends with a preamble or frame timeout. A low pulse shorter than two cycles can be missed by the synchronizer with the same result.
 

@@ -53,7 +53,7 @@ When the sweep ends, the block finds the maximum count, searches back from it ov
 
 An ADE window read completes with PSLVERR and zero data while a listen operation is waiting or running, after a reset until a sweep completes, and after a sweep that was aborted once it had fired. The listen unit judges a read in the cycle after its setup phase. A read whose setup phase is in cycle r or later returns the counts of the sweep that committed in cycle r. A read whose setup phase is in cycle r − 1 or earlier completes with PSLVERR, even though its PREADY comes after cycle r.
 
-An abort (CMD OP 4) stops the strobes and rf_listen_on in the next cycle and commits no result. A TB_JUMP ends the listen in the same way. Whether such an end or the result wins is set by the cycle in which the control unit sees the end, which for a CMD write with PREADY in cycle a is cycle a + 1, and for TB_JUMP the cycle j of the timebase step.
+An abort (CMD OP 4) commits no result, and every strobe and rf_listen_on are low from cycle a + 3 (from j + 2 for a TB_JUMP in cycle j). A TB_JUMP ends the listen in the same way. Whether such an end or the result wins is set by the cycle in which the control unit sees the end, which for a CMD write with PREADY in cycle a is cycle a + 1, and for TB_JUMP the cycle j of the timebase step.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +77,7 @@ With LED_CFG1 bit 31 set, the found phase (T0 + found position · tstep) and Ts 
 
 The found phase is a phase within the pulse period, so the window repeats every Ts. It admits every lag that lies within the ACQ_CFG1 half-width of the found phase plus a whole number of periods (acquisition specification, Listen window). The window therefore lines up with the preamble symbol of N = 8·L ns exactly when Ts divides N. It then admits the same N/Ts stretches of every symbol, Ts apart, and the stretch that holds the arrivals holds them in every symbol. A symbol longer than the longest Ts lines up in the same way, for example the 1,016 ns symbol of L = 127 with a Ts of 508, 254 or 127 ns, and the arrivals can then lie one or more periods after the found phase. With a Ts that does not divide N, the stretches move by N mod Ts from one symbol to the next. The arrivals are then inside the window only in the symbols in which a stretch passes over them, so acquisition comes late or not at all. The block does not check the pairing, and a receive with the window enabled must follow a listen whose Ts divides N.
 
-A timebase step is a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, counted from the second cycle after the reset release. It is a step whether tb_sync is high (a load) or low (TB_JUMP). A tb_sync that continues the count is no step and keeps the hand-off, because it leaves the found phase in line with the pulses on the shared timebase, whereas a load moves the time axis of every instance on the shared timebase at once and drops the hand-off in each. A step in cycle j drops a valid hand-off at the end of cycle j, so a receive whose start pulse comes in cycle j + 1 or later runs without the window until another listen hands a phase off. This includes a receive started at the same tb_sync (WHEN 2), which fires in cycle j. A listen that sees a step hands nothing off. The cases near the commit cycle r, for a listen whose start pulse came in cycle c + 1, are listed below.
+A timebase step is a cycle j in which tb_time differs from its value in cycle j − 1 plus 192, modulo 2^40, counted from cycle X + 3, where rst_n rises in cycle X, so a step in cycle X + 2 is not flagged. It is a step whether tb_sync is high (a load) or low (TB_JUMP). A tb_sync that continues the count is no step and keeps the hand-off, because it leaves the found phase in line with the pulses on the shared timebase, whereas a load moves the time axis of every instance on the shared timebase at once and drops the hand-off in each. A step in cycle j drops a valid hand-off at the end of cycle j, so a receive whose start pulse comes in cycle j + 1 or later runs without the window until another listen hands a phase off. This includes a receive started at the same tb_sync (WHEN 2), which fires in cycle j. A listen that sees a step hands nothing off. The cases near the commit cycle r, for a listen whose start pulse came in cycle c + 1, are listed below.
 
 .. list-table::
    :header-rows: 1

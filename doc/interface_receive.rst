@@ -74,6 +74,6 @@ The result of a refusal reaches control in cycle m + 8, where m is the cycle of 
 CIR windows
 ~~~~~~~~~~~
 
-CIR0 (0x4000) holds the preamble CIR: tap t at 0x4000 + 8·t (I) and 0x4004 + 8·t (Q), 24-bit signed and sign-extended. CIR1 (0x6000) has the same layout. While a receive runs, both banks belong to the receive pipeline, and a read of either window completes with PSLVERR and zero data. The read is answered in the same way when the receive starts in the cycle of the request. Once the receive has ended, reads return the bank contents.
+CIR0 (0x4000) holds the preamble CIR: tap t at 0x4000 + 8·t (I) and 0x4004 + 8·t (Q), 24-bit signed and sign-extended. CIR1 (0x6000) has the same layout. While a receive runs, both banks belong to the receive pipeline, and a read of either window completes with PSLVERR and zero data. The read is answered in the same way when the receive starts in the cycle of the request. A read whose access phase begins in cycle e + 1, the cycle after the last receive cycle e, still completes with PSLVERR and zero data. A read whose access phase begins in cycle e + 2 or later returns the bank contents.
 
 The banks are RAMs whose contents are undefined after reset, so a window reads meaningful data only after a receive has written it. CIR0 holds the CIR of a frame from the commit of that frame's timestamp group until the next receive starts. Software therefore knows that CIR0 is valid when RX_INFO[16] is set and no receive has been started since the frame in RX_INFO[15:0]. After reset, and after a receive that ended without a group (error or abort), CIR0 is undefined. Taps at and above N read old contents. CIR1 holds the acquisition state of the last receive, or the sequence CIR when the frame had one.

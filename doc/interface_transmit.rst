@@ -45,4 +45,4 @@ where TX_ANT_DELAY is unsigned. For a turnaround receive (CMD.TURN) the marker t
 Abort and reset
 ~~~~~~~~~~~~~~~
 
-An abort ends the transmit at once. Slots can still carry a pulse in the cycle in which the transmitter sees the abort but are all 0 from the next cycle on, rf_tx_on falls in that next cycle, and neither TX_DONE nor TX_LATE is set for the frame. An abort while the transmitter waits for its target sends nothing. Reset clears the slots, rf_tx_on and tx_fine_delay at once.
+An abort ends the transmit at once. Slots can still carry a pulse in the cycle in which the transmitter sees the abort but are all 0 from the next cycle on, rf_tx_on falls in that next cycle, and neither TX_DONE nor TX_LATE is set for the frame. An abort while the transmitter waits for its target sends nothing. An abort in the fire cycle d sends nothing and leaves tx_fine_delay unchanged. Reset clears the slots, rf_tx_on and tx_fine_delay at once.

@@ -222,7 +222,7 @@ busy is high from c_s + 1 until the unit is idle again. It falls in the cycle in
 Abort and reset
 ---------------
 
-ctl_tx_cmd.abort in cycle a returns the unit to idle in cycle a + 1, whatever its state. The slots of cycle a can still carry a pulse. From cycle a + 1 every slot is 0, rf_tx_on is low, and done, late and ts_valid are not pulsed for that frame. An abort while the unit waits for its target sends nothing and does not flag late.
+ctl_tx_cmd.abort in cycle a returns the unit to idle in cycle a + 1, whatever its state. The slots of cycle a can still carry a pulse. From cycle a + 1 every slot is 0, rf_tx_on is low, and done, late and ts_valid are not pulsed for that frame. An abort while the unit waits for its target sends nothing and does not flag late. An abort in the fire cycle d sends nothing and leaves tx_fine_delay unchanged.
 
 An abort also clears the encoder and drops a TX_BUF answer still on its way, and so does the late decision. rst_n clears the state, the slots, rf_tx_on, tx_fine_delay, tx_sts_take, tx_ctl_buf.req and every status field at once, and no start is taken while it is low. A start in the first cycle after the release is accepted. The design has a single clock domain, so a reset of the transmitter is a reset of the whole block.
 
