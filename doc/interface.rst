@@ -85,6 +85,26 @@ All ports are synchronous to clk except rst_n, led_de and agc_gain_settled. Vect
      - 1
      - Level interrupt, high while any enabled STATUS bit is set
 
+Port timing
+~~~~~~~~~~~
+
+The synchronous ports are timed from the rising edge of clk at the block's clk pin, at the slow and the fast corner. The SoC must meet the input figures, and the block meets the output figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Ports
+     - Timing
+   * - Synchronous inputs (adc_valid, adc_i, adc_q, tb_time, tb_sync and the APB requester signals)
+     - Stable from 900 ps after a rising edge until at least 100 ps after the next rising edge
+   * - Synchronous outputs
+     - Change no earlier than 100 ps after a rising edge and are stable from 2,100 ps after it
+   * - rst_n, led_de, agc_gain_settled
+     - Asynchronous, no timing against clk
+
+The block is timed with a BUFx2_ASAP7_75t_R driving every input and a load of 4 fF on every output.
+
 Register map
 ------------
 

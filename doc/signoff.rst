@@ -40,7 +40,7 @@ UNIT names a unit (itc_tx), a sub-module (itc_acq_tree) or the whole block (itc_
 Constraints and layout settings
 -------------------------------
 
-The clock clk is constrained to 3,000 ps, with a setup uncertainty of 50 ps and a hold uncertainty of 20 ps. A sub-module with the gated correlator clock as a port (gclk) gets a second clock of the same period. The input delays of a unit are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. led_de and agc_gain_settled are false paths, because they enter through two-flop synchronizers. The ports of a sub-module have their own budget (Sub-module port budget below).
+The clock clk is constrained to 3,000 ps, with a setup uncertainty of 50 ps and a hold uncertainty of 20 ps. A sub-module with the gated correlator clock as a port (gclk) gets a second clock of the same period. Every port delay is counted from the ideal clock edge at the port. A unit port has an input delay of 900 ps and an output delay of 900 ps for setup, and every port of a unit, a sub-module or the whole block has the hold budget below. led_de and agc_gain_settled are false paths, because they enter through two-flop synchronizers. The ports of a sub-module have their own setup budget (Sub-module port budget below). Every input but the clock is driven by a BUFx2_ASAP7_75t_R, and every output carries 4 fF, about the load that the platform gives synthesis.
 
 The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every layout is placed at 45% core utilization and a placement density of 0.60, except itc_acq_line, which is placed at 35%, because its 5,768 ports need a longer die edge than 45% gives (5,252 pins).
 
@@ -157,18 +157,28 @@ itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out
 
 itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame, and all four meet every target.
 
+Port hold budget
+----------------
+
+Every crossing has one hold figure, 100 ps after the ideal clock edge at the port, at the ports of units, sub-modules and the whole block alike. The driving side gets a minimum output delay of −100 ps, so its layout fails if an output can change before 100 ps, and the receiving side a minimum input delay of 100 ps. The two layouts of a crossing therefore check the same figure, and no part of the hold path lies between them. At an input of the whole block the figure is the hold that the SoC must give (interface specification, Port timing), and at an output the hold that the block gives.
+
+100 ps is about the insertion delay of a unit's tree at the fast corner plus a fast clock-to-q, so an output driven from a flop meets it with little or no hold buffering, and an input that goes straight to a flop needs only a few tens of picoseconds. Both sides charge the hold uncertainty of 20 ps, so a crossing keeps 40 ps for the difference between the clock pins of the two sides in the assembled block. The budget leaves out the following, which only a timing of the assembled block after clock-tree synthesis at the fast corner would check. None was run.
+
+* A difference of more than 40 ps between the clock pins of two units or sub-modules. A tree of the assembled block that balances the flops of units with different own trees moves their clock pins apart by the difference of those trees.
+* The part of the block's tree in front of a unit's clock pin. It delays every flop of the unit against the block's clk pin, which adds to the hold needed at a block input and is in no unit layout.
+* The delay of the clock gate between itc_acq_seq on clk and itc_acq_line on the gated clock, whose edge is taken as aligned with clk.
+
 Sub-module port budget
 ----------------------
 
 A sub-module port carries the time at which its signal crosses the boundary, counted from the clock edge at the end of the tree that the neighbours' flops share with the sub-module's own. ``python3 syn/port_sides.py <unit>`` lists the logic on either side of every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), and a port that goes straight to a flop crosses at the period less 250 ps. start and abort leave the flops of itc_ctl at 400 ps, with 100 ps for every level of glue after them. Where both sides have logic, the period is split in proportion to the logic depth of each side. The unit's own ports keep the unit budget.
 
-The ports are timed against the real clock, whose edge is ideal at a port. An input delay therefore adds the insertion delay of a unit's tree (200 ps for setup, 80 ps for hold), an output delay for setup gives up 200 ps, and the hold delay of an output is 0, as at a unit port. The first layouts of itc_acq_stat_gated, itc_trk_delay and itc_trk_frame timed their ports against a virtual clock whose latency did not follow the sub-module's own tree, and missed setup or hold at flop-driven outputs by up to 108 ps. All three met every target on the second attempt with the ports timed from the end of the tree.
+The ports are timed against the real clock, whose edge is ideal at a port. A setup input delay therefore adds 200 ps, the insertion delay of a unit's tree at the slow corner, and a setup output delay gives it up. Hold takes the port hold budget above.
 
 A layout of a sub-module times each crossing only in part.
 
-* Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts. The measured trees (101 to 165 ps at WC) use up to 47 ps of it between itc_trk_frame and itc_trk_delay.
-* Hold is not split between the two sides. An input assumes no change before 100 ps after the ideal edge, while an output only has to change after 20 ps, so about 80 ps of the hold of each crossing is checked by neither layout.
-* The gated clock of itc_acq is taken as ideal and aligned with clk, so the crossings between itc_acq_seq on clk and itc_acq_line on the gated clock leave out the delay of the gate. A calculation from the itc_acq_seq layout puts the hold of sts_e0 into itc_acq_line near −6 ps at BC in the assembled unit.
+* Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts.
+* The gated clock of itc_acq is taken as ideal and aligned with clk, so the crossings between itc_acq_seq on clk and itc_acq_line on the gated clock leave out the delay of the gate.
 * The ports that take the unit budget get no allowance for the glue in front of them.
 
 Only a timing of the assembled units, or port delays referenced to a clock pin of the sub-module's own tree at each corner, would close these points, and neither was run.

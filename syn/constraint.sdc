@@ -20,9 +20,19 @@ set_clock_uncertainty -hold 20 [all_clocks]
 
 # unit ports
 set unit_in_max [expr {$clk_period * 0.3}]
-set unit_in_min [expr {$clk_period * 0.2}]
 set unit_out_max [expr {$clk_period * 0.3}]
-set unit_out_min 0
+
+# Every crossing, at a unit, a sub-module or the block, has one hold figure from the ideal edge at
+# the port. The driving side must not change before it and the receiving side counts on exactly
+# that, so no part of a hold path lies between two layouts. 100 ps is about the insertion delay
+# of a unit's tree at the fast corner and a fast clock-to-q, so a flop-driven output needs little
+# or no hold buffering. Both sides charge the hold uncertainty, which leaves 40 ps for the skew
+# between the clock pins of two units in the assembled block.
+set port_hold 100
+
+# a BUFx2 drives every input, and every output carries about the load that synthesis assumes
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 4
 
 # these inputs are asynchronous and enter through two-flop synchronizers
 set async_inputs [get_ports -quiet {led_de agc_gain_settled}]
@@ -43,17 +53,13 @@ if {[llength $async_inputs] > 0} {
 # The ports are timed against the real clock, whose edge is ideal at a port, so a setup input
 # delay adds 200 ps, the insertion delay of a unit's tree at the slow corner, and a setup output
 # delay gives it up. Both sides charge the setup uncertainty, so a crossing keeps 50 ps for the
-# skew between the two layouts' trees. Hold is not split. An input assumes no change before
-# 100 ps and an output only has to change after 20 ps, so the 80 ps between them is checked by
-# neither layout, only by the unit timing. The gated clock of itc_acq is taken as ideal and
-# aligned with clk, so its crossings leave out the delay of the clock gate.
+# skew between the two layouts' trees. Hold takes the port hold figure on both sides. The gated
+# clock of itc_acq is taken as ideal and aligned with clk, so its crossings leave out the delay
+# of the clock gate.
 set registered 250
 set to_flop [expr {$clk_period - $registered}]
 # start and abort leave itc_ctl from flops and cross the block
 set command 400
-# earliest change at an input for hold, after the tree of the fast corner
-set near_min 20
-set insertion_min 80
 set insertion_max 200
 
 set port_arrival [dict create]
@@ -182,30 +188,31 @@ unit_port itc_trk_cordic {rst_n}
 arrival itc_trk_cordic {vector_x vector_y} 1500
 arrival itc_trk_cordic {vector_valid angle_valid angle} $registered
 
+set data_inputs {}
+set data_outputs [all_outputs]
+foreach port [all_inputs] {
+  if {[get_name $port] ni {clk gclk}} {
+    lappend data_inputs $port
+  }
+}
+
 if {[dict exists $port_arrival $design] || [dict exists $unit_ports $design]} {
   set unknown {}
-  foreach port [concat [all_inputs] [all_outputs]] {
+  foreach port [concat $data_inputs $data_outputs] {
     set name [regsub {\[[0-9]+\]$} [get_name $port] {}]
-    if {$name in {clk gclk}} {
-      continue
-    }
     set direction [get_property $port direction]
     if {[dict exists $unit_ports $design $name]} {
       if {$direction eq "input"} {
         set_input_delay -max $unit_in_max -clock clk $port
-        set_input_delay -min $unit_in_min -clock clk $port
       } else {
         set_output_delay -max $unit_out_max -clock clk $port
-        set_output_delay -min $unit_out_min -clock clk $port
       }
     } elseif {[dict exists $port_arrival $design $name]} {
       set value [dict get $port_arrival $design $name]
       if {$direction eq "input"} {
         set_input_delay -max [expr {$value + $insertion_max}] -clock clk $port
-        set_input_delay -min [expr {$near_min + $insertion_min}] -clock clk $port
       } else {
         set_output_delay -max [expr {$clk_period - $value - $insertion_max}] -clock clk $port
-        set_output_delay -min 0 -clock clk $port
       }
     } else {
       lappend unknown $name
@@ -215,9 +222,12 @@ if {[dict exists $port_arrival $design] || [dict exists $unit_ports $design]} {
     error "constraint.sdc: no budget for [lsort -unique $unknown] of $design"
   }
 } else {
-  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
   set_input_delay -max $unit_in_max -clock clk $data_inputs
-  set_input_delay -min $unit_in_min -clock clk $data_inputs
-  set_output_delay -max $unit_out_max -clock clk [all_outputs]
-  set_output_delay -min $unit_out_min -clock clk [all_outputs]
+  set_output_delay -max $unit_out_max -clock clk $data_outputs
 }
+
+# hold and drive, the same at every port
+set_input_delay -min $port_hold -clock clk $data_inputs
+set_output_delay -min [expr {-$port_hold}] -clock clk $data_outputs
+set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
+set_load $port_load $data_outputs
