@@ -73,6 +73,10 @@ module itc_rxin_agc
   logic                                               step_up;
   logic                                               step;
 
+  logic        [       GAIN_W-1:0]                    gain_code;
+  logic        [       GAIN_W-1:0]                    gain_shown;
+  logic                                               gain_pulse;
+
   // settle level
   itc_sync #(
       .WIDTH(1)
@@ -89,8 +93,8 @@ module itc_rxin_agc
   assign decide_last = decide_count == DECIDE_W'(DECIDE_CYCLES - 1);
 
   assign power = power_sum >> cfg_window_log2;
-  assign step_down = power > POWER_SUM_W'(cfg_power_high) && agc_gain != '0;
-  assign step_up = !step_down && power < POWER_SUM_W'(cfg_power_low) && agc_gain != GAIN_MAX;
+  assign step_down = power > POWER_SUM_W'(cfg_power_high) && gain_code != '0;
+  assign step_up = !step_down && power < POWER_SUM_W'(cfg_power_low) && gain_code != GAIN_MAX;
   assign step      = state == AGC_DECIDE && decide_last && !lock && !abort && !start
       && (step_down || step_up);
 
@@ -177,19 +181,33 @@ module itc_rxin_agc
   // gain code
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      agc_gain <= '0;
+      gain_code <= '0;
     end else if (start && !abort) begin
-      agc_gain <= cfg_gain_init;
+      gain_code <= cfg_gain_init;
     end else if (step) begin
-      agc_gain <= step_down ? agc_gain - 1'b1 : agc_gain + 1'b1;
+      gain_code <= step_down ? gain_code - 1'b1 : gain_code + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      agc_gain_update <= 1'b0;
-    end else if (agc_gain_update || start || step) begin
-      agc_gain_update <= (start || step) && !abort;
+      gain_pulse <= 1'b0;
+    end else if (gain_pulse || start || step) begin
+      gain_pulse <= (start || step) && !abort;
+    end
+  end
+
+  // A code loaded in the last cycle of a receive would reach the port after the end, because the
+  // abort comes a cycle later. The abort therefore cancels the pulse of its own cycle and the port
+  // keeps the code shown before.
+  assign agc_gain_update = gain_pulse && !abort;
+  assign agc_gain = agc_gain_update ? gain_code : gain_shown;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_shown <= '0;
+    end else if (agc_gain_update) begin
+      gain_shown <= gain_code;
     end
   end
 

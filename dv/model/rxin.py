@@ -242,8 +242,10 @@ class ItcRxin:
         code = int(cfg.gain_init)
         prefix = np.concatenate([[0], np.cumsum(energy)])
 
+        # a pulse due in the abort cycle after the end is cancelled, the code on the port stays
         pulse = START_PULSE_DELAY
-        events.append(GainEvent(start + pulse, code))
+        if pulse < cycles:
+            events.append(GainEvent(start + pulse, code))
         while pulse < cycles:
             # settle handshake, seen through the synchronizer
             low_first, low_last = settle_low_cycles(pulse, settle_cycles)
@@ -270,7 +272,8 @@ class ItcRxin:
                     measure = decide + 1
                     continue
                 pulse = decide + 1
-                events.append(GainEvent(start + pulse, code))
+                if pulse < cycles:
+                    events.append(GainEvent(start + pulse, code))
                 stepped = True
                 break
             if not stepped:

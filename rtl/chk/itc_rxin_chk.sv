@@ -116,12 +116,15 @@ module itc_rxin_chk
   ) - 1'b1);
 
   a_start_gain :
-  assert property (ctl_rx_cmd.start && !ctl_rx_cmd.abort |=> agc_gain_update && agc_gain == $past(
+  assert property ($past(
+      ctl_rx_cmd.start && !ctl_rx_cmd.abort
+  ) && !ctl_rx_cmd.abort |-> agc_gain_update && agc_gain == $past(
       ctl_rx_cfg.rxin.gain_init
   ));
 
-  a_idle_update :
-  assert property (agc_gain_update |-> $past(running || ctl_rx_cmd.start));
+  // a receive runs from its start pulse to the cycle before its abort
+  a_update_in_receive :
+  assert property (agc_gain_update |-> running && !ctl_rx_cmd.abort);
 
   // the settle level seen up to the third cycle after a pulse still shows the port before it
   a_settle_held :
