@@ -149,13 +149,15 @@ The sub-modules of itc_acq and itc_trk are synthesized with ``make synth UNIT=<s
 Layouts
 -------
 
-Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. The results of every layout are in the layout table of the README.
+Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. Only layouts on the present constraints are given, and their results are in the layout table of the README.
 
-itc_cir, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_cir needed 16 GB of memory and 1 h 22 min in detailed routing on six cores, after a first attempt on a shared machine was stopped for time, and itc_fpd 14 GB and 46 minutes in detailed routing on four cores beside a CI run. itc_ctl met every target in an earlier state, and it was laid out before the DE sample delay bound and the pattern, lock and chip checks of its configuration check, so it is to be laid out again. It needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine. itc_sfd (43,137 cells) and itc_dem (55,996) have no finished layout. The first attempt at itc_sfd was stopped in global routing, because two detailed routings at once do not fit in 24 GB, and the RTL of itc_sfd has changed since.
+itc_rxin, itc_led and itc_tx are laid out whole and meet every target. Each layout was run on two cores beside one other layout. Hold repair after clock-tree synthesis inserted 230, 529 and 273 hold buffers. The least hold slack at BC is +3 ps at a write data pin of the itc_led RAM macro, and +5 ps at the output tx_pulse_pos[2] of itc_tx.
 
-itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line missed its target in both attempts. The first stopped at pin placement, because its 5,768 ports do not fit the die edge at 45%. The second, at 35%, left −207 ps of setup at WC on 5,364 endpoints after global routing, all of them tap outputs (worst tap_smp[873]), and was stopped in detailed routing. Each tap output leaves a flop of the delay line, whose port budget gives it 450 ps after the ideal clock edge, and in a layout of the sub-module alone the pins are spread along a die edge far from most of the flops, where in the correlator the taps feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
+itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line has no layout on the present constraints. It missed its target in both attempts on the earlier constraints, because its 5,768 ports do not fit the die edge at 45%, and at 35% the tap outputs, which leave flops of the delay line, are spread along a die edge far from most of the flops, where in the correlator they feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
 
-itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame, and all four meet every target.
+itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints only itc_trk_farrow (one per lane) is laid out, and it meets every target. itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame have no layout on these constraints.
+
+itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd and itc_sts have no layout on the present constraints. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
 
 Port hold budget
 ----------------
@@ -203,27 +205,27 @@ The delay line and adder trees of the correlator run on a gated clock. Its timin
      - BC setup
      - BC hold
    * - After routing, gated registers
-     - +671 ps
-     - +25 ps
-     - +1,422 ps
+     - +642 ps
+     - +24 ps
+     - +1,410 ps
      - +15 ps
    * - After routing, the gate's enable
-     - +2,131 ps
-     - +151 ps
-     - +2,204 ps
-     - +106 ps
+     - +2,124 ps
+     - +154 ps
+     - +2,202 ps
+     - +107 ps
    * - After clock-tree synthesis, gated registers
-     - +686 ps
-     - +0.4 ps
-     - +1,423 ps
-     - +8.7 ps
+     - +670 ps
+     - +0.9 ps
+     - +1,428 ps
+     - +12 ps
    * - After clock-tree synthesis, the gate's enable
      - +2,142 ps
-     - +140 ps
-     - +2,215 ps
-     - +94 ps
+     - +135 ps
+     - +2,217 ps
+     - +90 ps
 
-After routing, the 437 gated registers sit at an insertion delay of 198 to 228 ps at WC and 106 to 123 ps at BC, against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones.
+After routing, the 441 gated registers sit at an insertion delay of 198 to 229 ps at WC and 105 to 124 ps at BC, against 201 to 227 ps and 109 to 130 ps for the 234 ungated ones.
 
 Gate-level simulation
 ---------------------
@@ -344,54 +346,28 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - —
      - every control output known
    * - itc_tx
-     - routed
+     - routed, present constraints
      - —
-     - 2 s
-     - 1 s
-     - 94 MB
-     - every control output known
-   * - itc_sts
-     - routed
-     - —
-     - 2 s
-     - 1 s
-     - 207 MB
-     - every control output known
-   * - itc_rxin
-     - routed
-     - —
-     - 2 s
-     - 2 s
-     - 223 MB
-     - every control output known
-   * - itc_ctl
-     - routed
-     - —
-     - 6 s
-     - 8 s
-     - 578 MB
+     - 0.7 s
+     - 0.4 s
+     - 96 MB
      - every control output known
    * - itc_led
-     - routed
+     - routed, present constraints
      - —
-     - 1 s
-     - 1 s
-     - 112 MB
+     - 0.7 s
+     - 0.6 s
+     - 115 MB
      - every control output known
-   * - itc_cir
-     - routed
+   * - itc_rxin
+     - routed, present constraints
      - —
-     - 3 s
-     - 3 s
-     - 423 MB
+     - 1.4 s
+     - 1.2 s
+     - 229 MB
      - every control output known
-   * - itc_fpd
-     - routed
-     - —
-     - 3 s
-     - 3 s
-     - 481 MB
-     - every control output known
+
+``make gate-reset`` runs units only. On the sub-module netlists it stops for want of a clock or reset port, a package constant or a source file, and on itc_acq_seq it finds the block code outputs (cur_plus, cur_minus, cur_n_minus and their staged copies) unknown in reset. They are registers without a reset, and the synthesized netlist of itc_acq, which contains them, has every control output known.
 
 Top-level cases on a unit netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

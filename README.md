@@ -101,38 +101,31 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, again in this state of the design, and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | In this state make synth stops in ABC (known issue 26). With ABC_AREA=1, +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
-| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of this state (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_sts, itc_rxin, itc_ctl, itc_led, itc_cir and itc_fpd | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
+| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of this state (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_led and itc_rxin on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | met by itc_cir, itc_ctl, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx whole, and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_loops, itc_trk_delay and itc_trk_frame with their port budget. itc_acq_line missed (−207 ps setup at WC after global routing), and itc_sfd and itc_dem have no finished layout, while the itc_ctl layout is of the state before its new checks (known issue 8) | make pnr, make pnr-report |
-| Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.4 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_led and itc_tx whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq and itc_trk_farrow with their port budget. The other units and sub-modules have no layout on these constraints, and itc_acq_line missed on the earlier ones (known issue 8) | make pnr, make pnr-report |
+| Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,433 of 1,448), 98.6% of branches (1,568 of 1,590), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 4.0 minutes, 3.9 minutes of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | This state, 501 cases in make test: 15.5 minutes on eight idle cores, of which lint, test and elab 8.3 minutes, and 29.0 minutes on four cores beside a layout. 79.3 minutes on two cores in an earlier state | .ci/run |
 
-The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization (35% for itc_acq_line).
+The layouts below were made with `make pnr UNIT=<unit>` on the present constraints (one hold figure of 100 ps at every port) and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization. Units and sub-modules without a row have no layout on these constraints (known issue 8).
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
-| itc_cir | 41,118 of 41,118 | 0 | +579 ps | +44 ps | +1,393 ps | +6 ps | 42,229 | 9,591 µm² | make pnr UNIT=itc_cir |
-| itc_fpd | 47,434 of 47,434 | 0 | +442 ps | +55 ps | +828 ps | +12 ps | 48,906 | 6,048 µm² | make pnr UNIT=itc_fpd |
-| itc_led | 9,318 of 9,318 | 0 | +1,188 ps | +48 ps | +1,675 ps | +2 ps | 9,729 | 1,666 µm² | make pnr UNIT=itc_led |
-| itc_rxin | 20,295 of 20,295 | 0 | +367 ps | +48 ps | +1,279 ps | +11 ps | 21,169 | 2,650 µm² | make pnr UNIT=itc_rxin |
-| itc_sts | 19,481 of 19,481 | 0 | +712 ps | +64 ps | +1,418 ps | +19 ps | 19,848 | 2,368 µm² | make pnr UNIT=itc_sts |
-| itc_tx | 8,156 of 8,156 | 0 | +576 ps | +64 ps | +1,382 ps | +18 ps | 7,984 | 934 µm² | make pnr UNIT=itc_tx |
-| itc_ctl | 46,372 of 46,372 | 0 | +468 ps | +44 ps | +1,233 ps | +9 ps | 47,477 | 6,007 µm² | make pnr UNIT=itc_ctl |
-| itc_acq_stat_gated (sub-module with the clock gate) | 16,149 of 16,149 | 0 | +27 ps | +18 ps | +210 ps | +15 ps | 16,759 | 1,988 µm² | make pnr UNIT=itc_acq_stat_gated |
-| itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +137 ps | +13 ps | +266 ps | +8 ps | 17,525 | 1,900 µm² | make pnr UNIT=itc_acq_tree |
-| itc_acq_tl (sub-module) | 11,873 of 11,873 | 0 | +261 ps | +16 ps | +1,232 ps | +17 ps | 12,175 | 1,450 µm² | make pnr UNIT=itc_acq_tl |
-| itc_acq_seq (sub-module) | 5,834 of 5,834 | 0 | +96 ps | +15 ps | +256 ps | +8 ps | 6,065 | 806 µm² | make pnr UNIT=itc_acq_seq |
-| itc_trk_farrow (sub-module, one of three) | 13,599 of 13,599 | 0 | +346 ps | +28 ps | +850 ps | +31 ps | 14,221 | 1,660 µm² | make pnr UNIT=itc_trk_farrow |
-| itc_trk_loops (sub-module, with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic) | 24,263 of 24,263 | 0 | +80 ps | +40 ps | +235 ps | +5 ps | 25,142 | 3,088 µm² | make pnr UNIT=itc_trk_loops |
-| itc_trk_delay (sub-module) | 4,646 of 4,646 | 0 | +40 ps | +12 ps | +392 ps | +12 ps | 4,903 | 558 µm² | make pnr UNIT=itc_trk_delay |
-| itc_trk_frame (sub-module) | 2,009 of 2,009 | 0 | +108 ps | +8 ps | +267 ps | +27 ps | 2,080 | 243 µm² | make pnr UNIT=itc_trk_frame |
+| itc_rxin | 21,012 of 21,012 | 0 | +538 ps | +45 ps | +1,008 ps | +11 ps | 21,900 | 2,725 µm² | make pnr UNIT=itc_rxin |
+| itc_led | 9,847 of 9,847 | 0 | +1,075 ps | +25 ps | +1,625 ps | +3 ps | 10,269 | 1,708 µm² | make pnr UNIT=itc_led |
+| itc_tx | 8,431 of 8,431 | 0 | +565 ps | +14 ps | +1,379 ps | +5 ps | 8,258 | 955 µm² | make pnr UNIT=itc_tx |
+| itc_acq_stat_gated (sub-module with the clock gate) | 16,172 of 16,172 | 0 | +16 ps | +21 ps | +204 ps | +15 ps | 16,783 | 1,992 µm² | make pnr UNIT=itc_acq_stat_gated |
+| itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +122 ps | +19 ps | +260 ps | +8 ps | 17,524 | 1,901 µm² | make pnr UNIT=itc_acq_tree |
+| itc_acq_tl (sub-module) | 11,947 of 11,947 | 0 | +252 ps | +14 ps | +1,234 ps | +13 ps | 12,247 | 1,455 µm² | make pnr UNIT=itc_acq_tl |
+| itc_acq_seq (sub-module) | 5,834 of 5,834 | 0 | +80 ps | +10 ps | +250 ps | +8 ps | 6,062 | 807 µm² | make pnr UNIT=itc_acq_seq |
+| itc_trk_farrow (sub-module, one of three) | 13,601 of 13,601 | 0 | +369 ps | +20 ps | +862 ps | +12 ps | 14,225 | 1,660 µm² | make pnr UNIT=itc_trk_farrow |
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and the layouts of itc_sfd, itc_dem and itc_acq_line are missing or miss the target, and itc_ctl is to be laid out again (known issue 8).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and most units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -141,7 +134,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. itc_sfd and itc_dem have no finished layout, and itc_sfd and itc_ctl have changed since their last layout (the start-of-frame run and the pattern, lock and chip checks), so the itc_ctl row of the layout table is of an earlier state and itc_sfd is to be laid out again. The first attempt at itc_sfd was stopped in global routing for memory. itc_dem has 55,996 cells, about the most that routes in 24 GB. itc_acq_line missed its target in both attempts, so it is listed and not tried again as it stands. At 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees, and that run was stopped in detailed routing. itc_acq and itc_trk are laid out only as sub-modules, whose crossings are timed in part, with about 80 ps of hold per crossing checked by neither side and the hold of sts_e0 into itc_acq_line estimated near −6 ps at BC (sign-off chapter, Sub-module port budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_led, itc_tx, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq and itc_trk_farrow are laid out, and all of them meet every target. itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd, itc_sts and the sub-modules itc_trk_loops, itc_trk_delay and itc_trk_frame have no layout on these constraints, so their hold at the ports is not checked. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. Rows 4 and 8 of the mutant table are waived as equivalent, with their reasons in dv/mutants/waivers.tsv, and rows 39 and 40 were drawn after the tracking cases passed. Row 41, drawn from the start-of-frame unit when the line of row 14 in itc_sfd changed, survives the sfd cases, because the averages see acc_done at least 9 cycles after the last count, and is caught by done_right_after_count in dv/unit/fpd. Row 42, drawn from the pattern check of itc_ctl when it was added, is caught by random_configurations in dv/unit/ctl. itc_sfd.sv itself has no row, because no draw has fallen on it.
