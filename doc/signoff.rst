@@ -40,7 +40,7 @@ UNIT names a unit (itc_tx), a sub-module (itc_acq_tree) or the whole block (itc_
 Constraints and layout settings
 -------------------------------
 
-The clock clk is constrained to 3,000 ps, with a setup uncertainty of 50 ps and a hold uncertainty of 20 ps. A sub-module with the gated correlator clock as a port (gclk) gets a second clock of the same period. The input delays of a unit are 900 ps for setup and 600 ps for hold, and the output delays 900 ps and 0 ps, at both corners. led_de and agc_gain_settled are false paths, because they enter through two-flop synchronizers. The ports of a sub-module have their own budget (Sub-module port budget below).
+The clock clk is constrained to 3,000 ps, with a setup uncertainty of 50 ps and a hold uncertainty of 20 ps. A sub-module with the gated correlator clock as a port (gclk) gets a second clock of the same period. Every port delay is counted from the ideal clock edge at the port. A unit port has an input delay of 900 ps and an output delay of 900 ps for setup, and every port of a unit, a sub-module or the whole block has the hold budget below. led_de and agc_gain_settled are false paths, because they enter through two-flop synchronizers. The ports of a sub-module have their own setup budget (Sub-module port budget below). Every input but the clock is driven by a BUFx2_ASAP7_75t_R, and every output carries 4 fF, about the load that the platform gives synthesis.
 
 The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every layout is placed at 45% core utilization and a placement density of 0.60, except itc_acq_line, which is placed at 35%, because its 5,768 ports need a longer die edge than 45% gives (5,252 pins).
 
@@ -149,26 +149,38 @@ The sub-modules of itc_acq and itc_trk are synthesized with ``make synth UNIT=<s
 Layouts
 -------
 
-Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. The results of every layout are in the layout table of the README.
+Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. Only layouts on the present constraints are given, and their results are in the layout table of the README.
 
-itc_cir, itc_fpd, itc_led, itc_rxin, itc_sts and itc_tx are laid out whole in this state of the design and meet every target. itc_sts was laid out again after a receive start cancelled its consistency check (design review, X5). itc_cir needed 16 GB of memory and 1 h 22 min in detailed routing on six cores, after a first attempt on a shared machine was stopped for time, and itc_fpd 14 GB and 46 minutes in detailed routing on four cores beside a CI run. itc_ctl met every target in an earlier state, and it was laid out before the DE sample delay bound and the pattern, lock and chip checks of its configuration check, so it is to be laid out again. It needed 13 GB of memory and about an hour in detailed routing on four cores of the shared machine. itc_sfd (43,137 cells) and itc_dem (55,996) have no finished layout. The first attempt at itc_sfd was stopped in global routing, because two detailed routings at once do not fit in 24 GB, and the RTL of itc_sfd has changed since.
+itc_rxin, itc_led and itc_tx are laid out whole and meet every target. Each layout was run on two cores beside one other layout. Hold repair after clock-tree synthesis inserted 230, 529 and 273 hold buffers. The least hold slack at BC is +3 ps at a write data pin of the itc_led RAM macro, and +5 ps at the output tx_pulse_pos[2] of itc_tx.
 
-itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line missed its target in both attempts. The first stopped at pin placement, because its 5,768 ports do not fit the die edge at 45%. The second, at 35%, left −207 ps of setup at WC on 5,364 endpoints after global routing, all of them tap outputs (worst tap_smp[873]), and was stopped in detailed routing. Each tap output leaves a flop of the delay line, whose port budget gives it 450 ps after the ideal clock edge, and in a layout of the sub-module alone the pins are spread along a die edge far from most of the flops, where in the correlator the taps feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
+itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line has no layout on the present constraints. It missed its target in both attempts on the earlier constraints, because its 5,768 ports do not fit the die edge at 45%, and at 35% the tap outputs, which leave flops of the delay line, are spread along a die edge far from most of the flops, where in the correlator they feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
 
-itc_trk (74,152 cells) is covered, apart from its glue, by itc_trk_farrow (one per lane), itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame, and all four meet every target.
+itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints only itc_trk_farrow (one per lane) is laid out, and it meets every target. itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame have no layout on these constraints.
+
+itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd and itc_sts have no layout on the present constraints. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
+
+Port hold budget
+----------------
+
+Every crossing has one hold figure, 100 ps after the ideal clock edge at the port, at the ports of units, sub-modules and the whole block alike. The driving side gets a minimum output delay of −100 ps, so its layout fails if an output can change before 100 ps, and the receiving side a minimum input delay of 100 ps. The two layouts of a crossing therefore check the same figure, and no part of the hold path lies between them. At an input of the whole block the figure is the hold that the SoC must give (interface specification, Port timing), and at an output the hold that the block gives.
+
+100 ps is about the insertion delay of a unit's tree at the fast corner plus a fast clock-to-q, so an output driven from a flop meets it with little or no hold buffering, and an input that goes straight to a flop needs only a few tens of picoseconds. Both sides charge the hold uncertainty of 20 ps, so a crossing keeps 40 ps for the difference between the clock pins of the two sides in the assembled block. The budget leaves out the following, which only a timing of the assembled block after clock-tree synthesis at the fast corner would check. None was run.
+
+* A difference of more than 40 ps between the clock pins of two units or sub-modules. A tree of the assembled block that balances the flops of units with different own trees moves their clock pins apart by the difference of those trees.
+* The part of the block's tree in front of a unit's clock pin. It delays every flop of the unit against the block's clk pin, which adds to the hold needed at a block input and is in no unit layout.
+* The delay of the clock gate between itc_acq_seq on clk and itc_acq_line on the gated clock, whose edge is taken as aligned with clk.
 
 Sub-module port budget
 ----------------------
 
 A sub-module port carries the time at which its signal crosses the boundary, counted from the clock edge at the end of the tree that the neighbours' flops share with the sub-module's own. ``python3 syn/port_sides.py <unit>`` lists the logic on either side of every port. A port driven straight from a flop crosses at 250 ps (clock-to-q at the slow corner and the wire), and a port that goes straight to a flop crosses at the period less 250 ps. start and abort leave the flops of itc_ctl at 400 ps, with 100 ps for every level of glue after them. Where both sides have logic, the period is split in proportion to the logic depth of each side. The unit's own ports keep the unit budget.
 
-The ports are timed against the real clock, whose edge is ideal at a port. An input delay therefore adds the insertion delay of a unit's tree (200 ps for setup, 80 ps for hold), an output delay for setup gives up 200 ps, and the hold delay of an output is 0, as at a unit port. The first layouts of itc_acq_stat_gated, itc_trk_delay and itc_trk_frame timed their ports against a virtual clock whose latency did not follow the sub-module's own tree, and missed setup or hold at flop-driven outputs by up to 108 ps. All three met every target on the second attempt with the ports timed from the end of the tree.
+The ports are timed against the real clock, whose edge is ideal at a port. A setup input delay therefore adds 200 ps, the insertion delay of a unit's tree at the slow corner, and a setup output delay gives it up. Hold takes the port hold budget above.
 
 A layout of a sub-module times each crossing only in part.
 
-* Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts. The measured trees (101 to 165 ps at WC) use up to 47 ps of it between itc_trk_frame and itc_trk_delay.
-* Hold is not split between the two sides. An input assumes no change before 100 ps after the ideal edge, while an output only has to change after 20 ps, so about 80 ps of the hold of each crossing is checked by neither layout.
-* The gated clock of itc_acq is taken as ideal and aligned with clk, so the crossings between itc_acq_seq on clk and itc_acq_line on the gated clock leave out the delay of the gate. A calculation from the itc_acq_seq layout puts the hold of sts_e0 into itc_acq_line near −6 ps at BC in the assembled unit.
+* Both sides of a crossing charge the setup uncertainty, so 50 ps is left for the skew between the trees of two layouts.
+* The gated clock of itc_acq is taken as ideal and aligned with clk, so the crossings between itc_acq_seq on clk and itc_acq_line on the gated clock leave out the delay of the gate.
 * The ports that take the unit budget get no allowance for the glue in front of them.
 
 Only a timing of the assembled units, or port delays referenced to a clock pin of the sub-module's own tree at each corner, would close these points, and neither was run.
@@ -193,27 +205,27 @@ The delay line and adder trees of the correlator run on a gated clock. Its timin
      - BC setup
      - BC hold
    * - After routing, gated registers
-     - +671 ps
-     - +25 ps
-     - +1,422 ps
+     - +642 ps
+     - +24 ps
+     - +1,410 ps
      - +15 ps
    * - After routing, the gate's enable
-     - +2,131 ps
-     - +151 ps
-     - +2,204 ps
-     - +106 ps
+     - +2,124 ps
+     - +154 ps
+     - +2,202 ps
+     - +107 ps
    * - After clock-tree synthesis, gated registers
-     - +686 ps
-     - +0.4 ps
-     - +1,423 ps
-     - +8.7 ps
+     - +670 ps
+     - +0.9 ps
+     - +1,428 ps
+     - +12 ps
    * - After clock-tree synthesis, the gate's enable
      - +2,142 ps
-     - +140 ps
-     - +2,215 ps
-     - +94 ps
+     - +135 ps
+     - +2,217 ps
+     - +90 ps
 
-After routing, the 437 gated registers sit at an insertion delay of 198 to 228 ps at WC and 106 to 123 ps at BC, against 202 to 225 ps and 109 to 127 ps for the 234 ungated ones.
+After routing, the 441 gated registers sit at an insertion delay of 198 to 229 ps at WC and 105 to 124 ps at BC, against 201 to 227 ps and 109 to 130 ps for the 234 ungated ones.
 
 Gate-level simulation
 ---------------------
@@ -334,54 +346,28 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - —
      - every control output known
    * - itc_tx
-     - routed
+     - routed, present constraints
      - —
-     - 2 s
-     - 1 s
-     - 94 MB
-     - every control output known
-   * - itc_sts
-     - routed
-     - —
-     - 2 s
-     - 1 s
-     - 207 MB
-     - every control output known
-   * - itc_rxin
-     - routed
-     - —
-     - 2 s
-     - 2 s
-     - 223 MB
-     - every control output known
-   * - itc_ctl
-     - routed
-     - —
-     - 6 s
-     - 8 s
-     - 578 MB
+     - 0.7 s
+     - 0.4 s
+     - 96 MB
      - every control output known
    * - itc_led
-     - routed
+     - routed, present constraints
      - —
-     - 1 s
-     - 1 s
-     - 112 MB
+     - 0.7 s
+     - 0.6 s
+     - 115 MB
      - every control output known
-   * - itc_cir
-     - routed
+   * - itc_rxin
+     - routed, present constraints
      - —
-     - 3 s
-     - 3 s
-     - 423 MB
+     - 1.4 s
+     - 1.2 s
+     - 229 MB
      - every control output known
-   * - itc_fpd
-     - routed
-     - —
-     - 3 s
-     - 3 s
-     - 481 MB
-     - every control output known
+
+``make gate-reset`` runs units only. On the sub-module netlists it stops for want of a clock or reset port, a package constant or a source file, and on itc_acq_seq it finds the block code outputs (cur_plus, cur_minus, cur_n_minus and their staged copies) unknown in reset. They are registers without a reset, and the synthesized netlist of itc_acq, which contains them, has every control output known.
 
 Top-level cases on a unit netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
