@@ -1,5 +1,7 @@
 from __future__ import annotations
 
+import dataclasses
+
 import cocotb
 import numpy as np
 import pytest
@@ -8,7 +10,7 @@ from itc_env import run, time_difference
 from model import sts, tx
 from model.cir import COUNT_DELAY, DONE_DELAY, TAPS_PER_WORD, ItcCir, accumulation_shift, owed_tap, wrap24
 from model.receive import ReceiveChain, search_receptions
-from model.timebase import LANES
+from model.timebase import LANES, TB_STEP
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
@@ -95,11 +97,30 @@ WRAP_PATTERN = (-1, 1, -1, 1, 1, -1, 1, -1)
 OWED_SEQUENCE = dict(preamble=40, acc_symbols=36, peak_tap=762, blocks=2, counter=9, delay=1040.0)
 
 
+# short accumulations from the first seeded symbol, while the delay-lock loop still pulls in, with the arrival
+# moved across the symbol in steps of 42 cycles so that the early slip falls on every accumulated symbol in turn
+SHORT_SETTINGS = {"preamble": 80, "lock_symbols": 0, "sb_window": 16}
+SHORT_COUNTS = (8, 12, 16, 20, 27)
+SHORT_SHIFTS = 8
+SHORT_SHIFT_CYCLES = 42
+
 def slip_config(length: int, ppm: float, **changes):
     settings = SLIP_SETTINGS[(length, 1 if ppm > 0 else -1)]
     if length == 127:
         settings = {**settings, **LONG_CODE}
     return track_config(**{**settings, **changes})
+
+
+
+def short_config(ppm: float, acc_symbols: int):
+    return slip_config(127, ppm, acc_symbols=acc_symbols, **SHORT_SETTINGS)
+
+
+def short_frame(cfg, positions, ppm: float, shift: int, player_time: int = BOOT_TIME):
+    """Frame of position_link moved `shift` cycles later, which keeps every lane and fraction."""
+    link = position_link(cfg, positions, clock_offset_ppm=ppm)
+    link = dataclasses.replace(link, delay=link.delay + TB_STEP * shift)
+    return make_frame(cfg, link, player_time, lead_symbols=LEAD_SYMBOLS)
 
 
 def accumulated_span(outcome) -> tuple[int, int]:
@@ -310,6 +331,41 @@ def test_offset_invariant_instances_model(name):
     report(failures)
 
 
+SHORT_EARLY_MISS = ("an early slip in a short accumulation puts the timestamp up to 4.9 units late, because tap p - 1 "
+                    "of the slipped symbol comes from a symbol after the accumulation that the loop samples at another "
+                    "delay, and the lags ahead of the slip point straddle it")
+
+
+@pytest.mark.parametrize("ppm", [
+    pytest.param(OFFSET_PPM, marks=pytest.mark.xfail(reason=SHORT_EARLY_MISS, strict=True)),
+    -OFFSET_PPM,
+    0.0,
+])
+def test_short_accumulation_invariant_model(ppm):
+    """RX_ACC 8 to 27 from the first seeded symbol at L = 127, the arrival moved across the symbol, within 3 units."""
+    failures = []
+    errors: dict[int, list[float]] = {}
+    for acc_symbols in SHORT_COUNTS:
+        cfg = short_config(ppm, acc_symbols)
+        for index in range(SHORT_SHIFTS):
+            position = (index % LANES, (40 + 23 * index) % GRID_FRACTIONS)
+            frame = short_frame(cfg, [position], ppm, SHORT_SHIFT_CYCLES * index)
+            outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+            if not outcome.committed:
+                failures.append(f"RX_ACC {acc_symbols}, shift {index}: no timestamp {outcome.events}")
+                continue
+            error = arrival_error(frame, outcome.timestamp, 0)
+            slips = slips_inside(outcome, 1) + slips_inside(outcome, -1)
+            errors.setdefault(slips, []).append(error)
+            if abs(error) > INVARIANT_UNITS:
+                failures.append(f"RX_ACC {acc_symbols}, shift {index} at {position}: {error:+.2f} units with "
+                                f"{slips} slips")
+    for slips, values in sorted(errors.items()):
+        print(f"\n{ppm:+.0f} ppm, {slips} slips: {len(values)} receives, error from {min(values):+.2f} to "
+              f"{max(values):+.2f} units")
+    report(failures)
+
+
 def wrap_frame(player_time: int, preamble: int):
     cfg = slip_config(127, OFFSET_PPM, peak_tap=0, pattern=WRAP_PATTERN, match_min=len(WRAP_PATTERN))
     link = position_link(cfg, [LABEL_POSITIONS[(OFFSET_PPM, 127)]] * 4, clock_offset_ppm=OFFSET_PPM)
@@ -444,6 +500,43 @@ async def invariant_minus_40_second(dut):
     await slip_run(dut, "invariant_minus_40_second", 127, -OFFSET_PPM, read_cir_taps=False)
 
 
+async def short_run(dut, acc_symbols: int, shift: int, positions):
+    tb = await boot(dut)
+    cfg = short_config(OFFSET_PPM, acc_symbols)
+    await each(tb.antennas, configure, cfg)
+    frame = short_frame(cfg, positions, OFFSET_PPM, shift, player_start(tb))
+    model_receive(frame)
+    require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
+    require(frame, lambda outcome: slips_inside(outcome, 1) >= 1, "no early slip in the accumulation")
+    failures = await run_frame(tb, frame, read_cir_taps=True)
+    failures += await check_physics(dut, tb, frame)
+    report(failures)
+
+
+@cocotb.test()
+async def short_early_acc8(dut):
+    """+40 ppm, RX_ACC 8 from the first seeded symbol with one early slip: bit-exact and within 3 units."""
+    await short_run(dut, 8, 0, [(0, 40), (1, 8), (2, 56), (0, 24)])
+
+
+@cocotb.test()
+async def short_early_acc8_late(dut):
+    """The same with the arrival 252 cycles later, so that the slip falls on another accumulated symbol."""
+    await short_run(dut, 8, 6 * SHORT_SHIFT_CYCLES, [(0, 50), (1, 18), (2, 2), (0, 34)])
+
+
+@cocotb.test()
+async def short_early_acc16(dut):
+    """+40 ppm, RX_ACC 16: bit-exact and within 3 units."""
+    await short_run(dut, 16, 0, [(0, 40), (1, 56), (2, 8), (0, 48)])
+
+
+@cocotb.test()
+async def short_early_acc27(dut):
+    """+40 ppm, RX_ACC 27: bit-exact and within 3 units."""
+    await short_run(dut, 27, 0, [(0, 40), (1, 56), (2, 8), (0, 48)])
+
+
 @cocotb.test()
 async def wrap_short_l127(dut):
     """The p = 0 frame of test_wrap_short_model with its owed lane in the last preamble symbol ends as CIR short in
@@ -497,8 +590,9 @@ async def owed_at_sequence_l127(dut):
     report(failures)
 
 
-SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127", "owed_at_sequence_l127"]
-EXPECTED_FAILURES: dict[str, str] = {}
+SHORT_TESTS = ["short_early_acc8", "short_early_acc8_late", "short_early_acc16", "short_early_acc27"]
+SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127", "owed_at_sequence_l127"] + SHORT_TESTS
+EXPECTED_FAILURES: dict[str, str] = {"short_early_acc8": SHORT_EARLY_MISS, "short_early_acc8_late": SHORT_EARLY_MISS}
 
 
 @pytest.mark.parametrize(
