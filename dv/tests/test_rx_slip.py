@@ -9,8 +9,10 @@ import pytest
 from itc_env import run, time_difference
 from model import sts, tx
 from model.cir import COUNT_DELAY, DONE_DELAY, TAPS_PER_WORD, ItcCir, accumulation_shift, owed_tap, wrap24
+from model.fpd import ItcFpd
 from model.receive import ReceiveChain, search_receptions
-from model.timebase import LANES, TB_STEP
+from model.timebase import LANES, TB_STEP, TIME_MASK
+from model.trk import FARROW_PAD, MU_SHIFT, farrow
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
@@ -104,12 +106,12 @@ SHORT_COUNTS = (8, 12, 16, 20, 27)
 SHORT_SHIFTS = 8
 SHORT_SHIFT_CYCLES = 42
 
+
 def slip_config(length: int, ppm: float, **changes):
     settings = SLIP_SETTINGS[(length, 1 if ppm > 0 else -1)]
     if length == 127:
         settings = {**settings, **LONG_CODE}
     return track_config(**{**settings, **changes})
-
 
 
 def short_config(ppm: float, acc_symbols: int):
@@ -333,7 +335,41 @@ def test_offset_invariant_instances_model(name):
 
 SHORT_EARLY_MISS = ("an early slip in a short accumulation puts the timestamp up to 4.9 units late, because tap p - 1 "
                     "of the slipped symbol comes from a symbol after the accumulation that the loop samples at another "
-                    "delay, and the lags ahead of the slip point straddle it")
+                    "delay while it still pulls in, and the lags ahead of the slip point hold mostly the next lag; "
+                    "each moves the first path by 1 to 2 units, and the same symbols accumulated at their true lags "
+                    "stay within 3 units")
+
+
+def ideal_accumulation(cfg, outcome) -> tuple[np.ndarray, np.ndarray]:
+    """CIR0 with every tap of every accumulated symbol correlated on that symbol's own delay line, the delay of
+    its record at tap p falling at the record's rate, so that no lag straddles a slip and none is taken from
+    another symbol."""
+    rxin = outcome.units["rxin"]
+    framing = outcome.units["framing"]
+    accumulation = outcome.units["accumulation"]
+    chips = np.asarray(cfg.code, dtype=np.int64)
+    raw = np.zeros((2, LANES * rxin.cycles + 2 * FARROW_PAD), dtype=np.int64)
+    for row, values in enumerate((rxin.i, rxin.q)):
+        raw[row, FARROW_PAD:-FARROW_PAD] = np.where(rxin.valid[:, None], values, 0).reshape(-1)
+    shift = accumulation_shift(cfg.acc_symbols)
+    positions = np.arange(cfg.period)[:, None] + 8 * np.arange(cfg.code_len)[None, :]
+    sums = np.zeros((2, cfg.period), dtype=np.int64)
+    for symbol in range(accumulation.first_sym, accumulation.first_sym + accumulation.count):
+        record = framing.records[symbol]
+        samples = framing.starts_list[symbol] + positions
+        theta = (record.mu << MU_SHIFT) - (positions - cfg.peak_tap) * record.rate
+        resampled = farrow(raw, samples.reshape(1, -1), theta.reshape(1, -1)).reshape(2, *positions.shape)
+        sums += (resampled @ chips) >> shift
+    return wrap24(sums[0]), wrap24(sums[1])
+
+
+def ideal_timestamp(cfg, outcome) -> int:
+    """Timestamp of the model's own marker reference with the first path of the ideal accumulation."""
+    fpd = ItcFpd().run(cfg, *ideal_accumulation(cfg, outcome), None)
+    start_time = outcome.units["framing"].records[0].start_time
+    reference = outcome.units["sfd"].reference
+    return (start_time + ((reference + (1 << 7)) >> 8) + 64 * (int(cfg.peak_tap) + fpd.fp_offset)
+            + fpd.fp_frac) & TIME_MASK
 
 
 @pytest.mark.parametrize("ppm", [
@@ -363,6 +399,29 @@ def test_short_accumulation_invariant_model(ppm):
     for slips, values in sorted(errors.items()):
         print(f"\n{ppm:+.0f} ppm, {slips} slips: {len(values)} receives, error from {min(values):+.2f} to "
               f"{max(values):+.2f} units")
+    report(failures)
+
+
+def test_short_accumulation_ideal_model():
+    """+40 ppm, RX_ACC 8 with an early slip: the model's records and marker reference with an ideal accumulation
+    of the true lags, within 3 units."""
+    failures = []
+    errors = []
+    cfg = short_config(OFFSET_PPM, 8)
+    for index in range(SHORT_SHIFTS):
+        position = (index % LANES, (40 + 23 * index) % GRID_FRACTIONS)
+        frame = short_frame(cfg, [position], OFFSET_PPM, SHORT_SHIFT_CYCLES * index)
+        outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, settle_cycles=SETTLE_CYCLES)
+        assert outcome.committed, f"shift {index}: {outcome.events}"
+        if not slips_inside(outcome, 1):
+            continue
+        ideal = arrival_error(frame, ideal_timestamp(cfg, outcome), 0)
+        modelled = arrival_error(frame, outcome.timestamp, 0)
+        errors.append(ideal)
+        print(f"\nshift {index} at {position}: ideal accumulation {ideal:+.2f} units, model {modelled:+.2f} units")
+        if abs(ideal) > INVARIANT_UNITS:
+            failures.append(f"shift {index} at {position}: ideal accumulation {ideal:+.2f} units")
+    assert len(errors) >= SHORT_SHIFTS // 2, f"only {len(errors)} receives with an early slip"
     report(failures)
 
 
@@ -507,7 +566,9 @@ async def short_run(dut, acc_symbols: int, shift: int, positions):
     frame = short_frame(cfg, positions, OFFSET_PPM, shift, player_start(tb))
     model_receive(frame)
     require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
-    require(frame, lambda outcome: slips_inside(outcome, 1) >= 1, "no early slip in the accumulation")
+    slips = [slips_inside(outcome, 1) for outcome in frame.outcomes]
+    assert any(slips), "no early slip in any accumulation"
+    dut._log.info(f"early slips in the accumulation of each instance: {slips}")
     failures = await run_frame(tb, frame, read_cir_taps=True)
     failures += await check_physics(dut, tb, frame)
     report(failures)

@@ -82,7 +82,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Noiseless L = 127 acquisition hand-off | peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | Listen hand-off into a receive at L = 127 (1,016 ns symbol), Ts of 508 and 254 ns on the arrivals, 508 ns with the phase 128 ns away, and 500 ns | the found phase lines up as the listen interface specifies (Listen then receive) | equal to the model in STATUS, the timestamp group and CIR0 in all four instances. The two aligned periods commit, the phase 128 ns away ends by the preamble timeout, and 500 ns acquires about 22 symbols later | make test (test_listen.py handoff_longer_symbol) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model −2.00 to +2.00 units over 192 positions. RTL bit-exact with the model and within 3 units, over four instances and three runs | make test (test_rx_track.py) |
-| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +1.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs | make test (test_rx_slip.py) |
+| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +1.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs. Accumulations of RX_ACC 8 to 27 from the first seeded symbol, the arrival moved across the symbol (40 receives at each offset): −1.12 to +4.88 units at +40 ppm, missed with an early slip inside the accumulation (known issue 27), −0.89 to +1.11 at −40 ppm and −1.00 to +2.00 at 0 ppm. RTL bit-exact with the model at RX_ACC 8, 16 and 27, four instances, +3.88 and +4.88 units on the two RX_ACC 8 runs | make test (test_rx_slip.py) |
 | Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 31.2 ps, mean +2.0 ps, worst +89.4 ps, unchanged by the start-of-frame run | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 183.2 ps, mean +34.9 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
@@ -125,7 +125,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and most units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), an early slip in a short accumulation at +40 ppm misses the 3-unit invariant (known issue 27), and most units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -153,3 +153,4 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 24. A model run at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols (make sfd-long-preamble) commits no wrong marker, but loses packets in two ways. Some lose one pattern symbol to noise that the specification allows (12 of 2,800 packets, against about 8.6 expected from the noise along the reference). Others lose the reference after the carrier seed: the four seed products leave a frequency error of 6° per symbol or more, the prompt drifts from the young reference until it is decided 0, which stops the carrier updates, and the loop settles with the reference inverted, so the pattern comes out negated and the frame is refused (16 of 2,000 packets at L = 8 and 13 of 800 at L = 127). A seed from the angle of the sum of 16 seed products removed them in a trial on the model, but it seeds 12 symbols later and is not built. In the run of this state one further packet at L = 8 (number 175, pattern −1 −1 −1 −1 +1 +1 +1 +1, −14.5 ppm) was refused on the head of the start-of-frame run, although all its later preamble and pattern decisions were right: the two decisions after its seeded restart came out 0 on prompts of about half the usual amplitude, and two other decisions among the first 16 refuse the whole receive. A head that skips the first decisions, taken against a reference of few prompts, would keep such packets and is not built. test_lost_only_to_pattern_noise is an expected failure for these reasons.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
+27. Target not met: at +40 ppm an accumulation of a few symbols that holds an early slip puts the timestamp up to 4.88 units late (L = 127, the recommended loop shifts, RX_ACC 8 from the first seeded symbol, lock 0). The slipped symbol has no lane for tap p − 1, which is taken from a symbol after the accumulation that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most of their chips at the next lag (tracking specification, Framing). Each of the two moves the first path by up to 2 units. The same symbols accumulated at their true lags, with the model's own records and marker reference, lie within 3 units (test_rx_slip.py test_short_accumulation_ideal_model), so the records are not at fault. test_rx_slip.py test_short_accumulation_invariant_model at +40 ppm and the RTL runs short_early_acc8 and short_early_acc8_late are expected failures. On the model, taking the missing tap as the mean of tap p − 1 of the symbols on either side of the slip brings the same 40 receives within 2.41 units in a floating-point estimate of the reference, which the straddling lags still leave close to the target.
