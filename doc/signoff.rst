@@ -155,7 +155,7 @@ itc_rxin, itc_led and itc_tx are laid out whole and meet every target. Each layo
 
 itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line has no layout on the present constraints. It missed its target in both attempts on the earlier constraints, because its 5,768 ports do not fit the die edge at 45%, and at 35% the tap outputs, which leave flops of the delay line, are spread along a die edge far from most of the flops, where in the correlator they feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
 
-itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints only itc_trk_farrow (one per lane) is laid out, and it meets every target. itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic), itc_trk_delay and itc_trk_frame have no layout on these constraints.
+itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints itc_trk_farrow (one per lane), itc_trk_delay and itc_trk_frame are laid out, and they meet every target. itc_trk_delay and itc_trk_frame were run on one core each beside other layouts, and the least hold slack is +0 ps at BC in itc_trk_frame. itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic) has no layout on these constraints.
 
 itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd and itc_sts have no layout on the present constraints. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
 
