@@ -20,7 +20,7 @@ Itchen-UWB is an impulse-radio ultra-wideband ranging baseband for one transmit 
 ## Features
 
 - Receive: ADC ingest with gap detection, DC tracking, saturation count, gain loop with a settle handshake, carrier NCO loaded from the timebase and steered by the carrier loop, Farrow fractional-delay filter with a delay-lock loop whose slips are taken at the sample ahead of the prompt with a skip lane that keeps every tap label exact, clock-offset estimate, 127-tap ternary correlator at three lags per cycle on a gated clock, Trigg-Leach acquisition with a confirmed scan and dwell verification, coherent accumulation of an exact symbol count into two 1,024-tap CIR banks, first-path search with a searchback that wraps through tap 0, 8x upsampling and peak interpolation to 1/64 ns, start-of-frame match that commits only after a run of preamble decisions since the seed and refuses a restart inside the pattern or after the frame, and the RX timestamp and NCO phase referred to the centre of the accumulation.
-- Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths, for codes of 16 chips or more.
+- Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths with a sequence threshold of its own, for codes of 16 chips or more and at least 53 block chips.
 - Payload: CRC-32, rate-1/2 convolutional code (133, 171) and burst-position BPSK in the transmitter, and channel combining, decision-directed carrier phase, soft values, 64-state soft Viterbi decoding and the CRC check in the receiver.
 - Transmit: start of the first pulse at an exact time to 1/64 ns with a late check that never sends late, immediate start, preamble, start-of-frame, sequence and payload chips, fine delay, the TX timestamp, and a turnaround receive at an exact delay.
 - Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition that a timebase step drops.
@@ -134,7 +134,7 @@ The layouts below were made with `make pnr UNIT=<unit>` and read with `make pnr-
 
 Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and the layouts of itc_sfd, itc_dem and itc_acq_line are missing or miss the target, and itc_ctl is to be laid out again (known issue 8).
 
-1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, the sequence pass has no first-path threshold of its own (both passes take FPD_CFG0), and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
+1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
 3. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
 4. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
