@@ -56,6 +56,7 @@ module itc_ctl_check
   logic signed [      GAP_W-1:0] led_gap_high_need;
   logic        [      TAP_W-1:0] rx_symbol_taps;
   logic                          rx_blocks_ok;
+  logic        [STS_CHIPS_W-1:0] rx_block_chips;
   logic                          rx_pay_ok;
   logic                          tx_blocks_ok;
   logic                          tx_pay_ok;
@@ -113,9 +114,11 @@ module itc_ctl_check
   );
 
   // sequence blocks and payload layout
+  assign rx_block_chips = STS_CHIPS_W'(reg_chk_rx_cfg.sts.blocks) * STS_CHIPS_W'(reg_chk_rx_cfg.code.len);
   assign rx_blocks_ok = reg_chk_rx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX)
                      && (reg_chk_rx_cfg.sts.blocks == '0
-                         || reg_chk_rx_cfg.code.len >= CODE_LEN_W'(STS_CODE_LEN_MIN));
+                         || (reg_chk_rx_cfg.code.len >= CODE_LEN_W'(STS_CODE_LEN_MIN)
+                             && rx_block_chips >= STS_CHIPS_W'(STS_CHIPS_MIN)));
   assign rx_sequence_ns = SEQ_NS_W'(reg_chk_rx_cfg.code.len) * SEQ_NS_W'(reg_chk_rx_cfg.sts.blocks)
                           * SEQ_NS_W'(CHIP_NS);
   assign rx_half_need = PAY_SYM_W'(reg_chk_rx_cfg.pay.burst) * PAY_SYM_W'(CHIP_NS)

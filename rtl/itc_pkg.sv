@@ -25,6 +25,8 @@ package itc_pkg;
   localparam int unsigned SFD_HEAD_OTHERS = 1;
   localparam int unsigned STS_BLOCKS_MAX = 64;
   localparam int unsigned STS_BLOCKS_W = 7;
+  localparam int unsigned STS_CHIPS_W = STS_BLOCKS_W + CODE_LEN_W;
+  localparam int unsigned STS_CHIPS_MIN = 53;
   localparam int unsigned PAY_BYTES_MAX = 127;
   localparam int unsigned PAY_BYTES_W = 7;
   localparam int unsigned BURST_MAX = 16;
@@ -197,7 +199,7 @@ package itc_pkg;
   // acquisition hand-off: time of the verified peak lag
   typedef struct packed {
     logic valid;
-    tb_t peak_time;
+    tb_t  peak_time;
   } acq_detect_t;
 
   // trigg-leach state returned by the cir engine
@@ -248,22 +250,22 @@ package itc_pkg;
 
   // commands from control
   typedef struct packed {
-    logic start;
-    logic abort;
+    logic  start;
+    logic  abort;
     when_e when;
-    tb_t time_at;
+    tb_t   time_at;
   } cmd_t;
 
   // per-symbol ternary decision from sfd
   typedef struct packed {
-    logic valid;
-    sym_t sym;
+    logic  valid;
+    sym_t  sym;
     tern_t decision;
   } sfd_decision_t;
 
   // configuration, active copies loaded on start
   typedef struct packed {
-    logic [CODE_LEN_W-1:0] len;
+    logic [CODE_LEN_W-1:0]   len;
     logic [CODE_LEN_MAX-1:0] pos;
     logic [CODE_LEN_MAX-1:0] neg;
   } code_cfg_t;
@@ -296,9 +298,9 @@ package itc_pkg;
   } acq_cfg_t;
 
   typedef struct packed {
-    logic [4:0] dll_prop_shift;
-    logic [4:0] dll_rate_shift;
-    logic [4:0] carrier_shift;
+    logic [4:0]  dll_prop_shift;
+    logic [4:0]  dll_rate_shift;
+    logic [4:0]  carrier_shift;
     logic [31:0] rate_ratio;
   } trk_cfg_t;
 
@@ -406,9 +408,7 @@ package itc_pkg;
     logic [NCO_W-1:0] centre_freq;
   } sfd_result_t;
 
-  typedef struct packed {
-    logic signed [RATE_W-1:0] clock_offset;
-  } trk_result_t;
+  typedef struct packed {logic signed [RATE_W-1:0] clock_offset;} trk_result_t;
 
   typedef struct packed {
     logic valid;
@@ -456,8 +456,8 @@ package itc_pkg;
     logic done;
     logic late;
     logic ts_valid;
-    tb_t timestamp;
-    tb_t marker_time;
+    tb_t  timestamp;
+    tb_t  marker_time;
   } tx_status_t;
 
   // sequence block code, chip k is -1 where neg[k] is set and +1 otherwise

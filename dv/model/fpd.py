@@ -109,7 +109,8 @@ class ItcFpd:
     def reset(self) -> None:
         self.result: FpdResult | None = None
 
-    def run(self, cfg, bank_i: np.ndarray, bank_q: np.ndarray, done_cycle: int | None) -> FpdResult:
+    def run(self, cfg, bank_i: np.ndarray, bank_q: np.ndarray, done_cycle: int | None,
+            peak_frac: int | None = None) -> FpdResult:
         length = int(cfg.code_len)
         period = 8 * length
         taps_i = np.asarray(bank_i[:period], dtype=np.int64)
@@ -129,7 +130,8 @@ class ItcFpd:
 
         # threshold
         threshold_a = min((noise * int(cfg.noise_mult)) >> 4, MAG_MAX)
-        threshold_b = (peak_mag * int(cfg.peak_frac)) >> 8
+        fraction = int(cfg.peak_frac) if peak_frac is None else peak_frac
+        threshold_b = (peak_mag * fraction) >> 8
         threshold = max(threshold_a, threshold_b)
 
         # searchback, oldest tap first

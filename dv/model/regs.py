@@ -4,6 +4,7 @@ from __future__ import annotations
 
 from dataclasses import dataclass
 
+from . import sts
 from .listen import DE_DELAY_MIN
 from .sfd import pattern_errors, pattern_symbols
 
@@ -403,6 +404,8 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append("more than 64 sequence blocks")
     if field(values, "K") > 0 and length < 16:
         errors.append("sequence with a code shorter than 16")
+    if field(values, "K") > 0 and field(values, "K") * length < sts.BLOCK_CHIPS_MIN:
+        errors.append(f"sequence of fewer than {sts.BLOCK_CHIPS_MIN} block chips")
     errors += receive_payload_errors(values)
     return errors
 

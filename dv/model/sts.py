@@ -17,6 +17,10 @@ BLOCKS_MAX = 64
 COUNTER_BITS = 128
 COUNTER_MASK = (1 << COUNTER_BITS) - 1
 MIN_LENGTH = 16
+BLOCK_CHIPS_MIN = 53
+
+# floor of the sequence peak fraction (u0.8) from K·L block chips on
+FRACTION_FLOORS = ((2136, 0x20), (949, 0x30), (532, 0x40), (235, 0x60), (130, 0x80), (82, 0xA0), (53, 0xC0))
 DONE_DELAY = 10
 RESULT_DELAY = 3
 PN_FRACTION = 8
@@ -115,7 +119,22 @@ def receive_errors(sts_cfg: StsConfig, length: int) -> list[str]:
         errors.append(f"{sts_cfg.blocks} sequence blocks above {BLOCKS_MAX}")
     if sts_cfg.blocks and length < MIN_LENGTH:
         errors.append(f"a sequence needs L >= {MIN_LENGTH}, not {length}")
+    if sts_cfg.blocks and sts_cfg.blocks * length < BLOCK_CHIPS_MIN:
+        errors.append(f"a sequence needs K·L >= {BLOCK_CHIPS_MIN}, not {sts_cfg.blocks * length}")
     return errors
+
+
+def fraction_floor(blocks: int, length: int) -> int:
+    chips = blocks * length
+    for least, floor in FRACTION_FLOORS:
+        if chips >= least:
+            return floor
+    return 0
+
+
+def sequence_fraction(peak_frac: int, blocks: int, length: int) -> int:
+    """Peak fraction of the bank-1 passes: b or the floor for K·L, whichever is larger."""
+    return max(int(peak_frac) & 0xFF, fraction_floor(blocks, length))
 
 
 def start_tap(peak_tap: int, period: int) -> int:
@@ -251,7 +270,8 @@ def receive_sequence(cfg, sts_cfg: StsConfig, units: dict, key: int, counter: in
     start_cycle = None
     if done_cycle is not None and preamble is not None and preamble.cycle is not None:
         start_cycle = max(done_cycle, preamble.cycle + int(cfg.chan_window))
-    fpd = ItcFpd().run(cfg, bank_i, bank_q, start_cycle)
+    fraction = sequence_fraction(cfg.peak_frac, blocks, int(cfg.code_len))
+    fpd = ItcFpd().run(cfg, bank_i, bank_q, start_cycle, peak_frac=fraction)
     flag = consistent(sts_cfg, preamble.fp_offset if preamble else 0, fpd.fp_offset, fpd.peak_mag, fpd.noise)
     result_cycle = None if fpd.cycle is None else fpd.cycle + RESULT_DELAY
     return StsOutcome(bank_i, bank_q, fpd, flag, fpd.fp_offset, fpd.peak_mag, fpd.noise, first_lane, end_lane,
