@@ -85,10 +85,30 @@ All ports are synchronous to clk except rst_n, led_de and agc_gain_settled. Vect
      - 1
      - Level interrupt, high while any enabled STATUS bit is set
 
+Port timing
+~~~~~~~~~~~
+
+The synchronous ports are timed from the rising edge of clk at the block's clk pin, at the slow and the fast corner. The SoC must meet the input figures, and the block meets the output figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Ports
+     - Timing
+   * - Synchronous inputs (adc_valid, adc_i, adc_q, tb_time, tb_sync and the APB requester signals)
+     - Stable from 900 ps after a rising edge until at least 100 ps after the next rising edge
+   * - Synchronous outputs
+     - Change no earlier than 100 ps after a rising edge and are stable from 2,100 ps after it
+   * - rst_n, led_de, agc_gain_settled
+     - Asynchronous, no timing against clk
+
+The block is timed with a BUFx2_ASAP7_75t_R driving every input and a load of 4 fF on every output.
+
 Register map
 ------------
 
-Addresses are byte offsets on the APB port. Every register is 32 bits wide, and reserved bits read as zero and ignore writes. Configuration registers (0x0100 to 0x01FF and the code and key windows) are shadowed: a write lands in the staging copy, which reads back, and the active copy used by the datapath is loaded from it when a start command is accepted. An access to an address that is not in the map completes with PSLVERR and, for a read, zero data, and has no effect.
+Addresses are byte offsets on the APB port. Every register is 32 bits wide, and reserved bits read as zero and ignore writes. Configuration registers (0x0100 to 0x01FF and the code and key windows) are shadowed: a write lands in the staging copy, which reads back, and the active copy used by the datapath is loaded from it when a start command is accepted. An access to an address that is not in the map completes with PSLVERR and, for a read, zero data, and has no effect. Only the words listed below are in the map between 0x0100 and 0x01FF, so an unlisted word there completes with PSLVERR, zero read data and no effect.
 
 A 40-bit value is read as a low word followed by a high word. A read of the low word captures the high word, so the pair is consistent even if the value changes between the two reads.
 
@@ -134,11 +154,11 @@ Control
    * - 0x001C
      - TURN_DELAY
      - RW
-     - Delay from the transmit ranging marker to the start of the turnaround receive, in 1/64 ns
+     - [31:0] delay from the transmit ranging marker to the start of the turnaround receive, in 1/64 ns
    * - 0x0020
      - TB_LO
      - RO
-     - Timebase [31:0] as registered at the input; a read captures TB_HI
+     - Timebase [31:0], tb_time of the cycle before the access cycle; a read captures TB_HI
    * - 0x0024
      - TB_HI
      - RO
@@ -237,7 +257,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [4:0] minimum number of the M decisions that must equal the pattern
    * - 0x010C
      - RX_ACC
-     - [10:0] symbols to accumulate (1 to 1,024); [26:16] symbols without a gain step before lock
+     - [10:0] symbols to accumulate (2 to 1,024); [26:16] symbols without a gain step before lock
    * - 0x0110
      - RX_PEAK
      - [9:0] CIR tap p at which the acquired peak is placed
