@@ -233,7 +233,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; K > 0 with K·L < 53; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
@@ -263,7 +263,7 @@ A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout i
    * - transmit
      - B outside 1 to 16; S < 16·B; G < 8·L·K
 
-The first receive rule keeps every half-symbol, ⌊S/2⌋, at least as long as the burst spread over the channel window plus the decoder pipeline, so the decoder keeps up with the stream. The gap rule makes the payload begin after the K sequence blocks and at least 1,200 ns (the 400-cycle first-path budget) after them, so the channel window from the first-path search is ready before the first payload symbol. The transmit rules keep every burst at least 8 ns clear of the next half (⌊S/2⌋ ≥ 8·B) and the payload after the sequence. A receive with a sequence needs L ≥ 16, because the correlator cannot load a block code in time for shorter codes, and at least 53 block chips (K·L), because below that no sequence threshold keeps the block sidelobes of a random key off the first path (sequence specification, Sequence threshold).
+The first receive rule keeps every half-symbol, ⌊S/2⌋, at least as long as the burst spread over the channel window plus the decoder pipeline, so the decoder keeps up with the stream. The gap rule makes the payload begin after the K sequence blocks and at least 1,200 ns (the 400-cycle first-path budget) after them, so the channel window from the first-path search is ready before the first payload symbol. The transmit rules keep every burst at least 8 ns clear of the next half (⌊S/2⌋ ≥ 8·B) and the payload after the sequence. A receive with a sequence needs L ≥ 16, because the correlator cannot load a block code in time for shorter codes, and at least 28 block chips (K·L), because below that no sequence threshold keeps the block sidelobes of a random key off the first path (sequence specification, Sequence threshold).
 
 Collisions
 ----------

@@ -125,43 +125,48 @@ sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset 
 Sequence threshold
 ------------------
 
-The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f(K·L)), where K·L is the number of block chips in the sequence CIR and f is the floor in the table below (u0.8, 256 is 1.0). The noise part a·NOISE is unchanged.
+The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f), where f is the floor for the number of block chips K·L in the table below (u0.8, 256 is 1.0). The noise part a·NOISE is unchanged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - K·L
      - f
-     - f as a fraction
-   * - below 53
+   * - below 28
      - refused with CFG_ERR
-     -
-   * - 53 to 81
+   * - 28 to 37
+     - 0xF0
+   * - 38 to 45
+     - 0xE0
+   * - 46 to 52
+     - 0xD0
+   * - 53 to 65
      - 0xC0
-     - 0.750
-   * - 82 to 129
+   * - 66 to 81
+     - 0xB0
+   * - 82 to 101
      - 0xA0
-     - 0.625
-   * - 130 to 234
+   * - 102 to 129
+     - 0x90
+   * - 130 to 171
      - 0x80
-     - 0.500
-   * - 235 to 531
+   * - 172 to 234
+     - 0x70
+   * - 235 to 338
      - 0x60
-     - 0.375
+   * - 339 to 531
+     - 0x50
    * - 532 to 948
      - 0x40
-     - 0.250
    * - 949 to 2,135
      - 0x30
-     - 0.188
    * - 2,136 and more
      - 0x20
-     - 0.125
 
-The floor is needed because a block code is random. At a tap m chips away from the peak, every block adds the products of its chips with the m chips of its own neighbours, so on a noiseless single path the sidelobe is S(m) times the pulse, where S(m) is a sum of at most K·L independent terms of ±1 (a term is 0 where the neighbouring chip is a zero chip of the pattern). The peak is K·L times the pulse. The searchback takes the sidelobe when \|S(m)\| > bs·K·L, which sets d1 at least one chip (8 taps) ahead of d0, so a consistent frame fails the check. Each step of f is the smallest fraction for which the binomial tail of S(m), summed over the 126 nonzero lags that a code of at most 127 chips has, stays at or below 1e-6 for every K·L in its row. A noiseless consistent frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6 per frame, whatever the key, the searchback window and the tolerance. Below 53 block chips the floor would have to exceed 0.75, and below 28 no fraction below 1 gives 1e-6, so the control unit refuses a receive with 0 < K·L < 53 (interface specification, Configuration checks). At L = 16 a sequence needs K ≥ 4, at L = 127 K = 1 is accepted.
+A floor is needed because the block codes are random. On a noiseless single path the sequence CIR at m chips from the peak holds S(m) times the pulse, where S(m) is the sum of the products of every block chip with the chip m places away in the received stream. These are at most K·L independent terms of ±1 (a term is 0 where that chip is a zero chip of the pattern), while the peak is K·L times the pulse. The searchback takes a sidelobe when \|S(m)\| > bs·K·L, which puts d1 at least one chip (8 taps) ahead of d0, so a consistent frame fails the check. f is the smallest multiple of 1/16 for which the binomial tail P(\|S(m)\| > f·K·L), summed over the 126 nonzero chip lags of a code of at most 127 chips, stays at or below 1e-6 at this K·L and at every larger one. A noiseless consistent frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6, whatever the key, the searchback window and the tolerance. Below 28 block chips no fraction up to 0xF0 meets that bound, so the control unit refuses a receive with 0 < K·L < 28 (interface specification, Configuration checks). A sequence at L = 16 to 27 therefore needs K ≥ 2, and from L = 28 on K = 1 is accepted.
 
-With the preamble fraction b = 0x40 the floor applies to K·L below 532 only, so the results below at K = 64 are those of the shared threshold. Note that a first path weaker than bs times the sequence peak is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches bs times the sequence peak, which a ghost as strong as the genuine signal does at every K·L that the check accepts.
+With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. The K = 1 rows below were measured with b = 0x40 before the floor of 0x90 at K·L = 127 was set, and have not been measured again. A first path weaker than bs times the sequence peak is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches bs times the sequence peak, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
 
 Setting the tolerance
 ---------------------
@@ -233,7 +238,7 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - 100
      - 0
 
-At K = 1 and the SNR of the ranging target no tolerance separates consistent frames from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 32 taps, the window length, ahead of d0. A tolerance of 4 fails 67 to 81 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags at most one ghost frame in 100 at any advance. Without noise a tolerance of 3 is enough at K = 1 with this key, and the sequence threshold keeps it enough for every key. The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
+At K = 1 and the SNR of the ranging target no tolerance separates consistent frames from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 32 taps, the window length, ahead of d0. A tolerance of 4 fails 67 to 81 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags at most one ghost frame in 100 at any advance. Without noise a tolerance of 3 is enough at K = 1. The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
 
 Reset
 -----

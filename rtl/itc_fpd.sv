@@ -149,7 +149,6 @@ module itc_fpd
   logic        [             7:0]                 scale_factor;
   logic        [ STS_CHIPS_W-1:0]                 sequence_chips;
   logic        [             7:0]                 sequence_floor;
-  logic        [             7:0]                 sequence_frac;
   logic        [             7:0]                 peak_factor;
   logic        [     MAG_W+8-1:0]                 scaled;
   logic        [     MAG_W+8-1:0]                 noise_scaled;
@@ -445,41 +444,21 @@ module itc_fpd
     end
   end
 
-  // sequence peak fraction floor, by block chips
-  // below the least step the floor is 0, because the control unit refuses a sequence that short
-  assign sequence_chips = STS_CHIPS_W'(ctl_rx_cfg.sts.blocks) * STS_CHIPS_W'(ctl_rx_cfg.code.len);
-
-  always_comb begin
-    if (sequence_chips >= STS_CHIPS_W'(2136)) begin
-      sequence_floor = 8'h20;
-    end else if (sequence_chips >= STS_CHIPS_W'(949)) begin
-      sequence_floor = 8'h30;
-    end else if (sequence_chips >= STS_CHIPS_W'(532)) begin
-      sequence_floor = 8'h40;
-    end else if (sequence_chips >= STS_CHIPS_W'(235)) begin
-      sequence_floor = 8'h60;
-    end else if (sequence_chips >= STS_CHIPS_W'(130)) begin
-      sequence_floor = 8'h80;
-    end else if (sequence_chips >= STS_CHIPS_W'(82)) begin
-      sequence_floor = 8'hA0;
-    end else if (sequence_chips >= STS_CHIPS_W'(STS_CHIPS_MIN)) begin
-      sequence_floor = 8'hC0;
-    end else begin
-      sequence_floor = 8'h00;
-    end
-  end
-
-  // the configuration holds through a receive, so one stage here costs nothing
+  // sequence peak fraction over two stages, which the configuration allows because it holds through a receive
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sequence_frac <= '0;
+      sequence_chips <= '0;
+      peak_factor    <= '0;
     end else begin
-      sequence_frac <= sequence_floor > ctl_rx_cfg.fpd.peak_frac ? sequence_floor : ctl_rx_cfg.fpd.peak_frac;
+      sequence_chips <= STS_CHIPS_W'(ctl_rx_cfg.sts.blocks) * STS_CHIPS_W'(ctl_rx_cfg.code.len);
+      peak_factor    <= bank == BANK_SEQUENCE && sequence_floor > ctl_rx_cfg.fpd.peak_frac
+                        ? sequence_floor : ctl_rx_cfg.fpd.peak_frac;
     end
   end
 
+  assign sequence_floor = sts_fraction_floor(sequence_chips);
+
   // threshold, one multiplier for the peak part before the noise pass and the noise part after it
-  assign peak_factor = bank == BANK_SEQUENCE ? sequence_frac : ctl_rx_cfg.fpd.peak_frac;
   assign scale_value = state == FPD_THRESHOLD ? noise : peak_mag;
   assign scale_factor = state == FPD_THRESHOLD ? ctl_rx_cfg.fpd.noise_mult : peak_factor;
   assign scaled = scale_value * scale_factor;

@@ -26,7 +26,8 @@ package itc_pkg;
   localparam int unsigned STS_BLOCKS_MAX = 64;
   localparam int unsigned STS_BLOCKS_W = 7;
   localparam int unsigned STS_CHIPS_W = STS_BLOCKS_W + CODE_LEN_W;
-  localparam int unsigned STS_CHIPS_MIN = 53;
+  localparam int unsigned STS_CHIPS_MIN = 28;
+  localparam int unsigned STS_FLOOR_STEPS = 14;
   localparam int unsigned PAY_BYTES_MAX = 127;
   localparam int unsigned PAY_BYTES_W = 7;
   localparam int unsigned BURST_MAX = 16;
@@ -199,7 +200,7 @@ package itc_pkg;
   // acquisition hand-off: time of the verified peak lag
   typedef struct packed {
     logic valid;
-    tb_t  peak_time;
+    tb_t peak_time;
   } acq_detect_t;
 
   // trigg-leach state returned by the cir engine
@@ -250,22 +251,22 @@ package itc_pkg;
 
   // commands from control
   typedef struct packed {
-    logic  start;
-    logic  abort;
+    logic start;
+    logic abort;
     when_e when;
-    tb_t   time_at;
+    tb_t time_at;
   } cmd_t;
 
   // per-symbol ternary decision from sfd
   typedef struct packed {
-    logic  valid;
-    sym_t  sym;
+    logic valid;
+    sym_t sym;
     tern_t decision;
   } sfd_decision_t;
 
   // configuration, active copies loaded on start
   typedef struct packed {
-    logic [CODE_LEN_W-1:0]   len;
+    logic [CODE_LEN_W-1:0] len;
     logic [CODE_LEN_MAX-1:0] pos;
     logic [CODE_LEN_MAX-1:0] neg;
   } code_cfg_t;
@@ -298,9 +299,9 @@ package itc_pkg;
   } acq_cfg_t;
 
   typedef struct packed {
-    logic [4:0]  dll_prop_shift;
-    logic [4:0]  dll_rate_shift;
-    logic [4:0]  carrier_shift;
+    logic [4:0] dll_prop_shift;
+    logic [4:0] dll_rate_shift;
+    logic [4:0] carrier_shift;
     logic [31:0] rate_ratio;
   } trk_cfg_t;
 
@@ -408,7 +409,9 @@ package itc_pkg;
     logic [NCO_W-1:0] centre_freq;
   } sfd_result_t;
 
-  typedef struct packed {logic signed [RATE_W-1:0] clock_offset;} trk_result_t;
+  typedef struct packed {
+    logic signed [RATE_W-1:0] clock_offset;
+  } trk_result_t;
 
   typedef struct packed {
     logic valid;
@@ -456,8 +459,8 @@ package itc_pkg;
     logic done;
     logic late;
     logic ts_valid;
-    tb_t  timestamp;
-    tb_t  marker_time;
+    tb_t timestamp;
+    tb_t marker_time;
   } tx_status_t;
 
   // sequence block code, chip k is -1 where neg[k] is set and +1 otherwise
@@ -525,5 +528,34 @@ package itc_pkg;
     logic valid;
     logic [7:0] data;
   } tx_buf_rsp_t;
+
+  // sequence peak fraction floor, 0xf0 from the least block chips of step 0 and 0x10 less at each later step
+  localparam logic [STS_FLOOR_STEPS-1:0][STS_CHIPS_W-1:0] STS_FLOOR_CHIPS = {
+    STS_CHIPS_W'(2136),
+    STS_CHIPS_W'(949),
+    STS_CHIPS_W'(532),
+    STS_CHIPS_W'(339),
+    STS_CHIPS_W'(235),
+    STS_CHIPS_W'(172),
+    STS_CHIPS_W'(130),
+    STS_CHIPS_W'(102),
+    STS_CHIPS_W'(82),
+    STS_CHIPS_W'(66),
+    STS_CHIPS_W'(53),
+    STS_CHIPS_W'(46),
+    STS_CHIPS_W'(38),
+    STS_CHIPS_W'(STS_CHIPS_MIN)
+  };
+
+  function automatic logic [7:0] sts_fraction_floor(input logic [STS_CHIPS_W-1:0] chips);
+    logic [7:0] floor;
+    floor = '0;
+    for (int step = 0; step < STS_FLOOR_STEPS; step++) begin
+      if (chips >= STS_FLOOR_CHIPS[step]) begin
+        floor = 8'(8'hf0 - 8'(16 * step));
+      end
+    end
+    return floor;
+  endfunction
 
 endpackage

@@ -17,10 +17,11 @@ BLOCKS_MAX = 64
 COUNTER_BITS = 128
 COUNTER_MASK = (1 << COUNTER_BITS) - 1
 MIN_LENGTH = 16
-BLOCK_CHIPS_MIN = 53
+BLOCK_CHIPS_MIN = 28
 
 # floor of the sequence peak fraction (u0.8) from K·L block chips on
-FRACTION_FLOORS = ((2136, 0x20), (949, 0x30), (532, 0x40), (235, 0x60), (130, 0x80), (82, 0xA0), (53, 0xC0))
+FRACTION_FLOORS = ((2136, 0x20), (949, 0x30), (532, 0x40), (339, 0x50), (235, 0x60), (172, 0x70), (130, 0x80),
+                   (102, 0x90), (82, 0xA0), (66, 0xB0), (53, 0xC0), (46, 0xD0), (38, 0xE0), (28, 0xF0))
 DONE_DELAY = 10
 RESULT_DELAY = 3
 PN_FRACTION = 8

@@ -46,6 +46,9 @@ module itc_fpd_chk
   tap_t                         taps_run;
   tap_t                         peak_tap_run;
   logic        [           7:0] peak_frac_run;
+  logic        [           7:0] sequence_frac_run;
+  logic        [STS_CHIPS_W-1:0] sequence_chips;
+  logic        [           7:0] sequence_floor;
   logic        [CHAN_LEN_W-1:0] chan_window_run;
   // verilator lint_off UNUSEDSIGNAL
   fpd_result_t                  result;
@@ -112,6 +115,9 @@ module itc_fpd_chk
     end
   end
 
+  assign sequence_chips = STS_CHIPS_W'(ctl_rx_cfg.sts.blocks) * STS_CHIPS_W'(ctl_rx_cfg.code.len);
+  assign sequence_floor = sts_fraction_floor(sequence_chips);
+
   // configuration of the running receive, because a result of the one before can come in the cycle
   // of a start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,11 +125,13 @@ module itc_fpd_chk
       taps_run        <= '0;
       peak_tap_run    <= '0;
       peak_frac_run   <= '0;
+      sequence_frac_run <= '0;
       chan_window_run <= '0;
     end else if (ctl_rx_cmd.start) begin
       taps_run        <= taps;
       peak_tap_run    <= ctl_rx_cfg.cir.peak_tap;
       peak_frac_run   <= ctl_rx_cfg.fpd.peak_frac;
+      sequence_frac_run <= sequence_floor > ctl_rx_cfg.fpd.peak_frac ? sequence_floor : ctl_rx_cfg.fpd.peak_frac;
       chan_window_run <= ctl_rx_cfg.fpd.chan_window;
     end
   end
@@ -232,7 +240,8 @@ module itc_fpd_chk
   a_threshold_floor :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
                    |-> ((MAG_W + 8)'(result.threshold) << 8) + (MAG_W + 8)'(8'hff)
-                   >= (MAG_W + 8)'(result.peak_mag) * peak_frac_run);
+                   >= (MAG_W + 8)'(result.peak_mag)
+                   * (MAG_W + 8)'(fpd_sts_result.valid ? sequence_frac_run : peak_frac_run));
   a_chan_count :
   assert property (fpd_dem_chan.valid |-> chan_sent < (CHAN_LEN_W + 1)'(chan_window_run));
   a_chan_last :

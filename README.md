@@ -20,7 +20,7 @@ Itchen-UWB is an impulse-radio ultra-wideband ranging baseband for one transmit 
 ## Features
 
 - Receive: ADC ingest with gap detection, DC tracking, saturation count, gain loop with a settle handshake, carrier NCO loaded from the timebase and steered by the carrier loop, Farrow fractional-delay filter with a delay-lock loop whose slips are taken at the sample ahead of the prompt with a skip lane that keeps every tap label exact, clock-offset estimate, 127-tap ternary correlator at three lags per cycle on a gated clock, Trigg-Leach acquisition with a confirmed scan and dwell verification, coherent accumulation of an exact symbol count into two 1,024-tap CIR banks, first-path search with a searchback that wraps through tap 0, 8x upsampling and peak interpolation to 1/64 ns, start-of-frame match that commits only after a run of preamble decisions since the seed and refuses a restart inside the pattern or after the frame, and the RX timestamp and NCO phase referred to the centre of the accumulation.
-- Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths with a sequence threshold of its own, for codes of 16 chips or more and at least 53 block chips.
+- Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths with a sequence threshold of its own, for codes of 16 chips or more and at least 28 block chips.
 - Payload: CRC-32, rate-1/2 convolutional code (133, 171) and burst-position BPSK in the transmitter, and channel combining, decision-directed carrier phase, soft values, 64-state soft Viterbi decoding and the CRC check in the receiver.
 - Transmit: start of the first pulse at an exact time to 1/64 ns with a late check that never sends late, immediate start, preamble, start-of-frame, sequence and payload chips, fine delay, the TX timestamp, and a turnaround receive at an exact delay.
 - Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition that a timebase step drops.
@@ -127,11 +127,11 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 
 Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), and most units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
-1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined.
+1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The K = 1 rows of the tolerance table were measured with the preamble fraction 0x40, and make sts-tolerance has not been run since the sequence threshold took its floor of 0x90 at K·L = 127 (make test runs its quick subset, which passes).
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
 3. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
 4. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
-5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16.
+5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
 8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_led, itc_tx, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq and itc_trk_farrow are laid out, and all of them meet every target. itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd, itc_sts and the sub-modules itc_trk_loops, itc_trk_delay and itc_trk_frame have no layout on these constraints, so their hold at the ports is not checked. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
