@@ -640,11 +640,12 @@ async def counter_refusals(dut):
 @cocotb.test()
 async def short_code_with_sequence_refused(dut):
     """A receive with K > 0 and L = 8 is refused, because the match cannot reach the coefficient select in
-    N/6 cycles; L = 16 is accepted, and L = 8 without a sequence is accepted."""
+    N/6 cycles; L = 16 is accepted at K = 2 and refused at K = 1, below the least block chips of the sequence
+    threshold, and L = 8 without a sequence is accepted."""
     tb = await boot(dut)
     antenna = tb[0]
     code_8 = (1, -1, 1, 1, -1, 1, -1, -1)
-    cases = [(code_8, 1, False), (CODE_16, 1, True), (code_8, 0, True), (code_8, 64, False)]
+    cases = [(code_8, 1, False), (CODE_16, 2, True), (CODE_16, 1, False), (code_8, 0, True), (code_8, 64, False)]
     failures = []
     for index, (code, blocks, accepted) in enumerate(cases):
         cfg = rx_config(code=code, peak_tap=4)
