@@ -122,6 +122,52 @@ where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor i
 
 sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive start or abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
 
+Sequence threshold
+------------------
+
+The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f), where f is the floor for the number of block chips K·L in the table below (u0.8, 256 is 1.0). The noise part a·NOISE is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - K·L
+     - f
+   * - below 28
+     - refused with CFG_ERR
+   * - 28 to 37
+     - 0xF0
+   * - 38 to 45
+     - 0xE0
+   * - 46 to 52
+     - 0xD0
+   * - 53 to 65
+     - 0xC0
+   * - 66 to 81
+     - 0xB0
+   * - 82 to 101
+     - 0xA0
+   * - 102 to 129
+     - 0x90
+   * - 130 to 171
+     - 0x80
+   * - 172 to 234
+     - 0x70
+   * - 235 to 338
+     - 0x60
+   * - 339 to 531
+     - 0x50
+   * - 532 to 948
+     - 0x40
+   * - 949 to 2,135
+     - 0x30
+   * - 2,136 and more
+     - 0x20
+
+A floor is needed because the block codes are random. On a noiseless single path the sequence CIR at m chips from the peak holds S(m) times the pulse, where S(m) is the sum of the products of every block chip with the chip m places away in the received stream. These are at most K·L independent terms of ±1 (a term is 0 where that chip is a zero chip of the pattern), while the peak is K·L times the pulse. The searchback takes a sidelobe when \|S(m)\| > bs·K·L, which puts d1 at least one chip (8 taps) ahead of d0, so a consistent frame fails the check. f is the smallest multiple of 1/16 for which the binomial tail P(\|S(m)\| > f·K·L), summed over the 126 nonzero chip lags of a code of at most 127 chips, stays at or below 1e-6 at this K·L and at every larger one. A noiseless consistent frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6, whatever the key, the searchback window and the tolerance. Below 28 block chips no fraction up to 0xF0 meets that bound, so the control unit refuses a receive with 0 < K·L < 28 (interface specification, Configuration checks). A sequence at L = 16 to 27 therefore needs K ≥ 2, and from L = 28 on K = 1 is accepted.
+
+With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. The K = 1 rows below were measured with b = 0x40 before the floor of 0x90 at K·L = 127 was set, and have not been measured again. A first path weaker than bs times the sequence peak is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches bs times the sequence peak, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
+
 Setting the tolerance
 ---------------------
 
