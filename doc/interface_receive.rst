@@ -55,7 +55,7 @@ The timestamp and first-path group commits as one. The CIR taps and magnitudes b
    * - NCO_PHASE, NCO_FREQ_RX, NCO_TIME
      - Unwrapped NCO phase and frequency word averaged over the accumulated symbols, and the mean start time of those symbols to which they refer
 
-The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], at most N − 1) whose magnitude is strictly above THRESHOLD. An 8x upsampling FIR around that tap and a parabola through the peak of the first-path lobe then place the first path to 1/64 ns. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
+The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], limited to N/2 − 1) whose magnitude is strictly above THRESHOLD. An 8x upsampling FIR around that tap and a parabola through the peak of the first-path lobe then place the first path to 1/64 ns. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
 
 Timestamp accuracy
 ~~~~~~~~~~~~~~~~~~
@@ -65,7 +65,7 @@ With a noiseless single-path input the timestamp minus the receive antenna delay
 CIR short
 ~~~~~~~~~
 
-The accumulated symbols and the owed taps after them must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last symbol from which the CIR took a tap is at or after the first pattern symbol (marker symbol − M). When p < min(FPD searchback window, N − 1) + 4 the taps that first-path detection reads below the peak wrap through tap 0 and hold the symbol after the one they were accumulated in, so the last such symbol must then lie one symbol earlier. The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the seed of the loops and the accumulation. With a clock offset ε between transmitter and receiver, the accumulation and its owed taps take at most ⌈RX_ACC[10:0] / (1 − N·|ε|)⌉ symbols, one more for loop jitter, and one more again when the first-path taps wrap. At 40 ppm, L = 127 and 80 accumulated symbols that is 84 + 1 symbols, and at 1,024 symbols 1,068 + 1.
+The accumulated symbols and the owed taps after them must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last symbol from which the CIR took a tap is at or after the first pattern symbol (marker symbol − M). When p < min(FPD searchback window, N/2 − 1) + 4 the taps that first-path detection reads below the peak wrap through tap 0 and hold the symbol after the one they were accumulated in, so the last such symbol must then lie one symbol earlier. The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the seed of the loops and the accumulation. With a clock offset ε between transmitter and receiver, the accumulation and its owed taps take at most ⌈RX_ACC[10:0] / (1 − N·|ε|)⌉ symbols, one more for loop jitter, and one more again when the first-path taps wrap. At 40 ppm, L = 127 and 80 accumulated symbols that is 84 + 1 symbols, and at 1,024 symbols 1,068 + 1.
 
 CIR_SHORT is also raised when the start-of-frame search refuses the frame. The search counts only decisions made after the seed of the loops, and it starts its count again after every gain step. It stops at the first window of M decisions that agrees with the pattern in at least SFD_MATCH symbols, or with the negated pattern in at least T_neg symbols, where T_neg is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern. The pattern is found only when the window agrees with the pattern and at least 16 decisions lie between the seed (or the last such gain step) and the window, with at most one of the first 16 and at most one in every 16 of all of them other than +1. Every other stop is a refusal, and it ends the receive as CIR_SHORT. The rule keeps a seed inside the pattern, after the frame or on noise from committing a wrong marker. A frame is therefore received only when its preamble holds the acquisition, the seed of the loops (up to six symbols with the carrier loop, tracking specification, Seeded) and at least 17 further symbols before the pattern, counted from the seed and from the last gain step before lock, of which the accumulation and its owed taps are part. The transmit check accepts preambles from 16 symbols, which is the format's limit and shorter than any receive can take. The exact rule, its reasons, its limit for payloads that repeat the code, and the probability that it leaves in noise are given in the start-of-frame section.
 

@@ -263,7 +263,7 @@ A refused frame is reported as a short CIR. At the match, the frame has a short 
 
 .. code-block:: text
 
-   W         = min(sb_window, N - 1)
+   W         = min(sb_window, N/2 - 1)
    wrap      = 1 when p < W + 4, else 0
    cir_short = !acc_done_seen  or  (final_sym - (marker_sym - M - wrap)) mod 2^16 < 2^15
 
