@@ -252,7 +252,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [7:0] noise multiplier a (u4.4); [15:8] peak fraction b (u0.8); [19:16] log2 of the noise block length; [29:24] channel window length for the payload
    * - 0x0120
      - FPD_CFG1
-     - [9:0] searchback window Wsb in taps. The search uses at most N/2 − 1 taps
+     - [9:0] searchback window Wsb in taps, limited to N/2 − 1 by the search
    * - 0x0124
      - AGC_CFG
      - [0] gain loop enable; [12:8] initial gain code; [19:16] log2 of the power window in cycles; [27:24] DC tracking shift

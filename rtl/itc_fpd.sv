@@ -82,6 +82,7 @@ module itc_fpd
   // configuration
   tap_t                                           taps;
   tap_t                                           taps_half;
+  tap_t                                           sb_limit;
   tap_t                                           peak_tap_cfg;
   logic        [NOISE_LOG2_W-1:0]                 noise_shift;
   logic        [NOISE_LOG2_W-1:0]                 len_msb;
@@ -159,7 +160,8 @@ module itc_fpd
   assign taps_half    = {1'b0, ctl_rx_cfg.code.len, {(SLOT_W - 1) {1'b0}}};
   assign peak_tap_cfg = ctl_rx_cfg.cir.peak_tap;
   assign word_last    = ctl_rx_cfg.code.len - 1'b1;
-  assign sb_window    = (ctl_rx_cfg.fpd.sb_window >= taps) ? taps - 1'b1 : ctl_rx_cfg.fpd.sb_window;
+  assign sb_limit     = taps_half - 1'b1;
+  assign sb_window    = (ctl_rx_cfg.fpd.sb_window > sb_limit) ? sb_limit : ctl_rx_cfg.fpd.sb_window;
   assign chan_length  = ctl_rx_cfg.fpd.chan_window;
 
   // noise block length 2^k, never above N/2

@@ -191,6 +191,8 @@ module itc_sfd
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [        TAP_W+5:0] taps_64;
   tap_t                              taps;
+  tap_t                              taps_half;
+  tap_t                              window_max;
   logic signed   [  RATE_PROD_W-1:0] rate_product_s1;
   logic          [       DIST_W-1:0] distance_s1;
   logic          [       DIST_W-1:0] distance_s2;
@@ -203,6 +205,8 @@ module itc_sfd
 
   assign rx_start    = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign taps        = {ctl_rx_cfg.code.len, 3'd0};
+  assign taps_half   = {1'b0, ctl_rx_cfg.code.len, 2'd0};
+  assign window_max  = taps_half - 1'b1;
   assign taps_64     = {ctl_rx_cfg.code.len, 9'd0};
   assign rx_abort    = ctl_rx_cmd.abort;
   assign rx_flush    = rx_start || rx_abort;
@@ -693,7 +697,7 @@ module itc_sfd
   // cir short when the last symbol of the accumulation is at or after the first pattern symbol, or
   // one symbol earlier when the taps read below the peak wrap through tap 0, because those taps
   // hold the symbol after the one they were accumulated in
-  assign back_window = (ctl_rx_cfg.fpd.sb_window < taps) ? ctl_rx_cfg.fpd.sb_window : taps - 1'b1;
+  assign back_window = (ctl_rx_cfg.fpd.sb_window < taps_half) ? ctl_rx_cfg.fpd.sb_window : window_max;
   assign taps_wrap = {1'b0, ctl_rx_cfg.cir.peak_tap} < {1'b0, back_window} + (TAP_W + 1)'(4);
   assign short_distance = cir_sfd_status.final_sym
       - (marker_sym - sym_t'(ctl_rx_cfg.sfd.len) - sym_t'(taps_wrap));

@@ -133,7 +133,7 @@ class ItcFpd:
         threshold = max(threshold_a, threshold_b)
 
         # searchback, oldest tap first
-        window = min(int(cfg.sb_window), period - 1)
+        window = min(int(cfg.sb_window), period // 2 - 1)
         sb_start = (peak_tap - window) % period
         sb_taps = (sb_start + np.arange(window + 1)) % period
         above = np.flatnonzero(mags[sb_taps] > threshold)

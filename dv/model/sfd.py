@@ -40,7 +40,7 @@ def wrap_margin(cfg) -> int:
     """1 when the taps that first-path detection reads below a peak at p wrap through tap 0, so that they hold
     the symbol after the one they were accumulated in."""
     period = 8 * int(cfg.code_len)
-    return int(int(cfg.peak_tap) < min(int(cfg.sb_window), period - 1) + 4)
+    return int(int(cfg.peak_tap) < min(int(cfg.sb_window), period // 2 - 1) + 4)
 
 
 def negated_threshold(pattern, minimum: int) -> int:

@@ -668,6 +668,7 @@ async def cir_short_owed(dut):
         (10, 0, 17, 3, 1), (10, 0, 17, 2, 0),
         (3, 0, 17, 2, 1), (3, 0, 17, 1, 0), (3, 0, 19, 0, 1), (3, 0, 18, 0, 0), (4, 0, 19, 0, 0),
         (10, 7, 17, 2, 1), (10, 7, 17, 1, 0), (10, 6, 19, 0, 0),
+        (40, 63, 17, 3, 1), (40, 63, 17, 2, 0),
     )
     for peak_tap, window, last, ahead, short in cases:
         cfg = config(8, peak_tap=peak_tap, pattern=(1, -1, -1, -1), match_min=4, sb_window=window)

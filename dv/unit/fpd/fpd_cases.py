@@ -235,19 +235,19 @@ async def random_channels(dut):
 
 @cocotb.test()
 async def longest_search(dut):
-    """L = 127 with the largest noise block and searchback window and three neighbourhood words: 397 cycles."""
+    """L = 127 with the largest noise block and searchback window and three neighbourhood words: 334 cycles."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 7)
     failures = []
     period = 8 * 127
-    cfg = dict(CONFIG, code_len=127, peak_tap=299, sb_window=1023, noise_log2=9, peak_frac=0xC0)
+    cfg = dict(CONFIG, code_len=127, peak_tap=298, sb_window=1023, noise_log2=9, peak_frac=0xC0)
     # the pulse position is picked by the reference so that the neighbourhood needs three words
     for attempt in range(64):
         position = cfg["peak_tap"] + float(rng.uniform(-0.5, 0.5))
         bank = pulse_cir(rng, period, position, float(rng.uniform(1e4, 1e6)), 20.0)
         expected = reference.run(cfg, *bank)
-        if expected.cycles == 397:
+        if expected.cycles == 334:
             break
     else:
         failures.append("no pulse position gives the longest search")
@@ -260,6 +260,33 @@ async def longest_search(dut):
         model_passes(failures, "longest", cfg, bank, bench.unit[0])
     if expected.cycles > FPD_LIMIT:
         failures.append(f"{expected.cycles} cycles")
+    report(failures)
+
+
+@cocotb.test()
+async def window_limit(dut):
+    """Windows of N - 1 taps and more over a single pulse: the search stops at N/2 - 1, so it never
+    takes the falling side of the peak pulse at tap p + 1."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed() + 17)
+    failures = []
+    period = 8 * 16
+    for window in (period // 2 - 1, period // 2, period - 1, 1023):
+        for fraction in (0.1, 0.3, 0.45):
+            cfg = dict(CONFIG, code_len=16, peak_tap=64, peak_frac=0x50, sb_window=window)
+            bank = pulse_cir(rng, period, 64 + fraction, float(rng.uniform(1e4, 1e5)))
+            expected = reference.run(cfg, *bank)
+            label = f"W {window}, pulse at p + {fraction}"
+            done, _ = await bench.receive(cfg, bank)
+            if len(bench.unit) != 1:
+                failures.append(f"{label}: {len(bench.unit)} results")
+                continue
+            seen = bench.unit[0]
+            check(failures, label, seen, expected, done + expected.cycles)
+            error = 64 * seen.fp_offset + seen.fp_frac - 64 * fraction
+            if seen.fp_offset != 0 or abs(error) > 3:
+                failures.append(f"{label}: d {seen.fp_offset}, fraction {seen.fp_frac}")
     report(failures)
 
 

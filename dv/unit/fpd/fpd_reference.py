@@ -94,7 +94,7 @@ def run(cfg: dict, bank_i, bank_q) -> Result:
     noise_start = (peak_tap + period // 2 - block // 2) % period
     noise = int(mags[(noise_start + np.arange(block)) % period].sum()) >> k
     threshold = max(min((noise * cfg["noise_mult"]) >> 4, MAG_MAX), (peak_mag * cfg["peak_frac"]) >> 8)
-    window = min(cfg["sb_window"], period - 1)
+    window = min(cfg["sb_window"], period // 2 - 1)
     sb_start = (peak_tap - window) % period
     sb_taps = (sb_start + np.arange(window + 1)) % period
     above = np.flatnonzero(mags[sb_taps] > threshold)
