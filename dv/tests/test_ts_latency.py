@@ -32,37 +32,43 @@ from test_rx_track import TRACKING
 SNR_DB = 20.0
 SEED = 3
 
-# the later path is the stronger one, so acquisition places it at p and the first path lies almost a symbol ahead
+# the later path is the stronger one, so acquisition places it at p and the first path lies just under half a
+# symbol ahead, at the far end of the widest window
 CASES = {
-    "latency_l8": dict(cfg=rx_config(code=CODE_8, peak_tap=2, preamble=26, pattern=(1, -1, 1, -1), match_min=4,
-                                     sb_window=63, noise_log2=5, noise_mult=0x30, peak_frac=0xC0),
-                       later_ns=60.0, searchback_words=9, delays=(0.0, 23.0, 58.0, 83.0), last_gap=6),
+    "latency_l8": dict(cfg=rx_config(code=CODE_8, peak_tap=2, preamble=27, pattern=(1, -1, 1, -1), match_min=4,
+                                     sb_window=31, noise_log2=5, noise_mult=0x30, peak_frac=0xC0),
+                       later_ns=29.5, delays=(0.0, 23.0, 58.0, 83.0), last_gap=6),
     # at other antenna delays acquisition takes the first path as the peak lag, which gives a short latency
-    "latency_l127": dict(cfg=rx_config(code=CODE_127, peak_tap=1014, preamble=32, sb_window=1023, noise_log2=8,
+    "latency_l127": dict(cfg=rx_config(code=CODE_127, peak_tap=504, preamble=24, sb_window=507, noise_log2=8,
                                        noise_mult=0x30, peak_frac=0xA0),
-                         later_ns=1012.5, searchback_words=128, delays=(0.0, 58.0, 0.0, 58.0), last_gap=None),
-    # at +40 ppm an early slip in the 17 accumulated symbols owes tap p - 1, and the owed lane comes from the
+                         later_ns=505.5, delays=(0.0, 58.0, 0.0, 58.0), last_gap=10),
+    # at +40 ppm an early slip in the 19 accumulated symbols owes tap p - 1, and the owed lane comes from the
     # symbol two before the pattern, the latest that commits with the first-path taps wrapped
-    "latency_l127_owed": dict(cfg=rx_config(code=CODE_127, peak_tap=1014, preamble=32, acc_symbols=17,
-                                            sb_window=1023, noise_log2=8, noise_mult=0x30, peak_frac=0xA0,
+    "latency_l127_owed": dict(cfg=rx_config(code=CODE_127, peak_tap=504, preamble=32, acc_symbols=19,
+                                            sb_window=507, noise_log2=8, noise_mult=0x30, peak_frac=0xA0,
                                             **TRACKING),
-                              later_ns=1012.5, searchback_words=128, delays=(0.0, 58.0, 0.0, 58.0), last_gap=None,
+                              later_ns=505.5, delays=(0.0, 58.0, 0.0, 58.0), last_gap=None,
                               clock_offset_ppm=40.0, owed_gap=10),
 }
 LATER_POWER_DB = 2.0
 
 
-def far_first_path(cfg, words: int, last_gap: int | None):
-    """Widest window in full words, a first path more than half a symbol back from the peak, and where given
-    the distance from the last accumulated symbol to the marker."""
+def far_first_path(cfg, last_gap: int | None):
+    """The widest window of N/2 - 1 taps in the most words, wrapped through tap 0, a first path found in its
+    two oldest taps beyond the wrap, and where given the distance from the last accumulated symbol to the
+    marker."""
+    window = min(cfg.sb_window, cfg.period // 2 - 1)
+    widest = ((7 + window) >> 3) + 1
+
     def check(outcome) -> bool:
         fpd = outcome.units.get("fpd")
         if not outcome.committed or fpd is None:
             return False
         back = (fpd.peak_tap - fpd.fp_tap) % cfg.period
         gap = outcome.units["sfd"].marker_sym - outcome.units["accumulation"].last_sym
-        return (fpd.searchback_words == words and cfg.period // 2 < back < cfg.period - 2
-                and fpd.peak_tap == cfg.peak_tap and (last_gap is None or gap == last_gap))
+        return (window == cfg.period // 2 - 1 and fpd.searchback_words == widest and fpd.peak_tap == cfg.peak_tap
+                and fpd.peak_tap < window and fpd.fp_tap > fpd.peak_tap and window - 2 <= back <= window
+                and (last_gap is None or gap == last_gap))
     return check
 
 
@@ -75,8 +81,8 @@ async def measure(dut, name: str):
                        snr_db=SNR_DB, seed=SEED, clock_offset_ppm=case.get("clock_offset_ppm", 0.0))
     frame = make_frame(cfg, link, player_start(tb))
     model_receive(frame)
-    require(frame, far_first_path(cfg, case["searchback_words"], case["last_gap"]),
-            "the searchback does not run the widest window back through tap 0 to a far first path")
+    require(frame, far_first_path(cfg, case["last_gap"]),
+            "the searchback does not run the widest window back through tap 0 to a first path at its far end")
     if "owed_gap" in case:
         def owed_late(outcome) -> bool:
             accumulation = outcome.units["accumulation"]
@@ -114,15 +120,15 @@ async def measure(dut, name: str):
 
 @cocotb.test()
 async def latency_l8(dut):
-    """L = 8, p = 2, W = 63: the last accumulated symbol is the one before the pattern, so the first-path
-    result comes after the match and sets the commit."""
+    """L = 8, p = 2, W = 31: the last accumulated symbol is two before the pattern, the latest that commits with
+    the window wrapped, so the first-path result comes after the match and sets the commit."""
     await measure(dut, "latency_l8")
 
 
 @cocotb.test()
 async def latency_l127(dut):
-    """L = 127, p = 1014, W = 1015: the later path sits at p and the first path at tap 2, almost a symbol
-    earlier, so the end of the pattern is that far ahead of the last prompt."""
+    """L = 127, p = 504, W = 507: the later path sits at p and the first path at tap 1014, just under half a
+    symbol earlier, so the end of the pattern is that far ahead of the last prompt."""
     await measure(dut, "latency_l127")
 
 
