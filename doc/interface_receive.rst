@@ -67,7 +67,7 @@ CIR short
 
 The accumulated symbols and the owed taps after them must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last symbol from which the CIR took a tap is at or after the first pattern symbol (marker symbol − M). When p < min(FPD searchback window, N − 1) + 4 the taps that first-path detection reads below the peak wrap through tap 0 and hold the symbol after the one they were accumulated in, so the last such symbol must then lie one symbol earlier. The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the seed of the loops and the accumulation. With a clock offset ε between transmitter and receiver, the accumulation and its owed taps take at most ⌈RX_ACC[10:0] / (1 − N·|ε|)⌉ symbols, one more for loop jitter, and one more again when the first-path taps wrap. At 40 ppm, L = 127 and 80 accumulated symbols that is 84 + 1 symbols, and at 1,024 symbols 1,068 + 1.
 
-CIR_SHORT is also raised when the start-of-frame search refuses the frame. The search counts only decisions made after the seed of the loops, and it starts its count again after every gain step. It stops at the first window of M decisions that agrees with the pattern in at least SFD_MATCH symbols, or with the negated pattern in at least T_neg symbols, where T_neg is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern. The pattern is found only when the window agrees with the pattern and at least 16 decisions lie between the seed (or the last such gain step) and the window, with at most one of the first 16 and at most one in every 16 of all of them other than +1. Every other stop is a refusal, and it ends the receive as CIR_SHORT. The rule keeps a seed inside the pattern, after the frame or on noise from committing a wrong marker. A frame is therefore received only when its preamble holds the acquisition, the seed of the loops (up to six symbols with the carrier loop, tracking specification, Seeded) and at least 17 further symbols before the pattern, counted from the seed and from the last gain step before lock, of which the accumulation and its owed taps are part. The transmit check accepts preambles from 16 symbols, which is the format's limit and shorter than any receive can take. The exact rule, its reasons, its limit for payloads that repeat the code, and the probability that it leaves in noise are given in the start-of-frame section.
+CIR_SHORT is also raised when the start-of-frame search refuses the frame. The search counts only decisions made after the seed of the loops, and it starts its count again after every gain step. It stops at the first window of M decisions that agrees with the pattern in at least SFD_MATCH symbols, or with the negated pattern in at least T_neg symbols, where T_neg is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern. The pattern is found only when the window agrees with the pattern and at least 16 decisions lie between the seed (or the last such gain step) and the window, with at most one of decisions 5 to 16 and at most one in every 16 of all of them other than +1. Every other stop is a refusal, and it ends the receive as CIR_SHORT. The rule keeps a seed inside the pattern, after the frame or on noise from committing a wrong marker. A frame is therefore received only when its preamble holds the acquisition, the seed of the loops (up to six symbols with the carrier loop, tracking specification, Seeded) and at least 17 further symbols before the pattern, counted from the seed and from the last gain step before lock, of which the accumulation and its owed taps are part. The transmit check accepts preambles from 16 symbols, which is the format's limit and shorter than any receive can take. The exact rule, its reasons, its limit for payloads that repeat the code, and the probability that it leaves in noise are given in the start-of-frame section.
 
 The result of a refusal reaches control in cycle m + 8, where m is the cycle of the decision that ended the search, while the SFD timeout is still running. An SFD timeout raised in cycle m + 7 or earlier ends the receive as SFD_TIMEOUT and the later result is ignored. One raised in cycle m + 8 loses against the result, and the receive ends as CIR_SHORT. Exactly one of the two STATUS bits is set.
 

@@ -117,10 +117,10 @@ After the decision of symbol k with number i ≥ M − 1, the window is the last
    negated   = number of m with decision(i - M + 1 + m) = -s(m)
    R         = i - M                         run length
    X         = decisions of the run other than +1
-   H         = decisions 1 to 16 other than +1
+   H         = decisions 5 to 16 other than +1
    qualified = R >= 16  and  H <= 1  and  16*X <= R
 
-A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run. R and X stop at 2^16 − 1, and a run is not qualified once either has stopped. No frame needs more, because a preamble holds at most 4,095 symbols.
+A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run. Decisions 1 to 4 count in R and X but not in H, because they are taken against a reference of at most four prompts. The noise of that reference and the timing error of a delay-lock loop that has not yet settled spread their projections up to about twice as wide as later ones (RMS 0.29 of the prompt amplitude at decision 1, 0.20 at decision 4 and 0.16 once settled, at the SNR of the acquisition target, make sfd-long-preamble). Counted in H, they would fail the head of about one preamble in 300 at that SNR. R and X stop at 2^16 − 1, and a run is not qualified once either has stopped. No frame needs more, because a preamble holds at most 4,095 symbols.
 
 The search stops at the first window whose count is at least match_min or whose negated count is at least T_neg. When the count reaches match_min and the run is qualified, the pattern is found: sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, and the ranging marker is symbol marker_sym = k + 1. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. Otherwise the frame is refused: the count reached match_min over a run that is not qualified, or the negated count reached T_neg. A refusal sets no marker, sfd_ctl_match does not pulse, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision of the refused window is on sfd_trk_decision. When both counts reach their thresholds in one window, the count decides. After a refusal, decisions are still issued and the reference still follows them until control ends the receive. Control resolves a race of a refusal with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
 
@@ -138,9 +138,9 @@ W_j is the noiseless window of M − j preamble symbols decided +1 followed by p
 Why the run
 ~~~~~~~~~~~
 
-A reference that was started inside the pattern or after the frame is not the code symbol. A restart on a −1 pattern symbol inverts it, and one on a 0 pattern symbol, in the silence after the frame or on a false detection builds it from noise. The decisions against such a reference can form the pattern anywhere in the frame or after it, and the accumulation taken after the restart lies in the same symbols, so the CIR-short rule, which compares the accumulation with the marker, cannot see the fault. The run asks for the evidence that only a preamble gives: 16 decisions of +1 right after the restart with at most one other, and at most one other decision in every 16 of the whole run.
+A reference that was started inside the pattern or after the frame is not the code symbol. A restart on a −1 pattern symbol inverts it, and one on a 0 pattern symbol, in the silence after the frame or on a false detection builds it from noise. The decisions against such a reference can form the pattern anywhere in the frame or after it, and the accumulation taken after the restart lies in the same symbols, so the CIR-short rule, which compares the accumulation with the marker, cannot see the fault. The run asks for the evidence that only a preamble gives: decisions 5 to 16 after the restart of +1 with at most one other, and at most one other decision in every 16 of the whole run.
 
-The head of the run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so the first 16 decisions of the run reach past the end of the pattern, and a qualified window lies wholly after the frame. The symbols right after the pattern are silence, a sequence block or, after the gap, a payload burst. Silence is decided 0 against every reference. A sequence block is despread with the preamble code, so its projection is a sum of L chips of random sign, and it passes half of the reference only by chance. The head therefore fails for every restart inside the pattern that meets silence within its first 16 decisions, and the window after a head that does not fail lies in silence, where it agrees with the pattern only on its 0 symbols.
+The head of the run is longer than any stretch of one pattern that follows a restart inside it. A restart on pattern symbol j leaves at most M − 1 − j ≤ 15 pattern decisions after its own, so the first 16 decisions of the run reach past the end of the pattern, and a qualified window lies wholly after the frame. The symbols right after the pattern are silence, a sequence block or, after the gap, a payload burst. Silence is decided 0 against every reference. A sequence block is despread with the preamble code, so its projection is a sum of L chips of random sign, and it passes half of the reference only by chance. A restart on pattern symbol j meets silence at decision M − j, so 16 − max(4, M − 1 − j) of the decisions that H counts lie after the frame. The head therefore fails for every restart inside the pattern that meets silence, except a restart on symbol 0 of a 16-symbol pattern, whose head holds one silent decision. The window after a head that does not fail lies in silence, where it agrees with the pattern only on its 0 symbols.
 
 The configuration check (interface specification, Configuration checks) refuses the patterns that a window of the preamble running into the pattern, of the pattern running into silence, or of silence alone matches with match_min or more, or with match_min − 1 and one decision off by one step (a +1 or −1 decided 0, or a 0 decided +1 or −1). For a window of the pattern running into silence only its pattern symbols count for the step, because an error there also makes the true window miss. Such a window would be taken ahead of the true pattern or just after it, in a noiseless frame or after one small decision error. A noiseless frame therefore either commits the true marker or is refused, whatever the symbol of the seeded restart. A restart that leaves fewer than 16 decisions before the pattern is refused even when its reference is right, because the true window is the first to reach match_min and its run is short.
 
@@ -161,14 +161,14 @@ In noise alone a decision against any reference is +1 with probability at most 1
    P_win  = C(N1, A) * 2^-A
    P      <= P_run * P_win
 
-P_run uses the ratio of the run alone, and the head only lowers it. A receive restarts at the seed and at each held clear, so its bound is P times the number of restarts. For eight nonzero symbols with match_min = 8 P is 4.2e-6, and for sixteen with match_min = 14 it is 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only.
+P_run uses the ratio of the run alone, and the head only lowers it (to 1.0689e-3 with H over decisions 5 to 16, because most of the sum comes from runs of 16 to 31 decisions with one other, which every head passes). A receive restarts at the seed and at each held clear, so its bound is P times the number of restarts. For eight nonzero symbols with match_min = 8 P is 4.2e-6, and for sixteen with match_min = 14 it is 7.8e-6. The bound does not use the stop at the first window that reaches a threshold, which ends most such receives earlier as refused. It covers prompts of noise only.
 
 A frame whose seed lies in the preamble commits a wrong marker only when noise moves decisions so that a window other than the true one reaches match_min first. The pattern check leaves every noiseless window of the preamble or of the pattern running into the other's neighbour at least two one-step errors from match_min, or one decision of the wrong sign, counting the error that makes the true window miss. With q the probability that a prompt is decided one step off, q = Q(A_p/(2σ)) for a prompt of amplitude A_p along the reference and noise σ in that direction, such a window is reached with a probability of order q² (5.9e-6 at 12 dB per prompt, where q = 2.4e-3) times the number of position pairs that it needs. The noisy model run of the test plan measures the rate.
 
 Run counters
 ~~~~~~~~~~~~
 
-R and X are held in two 16-bit counters (run_length and run_others), and H in a 2-bit counter (run_head_others). The seeded restart and every held clear set all three to 0. A decision i with i ≥ M adds decision i − M + 1 to them, which is the decision that the next window leaves out. It is added to H only while R is below 16, so H covers decisions 1 to 16 of the run. The run of a window is thus complete one decision ahead, and its qualification is registered long before the next prompt, so the match reads it from a flop and keeps its latency of 3 cycles.
+R and X are held in two 16-bit counters (run_length and run_others), and H in a 2-bit counter (run_head_others). The seeded restart and every held clear set all three to 0. A decision i with i ≥ M adds decision i − M + 1 to them, which is the decision that the next window leaves out. It is added to H only while R is at least 4 and below 16, so H covers decisions 5 to 16 of the run. The run of a window is thus complete one decision ahead, and its qualification is registered long before the next prompt, so the match reads it from a flop and keeps its latency of 3 cycles.
 
 R and X stop at 65,535, and H stops at 2, which fails the head test as any larger value would. The registered qualification is R ≥ 16, H ≤ 1 and 16·X ≤ R with neither R nor X at 65,535, so a run whose counter has stopped is never qualified, as the window rule requires.
 
@@ -382,6 +382,6 @@ Checks
 
 rtl/chk/itc_sfd_chk.sv is bound to itc_sfd. It checks that at most one decision is issued per symbol number, that the match, the refusal and the result pulse at most once per receive, and that a receive never has both a match and a refusal. The result comes only after one of them, and exactly 8 cycles after a refusal with cir_short set and neither marker nor timestamp. No decision, match or result is issued in cycles s + 1 to s + 3 after a start or abort in cycle s. The reference count never exceeds 64 and its empty flag follows it. The seeded restart comes at most once per receive and only with a prompt, and it leaves a count of at most 1 and a decision other than −1. Every decision against a reference sees P and 2n·S formed from the current S and n. A result without cir_short comes only after a first-path result and the means, and every symbol added to the accumulation sums is found among the kept values.
 
-The search is checked against a shadow that the checker keeps from the decisions on sfd_trk_decision. The checker requires a clear for every framed, valid and held cycle of the stream while the unit runs, and the shadow numbers the decisions from the seeded restart and every such clear. It counts the decisions other than +1 after the restart's own, and those among decisions 1 to 16, without saturation, and it takes X as the first count less the other decisions of the window. Its run is qualified only while R is below 65,535. A match or a refusal comes only with a decision whose window lies wholly after the seeded restart and the last held clear, so never before the seed, and T_neg is formed by then. The first such window whose count reaches match_min or whose negated count reaches T_neg always ends the search. A match needs both the count and a qualified run of the shadow. A refusal needs a count that reaches match_min over a run that is not qualified, or a negated count that reaches T_neg.
+The search is checked against a shadow that the checker keeps from the decisions on sfd_trk_decision. The checker requires a clear for every framed, valid and held cycle of the stream while the unit runs, and the shadow numbers the decisions from the seeded restart and every such clear. It counts the decisions other than +1 after the restart's own, and those among decisions 5 to 16, without saturation, and it takes X as the first count less the other decisions of the window. Its run is qualified only while R is below 65,535. A match or a refusal comes only with a decision whose window lies wholly after the seeded restart and the last held clear, so never before the seed, and T_neg is formed by then. The first such window whose count reaches match_min or whose negated count reaches T_neg always ends the search. A match needs both the count and a qualified run of the shadow. A refusal needs a count that reaches match_min over a run that is not qualified, or a negated count that reaches T_neg.
 
 The checker also tags every operation. A counter advances at every start and abort, and shadows of the prompt, record, averaging and result pipelines carry the count at which their data entered. It checks that start clears the reference, that every decision, match, reference update and result, every symbol written to the ring, every sum event and the division belong to the current count, that the reference a decision is taken against was built in the current operation, and that the marker record and the means of a result were written in it.
