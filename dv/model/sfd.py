@@ -23,6 +23,7 @@ SAMPLE_COUNT_MASK = (1 << 12) - 1
 RUN_MIN = 16
 RUN_TOLERANCE = 16
 HEAD_LENGTH = 16
+HEAD_SKIP = 4
 HEAD_OTHERS = 1
 RUN_STOP = (1 << 16) - 1
 
@@ -195,7 +196,7 @@ class Decider:
         # the decision just ahead of the window joins the run, never the restart's own
         if number >= length + 1:
             other = int(self.recent[0] != 1)
-            if self.run_length < HEAD_LENGTH:
+            if HEAD_SKIP <= self.run_length < HEAD_LENGTH:
                 self.head_others += other
             self.run_length = min(self.run_length + 1, RUN_STOP)
             self.run_others = min(self.run_others + other, RUN_STOP)

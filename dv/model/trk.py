@@ -44,6 +44,8 @@ CORDIC_HALF_TURN = 1 << 15
 SEED_WORD_CYCLES = 14
 SEED_PRODUCTS = 4
 SEED_RATE_CYCLES = 9
+GEAR_PRODUCTS = 16
+GEAR_SHIFT = 3
 
 
 @dataclass
@@ -380,6 +382,7 @@ class Tracker:
         self.rate_dll = 0
         self.word = signed32(cfg.nco_freq)
         self.carrier_seeded = False
+        self.carrier_updates = 0
         self.seed_cycle: int | None = None
         self.seed_row_min: int | None = None
         self.seed_row: int | None = None
@@ -694,15 +697,24 @@ class Tracker:
                         mean = sum(self.seed_angles) // SEED_PRODUCTS
                         self.word = signed32(int(cfg.nco_freq) + ((mean * reciprocal(self.length)) >> 7))
                         self.carrier_seeded = True
+                        self.carrier_updates = SEED_PRODUCTS
                         self.seed_cycle = decision_cycle + LOOP_DELAY
                         carrier = True
             else:
-                weight = decision.value * previous[3]
                 both_seeded = self._seeded_row(prompt // LANES) and self._seeded_row(previous[1])
+                number = self.carrier_updates + 1
+                shift = min(carrier_shift, max(GEAR_SHIFT, number.bit_length() - 1))
+                if number < GEAR_PRODUCTS and shift < carrier_shift:
+                    # gear products lie in the preamble like the seed, so they ignore the young reference
+                    held = self.acq_hold[prompt // LANES] or self.acq_hold[previous[1]]
+                    weight = 0 if held else 1
+                else:
+                    weight = decision.value * previous[3]
                 if weight and (product_i or product_q) and both_seeded:
                     angle = cordic_angle(weight * product_i, weight * product_q)
                     delta = (angle * reciprocal(self.length)) >> 7
-                    self.word = signed32(self.word + (delta >> carrier_shift))
+                    self.word = signed32(self.word + (delta >> shift))
+                    self.carrier_updates += 1
                     carrier = True
             if carrier:
                 self.rate_carrier = (self.word * int(cfg.rate_ratio)) >> 32

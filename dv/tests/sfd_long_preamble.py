@@ -50,11 +50,6 @@ PATTERNS = {
     "five": ((-1, 1, 0, 1, -1), 5),
 }
 
-REFERENCE_REASON = ("known issue: a carrier seed whose four products leave a frequency error of about 6 degrees per "
-                    "symbol or more lets the prompt turn away from the young reference until its decisions are 0, "
-                    "which stops the carrier updates, and the loop then settles with the reference inverted, so the "
-                    "whole preamble is decided -1 and the pattern is refused or never found")
-
 def long_config(length: int, pattern, match_min: int) -> RxConfig:
     return RxConfig(code=CODES[length], preamble=PREAMBLE, pattern=pattern, match_min=match_min,
                     acc_symbols=ACCUMULATION, lock_symbols=4, peak_tap=PEAK_TAP, noise_mult=0x30, peak_frac=0x40,
@@ -153,6 +148,7 @@ class Packet:
     seed_error: float | None = None
     error: float | None = None
     sigma: float | None = None
+    early: list = field(default_factory=list)
     preamble: list = field(default_factory=list)
     symbols: list = field(default_factory=list)
 
@@ -223,6 +219,7 @@ def run_packet(task) -> Packet:
     settled = [projection(sym)[1] for sym in usable if packet.seed_sym + SETTLE_SYMBOLS <= sym < first]
     if settled:
         packet.sigma = float(np.std(settled))
+    packet.early = [projection(packet.seed_sym + i)[1] if packet.seed_sym + i in usable else None for i in (1, 4)]
     packet.preamble = [projection(sym) for sym in range(first - HISTORY, first) if sym in usable]
     packet.symbols = [(sent,) + projection(first + m) for m, sent in enumerate(cfg.pattern) if first + m in usable]
     return packet
@@ -271,6 +268,12 @@ def packets() -> list[Packet]:
         print(f"\nL {length}: {len(own) - len(lost)} of {len(own)} packets with a right timestamp, lost {causes}, "
               f"noise along the reference {sigma:.3f} of the prompt amplitude, so a +1 or -1 symbol is decided "
               f"wrong with {symbol_probability(1, sigma):.1e} and a 0 symbol with {symbol_probability(0, sigma):.1e}")
+        for index, number in enumerate((1, 4)):
+            values = [packet.early[index] for packet in own if packet.early and packet.early[index] is not None
+                      and packet.reference_right]
+            if values:
+                print(f"decision {number} after the seeded restart: projection RMS {np.std(values):.3f} about "
+                      f"{np.mean(values):.3f}")
         for packet in lost:
             print(describe(packet))
     return results
@@ -281,7 +284,6 @@ def test_no_wrong_marker(packets):
     assert not wrong, "\n".join(describe(packet) for packet in wrong)
 
 
-@pytest.mark.xfail(reason=REFERENCE_REASON, strict=True)
 def test_lost_only_to_pattern_noise(packets):
     other = [packet for packet in packets if packet.lost and packet.cause != "pattern symbol decided wrong by noise"]
     assert not other, "\n".join(describe(packet) for packet in other)
