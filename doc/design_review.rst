@@ -856,3 +856,21 @@ Findings while building
      - high
      - The reference restarts at the first prompt taken after the loops are seeded (reviewed as H1 to H4).
      - test_ranging_target.py (model), test_rx_track.py clock_offset_plus_40_slips_at_prompt and clock_offset_minus_40_wrap_in_accumulation, seeded_restart in dv/unit/cir/test_sfd.py (make test)
+
+Carrier gain after the seed and the head of the run
+---------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - With a 1,024-symbol preamble at the acquisition-target SNR, 6 of 200 packets at L = 127 (numbers 51, 58, 78, 84, 110 and 174) were refused on the negated pattern. Their four seed products left 6.9° to 15° per symbol of frequency error, the young reference fell behind, its 0 decisions stopped the carrier updates and the loop settled with the reference inverted. Packet 175 at L = 8 was refused on the head of the run after decisions 1 and 2 came out 0 against a reference of one prompt.
+     - medium
+     - The carrier gain steps down after the seed, with products 5 to 15 taken unweighted at an eighth of the step, and the head of the run counts decisions 5 to 16. A gain of a quarter was tried first and turned a good seed bad at L = 8 (packet 41) through one noisy first product. The RTL is not built (known issue 24 of the README).
+     - make sfd-long-preamble (model, test_lost_only_to_pattern_noise), test_sfd_screen.py and test_clock_offset.py accuracy (model). No top-level case yet
