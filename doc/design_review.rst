@@ -874,3 +874,8 @@ Carrier gain after the seed and the head of the run
      - medium
      - The carrier gain steps down after the seed, with products 5 to 15 taken unweighted at an eighth of the step, and the head of the run counts decisions 5 to 16. A gain of a quarter was tried first and turned a good seed bad at L = 8 (packet 41) through one noisy first product. The RTL is not built (known issue 24 of the README).
      - make sfd-long-preamble (model, test_lost_only_to_pattern_noise), test_sfd_screen.py and test_clock_offset.py accuracy (model). No top-level case yet
+   * - Y2
+     - With carrier_shift = 20 the schedule takes the gain to 2^−20 only from product 2^20 on, so its product count has no fixed width, and the RTL would need a 21-bit count and leading-one to follow it.
+     - low
+     - The count k stops at 65,535 in the specification and the model, so the gain never falls below 2^−15. The recommended carrier_shift of 4 reaches its final gain at product 16.
+     - gain_steps_to_six in dv/unit/trk covers the schedule up to 2^−6. No case reaches product 32,768

@@ -46,6 +46,7 @@ SEED_PRODUCTS = 4
 SEED_RATE_CYCLES = 9
 GEAR_PRODUCTS = 16
 GEAR_SHIFT = 3
+GEAR_COUNT_STOP = (1 << 16) - 1
 
 
 @dataclass
@@ -702,7 +703,7 @@ class Tracker:
                         carrier = True
             else:
                 both_seeded = self._seeded_row(prompt // LANES) and self._seeded_row(previous[1])
-                number = self.carrier_updates + 1
+                number = min(self.carrier_updates + 1, GEAR_COUNT_STOP)
                 shift = min(carrier_shift, max(GEAR_SHIFT, number.bit_length() - 1))
                 if number < GEAR_PRODUCTS and shift < carrier_shift:
                     # gear products lie in the preamble like the seed, so they ignore the young reference
