@@ -365,6 +365,7 @@ def negated_threshold(pattern, match_min: int) -> int:
 RUN_MIN = 16
 RUN_TOLERANCE = 16
 HEAD_LENGTH = 16
+HEAD_SKIP = 4
 HEAD_OTHERS = 1
 RUN_STOP = (1 << 16) - 1
 
@@ -470,7 +471,7 @@ def specified(cfg: RxConfig, stream: Stream, restart: bool = True, since_restart
                     count = sum(window[m] == pattern[m] for m in range(length))
                     negated = sum(window[m] == -pattern[m] for m in range(length))
                     others = sum(v != 1 for v in run)
-                    head = sum(v != 1 for v in run[:HEAD_LENGTH])
+                    head = sum(v != 1 for v in run[HEAD_SKIP:HEAD_LENGTH])
                     # both counts stop at 2^16 - 1, and a stopped run is not qualified
                     qualified = (len(run) >= RUN_MIN and head <= HEAD_OTHERS and RUN_TOLERANCE * others <= len(run)
                                  and len(run) < RUN_STOP)
@@ -1135,19 +1136,21 @@ async def restart_mid_frame(dut):
 
 RUN_CFG = dict(length=8, peak_tap=14, pattern=(1, -1, 1, 1, -1, -1, 1, -1), match_min=8)
 
-# (preamble, body ahead of the pattern, refused): 0 symbols at run decisions 3 and 5, at 3 alone, and at 20
-# and 22, each time with 16 X <= R
+# (preamble, body ahead of the pattern, refused): 0 symbols at run decisions 5 and 7, at 5 alone, at 1 and 3,
+# at 3 and 5, and at 20 and 22, each time with 16 X <= R
 HEAD_FRAMES = (
-    (3, (0, 1, 0) + (1,) * 40, True),
-    (3, (0,) + (1,) * 42, False),
+    (5, (0, 1, 0) + (1,) * 40, True),
+    (5, (0,) + (1,) * 42, False),
+    (1, (0, 1, 0) + (1,) * 42, False),
+    (3, (0, 1, 0) + (1,) * 40, False),
     (20, (0, 1, 0) + (1,) * 30, False),
 )
 
 
 @cocotb.test()
 async def run_head(dut):
-    """Two decisions other than +1 among the first 16 of the run refuse the frame, one does not, and two
-    later in the run do not."""
+    """Two decisions other than +1 among decisions 5 to 16 of the run refuse the frame. One there does not, nor
+    do two among decisions 1 to 4, one on each side of decision 5, or two later in the run."""
     rng = np.random.default_rng(seed() + 27)
     bench = await start_bench(dut)
     cfg = config(**RUN_CFG)

@@ -18,6 +18,8 @@ module itc_trk_seq_unit_tb
     input logic [15:0] stop_sym,
     input logic [ 4:0] carrier_shift,
     input logic [15:0] turn_step,
+    input logic [15:0] zero_first,
+    input logic [15:0] zero_last,
 
     output logic        done,
     output logic [31:0] freq_changes_before,
@@ -27,7 +29,9 @@ module itc_trk_seq_unit_tb
     output logic [15:0] last_record_sym,
     output logic [31:0] freq_at_marker,
     output logic [31:0] offset_at_marker,
-    output logic        stream_valid
+    output logic        stream_valid,
+    output logic        nco_valid,
+    output logic [31:0] nco_word
 );
 
   localparam int PERIOD = 8 * CODE_LEN;
@@ -186,7 +190,7 @@ module itc_trk_seq_unit_tb
     end
   end
 
-  // decisions, every one +1, and the match with the decision of the last pattern symbol
+  // decisions, +1 outside zero_first to zero_last, and the match with the decision of the last pattern symbol
   logic        pending_valid[DECISION_DELAY];
   logic [15:0] pending_sym  [DECISION_DELAY];
   logic        prompt_found;
@@ -223,11 +227,13 @@ module itc_trk_seq_unit_tb
     decision          = '0;
     decision.valid    = pending_valid[DECISION_DELAY-1];
     decision.sym      = pending_sym[DECISION_DELAY-1];
-    decision.decision = TERN_PLUS;
+    decision.decision = decision.sym >= zero_first && decision.sym <= zero_last ? TERN_ZERO : TERN_PLUS;
     match             = decision.valid && decision.sym == marker_sym - 1;
   end
 
   assign stream_valid = trk_stream.valid;
+  assign nco_valid    = nco.valid;
+  assign nco_word     = nco.freq;
 
   // monitors
   logic        matched;

@@ -1,8 +1,12 @@
 from __future__ import annotations
 
+import math
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+from model.trk import GEAR_COUNT_STOP, GEAR_PRODUCTS, GEAR_SHIFT, SEED_PRODUCTS, cordic_angle, reciprocal
 
 CLOCK_NS = 3
 MARKER_SYM = 100
@@ -14,6 +18,10 @@ SYMBOL_CYCLES = 64 / 3
 POLL_CYCLES = 50_000
 STREAM_LATENCY = 8
 RESTART_AFTER = 60
+CODE_LEN = 8
+PROMPT_AMPLITUDE = 4000
+NO_ZERO = (0xFFFF, 0)
+WORD_MASK = (1 << 32) - 1
 
 
 async def reset(dut):
@@ -27,6 +35,7 @@ async def reset(dut):
     dut.stop_sym.value = MARKER_SYM + SEQUENCE_LIMIT + PAST_LIMIT
     dut.carrier_shift.value = CARRIER_SHIFT
     dut.turn_step.value = TURN_STEP
+    dut.zero_first.value, dut.zero_last.value = NO_ZERO
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
@@ -84,3 +93,86 @@ async def restart_without_abort(dut):
     back = seen.index(1, first_zero)
     assert back - first_zero == STREAM_LATENCY, \
         f"trk_acq_stream is invalid for {back - first_zero} cycles after the start, not {STREAM_LATENCY}: {seen}"
+
+
+def bench_prompt(symbol: int) -> tuple[int, int]:
+    """The prompt of the bench's correlator stand-in, which truncates towards 0 as $rtoi does."""
+    angle = math.tau * float((symbol * TURN_STEP) & 0xFFFF) / 65536.0
+    return int(PROMPT_AMPLITUDE * math.cos(angle)), int(PROMPT_AMPLITUDE * math.sin(angle))
+
+
+def gain_schedule(carrier_shift: int, first: int, zeros: tuple[int, int], count: int) -> list[int]:
+    """Word steps of the carrier loop after its seed, from the pair of symbols first - 1 and first on, with the
+    gain steps and gear products of the tracking specification. Decisions are +1 outside zeros."""
+    steps = []
+    number = SEED_PRODUCTS + 1
+    symbol = first
+    while len(steps) < count:
+        shift = min(carrier_shift, max(GEAR_SHIFT, min(number, GEAR_COUNT_STOP).bit_length() - 1))
+        gear = number < GEAR_PRODUCTS and shift < carrier_shift
+        weighted_zero = any(zeros[0] <= s <= zeros[1] for s in (symbol - 1, symbol))
+        if gear or not weighted_zero:
+            y_0, y_1 = bench_prompt(symbol - 1), bench_prompt(symbol)
+            angle = cordic_angle(y_1[0] * y_0[0] + y_1[1] * y_0[1], y_1[1] * y_0[0] - y_1[0] * y_0[1])
+            steps.append(((angle * reciprocal(CODE_LEN)) >> 7) >> shift)
+            number += 1
+        symbol += 1
+    return steps
+
+
+async def word_steps(dut, carrier_shift: int, zeros: tuple[int, int]) -> list[int]:
+    """Every change of the NCO word up to the marker, as steps after the seed word."""
+    await reset(dut)
+    dut.carrier_shift.value = carrier_shift
+    dut.zero_first.value, dut.zero_last.value = zeros
+    dut.stop_sym.value = MARKER_SYM + 4
+    dut.run.value = 1
+    words = []
+    limit = int((MARKER_SYM + 8) * SYMBOL_CYCLES) + 200
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if int(dut.nco_valid.value):
+            word = int(dut.nco_word.value)
+            if not words or word != words[-1]:
+                words.append(word)
+        if int(dut.done.value):
+            break
+    assert int(dut.done.value), f"the run did not reach symbol {MARKER_SYM + 4}"
+    return [(b - a + (1 << 31)) % (1 << 32) - (1 << 31) for a, b in zip(words, words[1:])]
+
+
+async def check_schedule(dut, carrier_shift: int, zeros: tuple[int, int]):
+    seen = await word_steps(dut, carrier_shift, zeros)
+    assert len(seen) > 2 * GEAR_PRODUCTS, f"only {len(seen)} carrier updates after the seed"
+    # the first pair after the seed depends on when the seeded flag rises, so it is searched
+    for first in range(SEED_PRODUCTS + 1, 24):
+        if gain_schedule(carrier_shift, first, zeros, len(seen)) == seen:
+            dut._log.info(f"carrier_shift {carrier_shift}: {len(seen)} steps from the pair ending on symbol "
+                          f"{first}, first steps {seen[:14]}, last {seen[-3:]}")
+            return
+    expected = gain_schedule(carrier_shift, SEED_PRODUCTS + 4, zeros, len(seen))
+    raise AssertionError(f"carrier_shift {carrier_shift}: word steps {seen} match no start of the schedule, "
+                         f"for instance {expected}")
+
+
+@cocotb.test()
+async def gain_steps_down(dut):
+    """carrier_shift 4: products 5 to 15 step the word by an eighth of df and take 0 decisions on symbols 11 and
+    12 as +1. Later products step by a sixteenth, and 0 decisions on symbols 40 and 41 skip the three products
+    that use them."""
+    await check_schedule(dut, 4, (11, 12))
+    await check_schedule(dut, 4, (40, 41))
+
+
+@cocotb.test()
+async def gain_steps_to_six(dut):
+    """carrier_shift 6: an eighth up to product 15 (gear), then a sixteenth, a thirty-second and from product
+    64 on 2^-6, all weighted."""
+    await check_schedule(dut, 6, (11, 12))
+    await check_schedule(dut, 6, (40, 41))
+
+
+@cocotb.test()
+async def gain_without_gear(dut):
+    """carrier_shift 3: no gear product, so 0 decisions right after the seed skip their products."""
+    await check_schedule(dut, 3, (11, 12))

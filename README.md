@@ -150,6 +150,6 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
 23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model).
-24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, as the tracking and start-of-frame specifications give. Only the model has them (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp, the one loss a 0 pattern symbol that noise decided −1). The RTL of itc_trk_carrier, itc_trk_lags and itc_sfd, their checkers and a top-level case for a turnover packet are not built, so the model and the RTL disagree after the seed in every receive with the carrier loop on, and test_agreement.py and the other RTL-against-model tests are expected to fail on this branch until they are. Ranging, CLOCK_OFFSET through the RTL, acquisition and the abort soak were not measured again.
+24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, as the tracking and start-of-frame specifications give. Only the model has them (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp, the one loss a 0 pattern symbol that noise decided −1). The RTL of itc_trk_carrier, itc_trk_lags and itc_sfd, their checkers and a top-level case for a turnover packet are not built, so the model and the RTL disagree after the seed in every receive with the carrier loop on, and test_agreement.py and the other RTL-against-model tests are expected to fail on this branch until they are. The unit cases gain_steps_down and gain_steps_to_six of dv/unit/trk and run_head of the start-of-frame unit bench check the new rules against expectations written from the specifications and are expected failures for this reason (gain_without_gear, which has no gear product, passes). Ranging, CLOCK_OFFSET through the RTL, acquisition and the abort soak were not measured again.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
