@@ -879,3 +879,28 @@ Carrier gain after the seed and the head of the run
      - low
      - The count k stops at 65,535 in the specification and the model, so the gain never falls below 2^−15. The recommended carrier_shift of 4 reaches its final gain at product 16.
      - gain_steps_to_six in dv/unit/trk covers the schedule up to 2^−6. No case reaches product 32,768
+   * - Y3
+     - A probe of 400 packets with a 1,024-symbol preamble and RX_ACC 64 at the acquisition-target SNR lost 6, 3 as CIR short on the negated pattern and 3 without a match. Y1 accounts for packets refused on the negated pattern or on the head, and its count of 7 in 400 does not match that probe.
+     - medium
+     - None yet. The packets lost without a match have not been examined under the stepped gain and the shortened head, and the only loss listed with its decision figures is packet 70 of make sfd-long-preamble.
+     - Open
+   * - Y4
+     - The product count k had no width, clear or behaviour at a gain step. Left over from an earlier receive, it would take every product after the seed of a restart without abort at the final gain, and a 4-bit count would wrap at 16 and take gear products again from product 21, inside the run.
+     - medium
+     - k is the 16-bit register carrier_count, set to 5 by the seed update, stepped by every later update and stopped at 65,535. Start and abort clear it, and a gain step keeps it.
+     - gain_steps_down and gain_steps_to_six in dv/unit/trk. No case restarts a receive with k above 15
+   * - Y5
+     - With M = 8, a restart on the last pattern symbol, three silent symbols and then a payload of constant data that projects above half the reference, decisions 1 to 3 are 0 and every later one +1. H stays 0, the run qualifies from R = 48, and a window in the payload can commit a wrong marker. The old head refused it.
+     - low
+     - None. The run cannot tell such a payload from a preamble, which the start-of-frame specification already gives as a limit. The limit now names the last five pattern symbols and gaps of up to four symbols.
+     - Stated as a limit in the start-of-frame specification (Why the run). No case
+   * - Y6
+     - A restart 20 symbols before the pattern with decisions 1 and 2 at 0 has R = 19 and X = 2 at the true window, so the frame is refused as CIR short. Leaving decisions 1 to 4 out of H does not help runs below 32 decisions.
+     - low
+     - None. Leaving decisions 1 to 4 out of X as well would raise the noise bound of the run by about an order of magnitude.
+     - Stated as a limit in the start-of-frame specification (Windows). No case
+   * - Y7
+     - The tracking specification still gave carrier_shift as the gain after the seed and based the clock-offset accuracy on a fixed-gain simulation with a one-product seed.
+     - low
+     - The carrier_shift row gives the final gain, and the accuracy names the model test that measures it.
+     - test_clock_offset.py accuracy (model, make test)

@@ -120,7 +120,7 @@ After the decision of symbol k with number i ≥ M − 1, the window is the last
    H         = decisions 5 to 16 other than +1
    qualified = R >= 16  and  H <= 1  and  16*X <= R
 
-A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run. Decisions 1 to 4 count in R and X but not in H, because they are taken against a reference of at most four prompts. The noise of that reference and the timing error of a delay-lock loop that has not yet settled spread their projections up to about twice as wide as later ones (RMS 0.29 of the prompt amplitude at decision 1, 0.20 at decision 4 and 0.16 once settled, at the SNR of the acquisition target, make sfd-long-preamble). Counted in H, they would fail the head of about one preamble in 300 at that SNR. R and X stop at 2^16 − 1, and a run is not qualified once either has stopped. No frame needs more, because a preamble holds at most 4,095 symbols.
+A 0 decision agrees with a 0 pattern symbol in both counts. The restart's own decision is +1 by the n = 0 rule without any evidence, so it may lie in a window but never in a run. Decisions 1 to 4 count in R and X but not in H, because they are taken against a reference of at most four prompts. The noise of that reference and the timing error of a delay-lock loop that has not yet settled spread their projections up to about twice as wide as later ones (RMS 0.29 of the prompt amplitude at decision 1, 0.20 at decision 4 and 0.16 once settled, at the SNR of the acquisition target, make sfd-long-preamble). Counted in H, they would fail the head of about one preamble in 300 at that SNR. Leaving them out of H helps only runs of 32 decisions or more, because X still counts them and 16·X ≤ R allows a single other decision below R = 32, so a run of 16 to 31 decisions with two others among decisions 1 to 4 is refused as before. R and X stop at 2^16 − 1, and a run is not qualified once either has stopped. No frame needs more, because a preamble holds at most 4,095 symbols.
 
 The search stops at the first window whose count is at least match_min or whose negated count is at least T_neg. When the count reaches match_min and the run is qualified, the pattern is found: sfd_ctl_match pulses in the same cycle as that decision on sfd_trk_decision, 3 cycles after the prompt lane, and the ranging marker is symbol marker_sym = k + 1. The coefficient switch of the sequence check is timed from this pulse, as given in Correlator and acquisition (itc_acq), section Switch latency. Otherwise the frame is refused: the count reached match_min over a run that is not qualified, or the negated count reached T_neg. A refusal sets no marker, sfd_ctl_match does not pulse, and sfd_ctl_result pulses with cir_short set in cycle m + 8, where m is the cycle in which the decision of the refused window is on sfd_trk_decision. When both counts reach their thresholds in one window, the count decides. After a refusal, decisions are still issued and the reference still follows them until control ends the receive. Control resolves a race of a refusal with the SFD timeout as given in the Receive section of the interface specification, under CIR short.
 
@@ -146,7 +146,7 @@ The configuration check (interface specification, Configuration checks) refuses 
 
 The run starts again at every held clear, because the new reference is taken from whichever symbol follows the gain step. The accumulation also restarts at a held cycle, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last held clear. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run. With fewer, a frame whose last gain step lies fewer than 17 symbols before the pattern is refused.
 
-The rule cannot tell a payload from a preamble when the payload repeats the code at the symbol period. A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol is decided +1 in every framing symbol. It can then give a head, with at most one other decision, to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows decides whether a window matches. A sequence block or a payload of changing data does not hold such a projection for 16 symbols.
+The rule cannot tell a payload from a preamble when the payload repeats the code at the symbol period. A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol is decided +1 in every framing symbol. It can then give a head, with at most one other decision, to a restart on one of the last five pattern symbols before a gap of up to four symbols, because decisions 1 to 4 of the run may hold the tail of the pattern and the gap, or to a restart inside the payload, and the data that follows decides whether a window matches. A sequence block or a payload of changing data does not hold such a projection for 16 symbols.
 
 The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the pattern checks needs neither.
 
