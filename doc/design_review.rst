@@ -872,8 +872,8 @@ Carrier gain after the seed and the head of the run
    * - Y1
      - With a 1,024-symbol preamble at the acquisition-target SNR, 6 of 200 packets at L = 127 (numbers 51, 58, 78, 84, 110 and 174) were refused on the negated pattern. Their four seed products left 6.9° to 15° per symbol of frequency error, the young reference fell behind, its 0 decisions stopped the carrier updates and the loop settled with the reference inverted. Packet 175 at L = 8 was refused on the head of the run after decisions 1 and 2 came out 0 against a reference of one prompt.
      - medium
-     - The carrier gain steps down after the seed, with products 5 to 15 taken unweighted at an eighth of the step, and the head of the run counts decisions 5 to 16. A gain of a quarter was tried first and turned a good seed bad at L = 8 (packet 41) through one noisy first product. The RTL is not built (known issue 24 of the README).
-     - make sfd-long-preamble (model, test_lost_only_to_pattern_noise), test_sfd_screen.py and test_clock_offset.py accuracy (model). No top-level case yet
+     - The carrier gain steps down after the seed, with products 5 to 15 taken unweighted at an eighth of the step, and the head of the run counts decisions 5 to 16. A gain of a quarter was tried first and turned a good seed bad at L = 8 (packet 41) through one noisy first product. The RTL has both.
+     - make sfd-long-preamble (model, test_lost_only_to_pattern_noise), test_sfd_screen.py and test_clock_offset.py accuracy (model), gain_steps_down and gain_steps_to_six in dv/unit/trk, run_head in dv/unit/cir. No itc_top case with a 1,024-symbol preamble
    * - Y2
      - With carrier_shift = 20 the schedule takes the gain to 2^−20 only from product 2^20 on, so its product count has no fixed width, and the RTL would need a 21-bit count and leading-one to follow it.
      - low

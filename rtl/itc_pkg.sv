@@ -21,6 +21,7 @@ package itc_pkg;
   localparam int unsigned SFD_LEN_W = 5;
   localparam int unsigned SFD_RUN_MIN = 16;
   localparam int unsigned SFD_RUN_RATIO_LOG2 = 4;
+  localparam int unsigned SFD_HEAD_SKIP = 4;
   localparam int unsigned SFD_HEAD_LEN = 16;
   localparam int unsigned SFD_HEAD_OTHERS = 1;
   localparam int unsigned STS_BLOCKS_MAX = 64;

@@ -631,7 +631,8 @@ module itc_sfd
         if (run_entry != TERN_PLUS && run_others != RUN_FULL) begin
           run_others <= run_others + 1'b1;
         end
-        if (run_entry != TERN_PLUS && run_length < RUN_W'(SFD_HEAD_LEN)
+        if (run_entry != TERN_PLUS && run_length >= RUN_W'(SFD_HEAD_SKIP)
+            && run_length < RUN_W'(SFD_HEAD_LEN)
             && run_head_others != HEAD_FULL) begin
           run_head_others <= run_head_others + 1'b1;
         end

@@ -18,6 +18,7 @@ module itc_trk_carrier
     input corr_t event_previous,
 
     output logic                     carrier_seeded,
+    output logic                     carrier_gear,
     output logic        [ NCO_W-1:0] carrier_freq,
     output logic                     carrier_valid_s16,
     output logic                     carrier_seed_s16,
@@ -39,6 +40,10 @@ module itc_trk_carrier
   localparam int unsigned RATE_STAGE = 4 + CORDIC_STAGES + 5;
   localparam int unsigned SEED_SHIFT = $clog2(SEED_PRODUCTS);
   localparam int unsigned SEED_SUM_W = ANGLE_W + SEED_SHIFT;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned LEAD_W = $clog2(COUNT_W);
+  localparam int unsigned GEAR_SHIFT = 3;
+  localparam int unsigned GEAR_PRODUCTS = 16;
 
   logic        [  RATE_STAGE:1] valid_s;
   logic        [  RATE_STAGE:1] seed_s;
@@ -77,6 +82,11 @@ module itc_trk_carrier
   logic signed [    PART_W-1:0] part_hh_s15;
   logic signed [     MID_W-1:0] mid_s15;
   logic signed [   TOTAL_W-1:0] total;
+  logic        [   COUNT_W-1:0] carrier_count;
+  logic        [    LEAD_W-1:0] count_lead;
+  logic        [GAIN_SHIFT_W-1:0] count_shift;
+  logic        [GAIN_SHIFT_W-1:0] gain_now;
+  logic                         update_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +209,48 @@ module itc_trk_carrier
       freq           <= '0;
     end else if (valid_s[5+CORDIC_STAGES]) begin
       carrier_seeded <= 1'b1;
-      freq <= carrier_seeded ? freq + NCO_W'(freq_step >>> gain_shift) : nco_freq + NCO_W'(freq_step);
+      freq <= carrier_seeded ? freq + NCO_W'(freq_step >>> gain_now) : nco_freq + NCO_W'(freq_step);
+    end
+  end
+
+  // count of the next product
+  assign update_done = valid_s[5+CORDIC_STAGES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carrier_count <= '0;
+    end else if (clear) begin
+      carrier_count <= '0;
+    end else if (update_done && !carrier_seeded) begin
+      carrier_count <= COUNT_W'(SEED_PRODUCTS + 1);
+    end else if (update_done && carrier_count != '1) begin
+      carrier_count <= carrier_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    count_lead = '0;
+    for (int b = 0; b < COUNT_W; b++) begin
+      if (carrier_count[b]) begin
+        count_lead = LEAD_W'(b);
+      end
+    end
+  end
+
+  assign count_shift = count_lead < LEAD_W'(GEAR_SHIFT) ? GAIN_SHIFT_W'(GEAR_SHIFT)
+      : GAIN_SHIFT_W'(count_lead);
+
+  // gain for the next product, registered off the update path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_now     <= '0;
+      carrier_gear <= 1'b0;
+    end else if (clear) begin
+      gain_now     <= '0;
+      carrier_gear <= 1'b0;
+    end else if (valid_s[6+CORDIC_STAGES]) begin
+      gain_now     <= count_shift < gain_shift ? count_shift : gain_shift;
+      carrier_gear <= carrier_count < COUNT_W'(GEAR_PRODUCTS) && count_shift < gain_shift;
     end
   end
 

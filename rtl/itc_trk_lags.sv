@@ -12,6 +12,7 @@ module itc_trk_lags
     input logic                    carrier_on,
     input logic                    dll_on,
     input logic                    carrier_seeded,
+    input logic                    carrier_gear,
 
     /* verilator lint_off UNUSEDSIGNAL */
     // only the framing labels, taps and outputs of the lags are used
@@ -71,6 +72,8 @@ module itc_trk_lags
   logic              consecutive;
   logic              take_seed;
   logic              take_carrier;
+  logic              take_gear;
+  logic              take_weighted;
   logic              take_dll;
   logic              event_valid;
   logic              event_carrier;
@@ -217,8 +220,15 @@ module itc_trk_lags
   assign take_seed = carrier_on && !carrier_seeded && !frozen && paired && consecutive
       && !prompt.hold && !previous.hold;
 
-  assign take_carrier = carrier_on && carrier_seeded && !frozen && paired && consecutive
-      && decision_nonzero && previous_decision != TERN_ZERO && prompt.seeded && previous.seeded;
+  // gear products lie in the preamble like the seed, so they ignore the young reference
+  assign take_gear = carrier_on && carrier_seeded && carrier_gear && !frozen && paired && consecutive
+      && !prompt.hold && !previous.hold && prompt.seeded && previous.seeded;
+
+  assign take_weighted = carrier_on && carrier_seeded && !carrier_gear && !frozen && paired
+      && consecutive && decision_nonzero && previous_decision != TERN_ZERO && prompt.seeded
+      && previous.seeded;
+
+  assign take_carrier = take_gear || take_weighted;
 
   assign take_dll = dll_on && !frozen && paired && decision_nonzero && early.valid && late.valid
       && prompt.seeded && early.seeded && late.seeded;
@@ -254,7 +264,8 @@ module itc_trk_lags
 
   always_ff @(posedge clk) begin
     if (sfd_trk_decision.valid) begin
-      event_negate   <= carrier_seeded && sfd_trk_decision.decision != previous_decision;
+      event_negate   <= carrier_seeded && !carrier_gear
+          && sfd_trk_decision.decision != previous_decision;
       event_early    <= early.y;
       event_prompt   <= prompt.y;
       event_late     <= late.y;

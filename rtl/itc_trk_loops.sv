@@ -37,6 +37,7 @@ module itc_trk_loops
   logic        [ALIGN_STAGES:1] dll_done;
 
   logic                         carrier_seeded;
+  logic                         carrier_gear;
   logic        [     NCO_W-1:0] carrier_freq;
   logic                         carrier_valid_s16;
   logic                         carrier_seed_s16;
@@ -67,6 +68,7 @@ module itc_trk_loops
       .carrier_on      (carrier_on),
       .dll_on          (dll_on),
       .carrier_seeded  (carrier_seeded),
+      .carrier_gear    (carrier_gear),
       .acq_trk_stream  (acq_trk_stream),
       .sfd_trk_decision(sfd_trk_decision),
       .sfd_trk_match   (sfd_trk_match),
@@ -103,6 +105,7 @@ module itc_trk_loops
       .event_prompt     (lags_event_s1.prompt),
       .event_previous   (lags_event_s1.previous),
       .carrier_seeded   (carrier_seeded),
+      .carrier_gear     (carrier_gear),
       .carrier_freq     (carrier_freq),
       .carrier_valid_s16(carrier_valid_s16),
       .carrier_seed_s16 (carrier_seed_s16),

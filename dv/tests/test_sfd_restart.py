@@ -336,11 +336,12 @@ def decide_run(run: int, others=(), pattern=PATTERN):
     (RUN_MIN, (3,), True),
     (2 * RUN_MIN - 1, (3, 20), False),
     (2 * RUN_MIN, (3, 20), True),
-    (2 * RUN_MIN, (3, 10), False),
+    (2 * RUN_MIN, (3, 10), True),
+    (2 * RUN_MIN, (5, 10), False),
 ])
 def test_run_tolerance_model(run, others, found):
-    """The run holds at least 16 decisions, at most one of its first 16 and at most one in every 16 of all of them
-    other than +1."""
+    """The run holds at least 16 decisions, at most one of decisions 5 to 16 and at most one in every 16 of all of
+    them other than +1."""
     decider = decide_run(run, others)
     last = run + len(PATTERN)
     if found:

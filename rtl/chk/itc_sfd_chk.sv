@@ -212,7 +212,7 @@ module itc_sfd_chk
         if (number != '0 && sfd_trk_decision.decision != TERN_PLUS) begin
           others <= others + 1'b1;
         end
-        if (number != '0 && number <= 32'(SFD_HEAD_LEN)
+        if (number > 32'(SFD_HEAD_SKIP) && number <= 32'(SFD_HEAD_LEN)
             && sfd_trk_decision.decision != TERN_PLUS) begin
           head_others <= head_others + 1'b1;
         end

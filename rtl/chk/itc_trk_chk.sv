@@ -34,7 +34,13 @@ module itc_trk_chk
     input logic                       dll_event,
     input logic                       dll_multiplying,
     input logic                       cordic_vector,
-    input logic                       cordic_busy
+    input logic                       cordic_busy,
+    input logic                       carrier_update,
+    input logic                       carrier_seeded,
+    input logic signed   [      63:0] carrier_step,
+    input logic          [ NCO_W-1:0] carrier_freq,
+    input logic                       carrier_event,
+    input logic                       carrier_negate
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -46,7 +52,16 @@ module itc_trk_chk
   localparam mu_t MU_HALF = mu_t'(1) <<< (MU_FRAC_W - 1);
   localparam mu_t MU_HIGH = mu_t'(7) <<< (MU_FRAC_W - 2);
 
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned GEAR_SHIFT = 3;
+  localparam int unsigned GEAR_PRODUCTS = 16;
+
   logic        [     LANES-1:0] starts;
+  logic        [   COUNT_W-1:0] product_count;
+  int unsigned                  count_log2;
+  int unsigned                  expected_shift;
+  logic                         expected_gear;
+  logic        [     NCO_W-1:0] expected_freq;
   logic                         start_any;
   logic        [    LANE_W-1:0] start_lane;
   logic        [POSITION_W-1:0] cycle_count;
@@ -374,8 +389,51 @@ module itc_trk_chk
   a_cordic_one_vector :
   assert property (cordic_vector |-> !cordic_busy);
 
+  // carrier gain from an own count of the products
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_count <= '0;
+    end else if (rx_clear) begin
+      product_count <= '0;
+    end else if (carrier_update && !carrier_seeded) begin
+      product_count <= COUNT_W'(5);
+    end else if (carrier_update && product_count != '1) begin
+      product_count <= product_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    count_log2 = 0;
+    for (int b = 0; b < COUNT_W; b++) begin
+      if (product_count[b]) begin
+        count_log2 = b;
+      end
+    end
+    expected_shift = count_log2 < GEAR_SHIFT ? GEAR_SHIFT : count_log2;
+    if (expected_shift > 32'(ctl_rx_cfg.trk.carrier_shift)) begin
+      expected_shift = 32'(ctl_rx_cfg.trk.carrier_shift);
+    end
+    expected_gear = carrier_seeded && product_count < COUNT_W'(GEAR_PRODUCTS)
+        && expected_shift < 32'(ctl_rx_cfg.trk.carrier_shift);
+  end
+
+  always_ff @(posedge clk) begin
+    if (carrier_update) begin
+      expected_freq <= carrier_freq + NCO_W'(carrier_step >>> expected_shift);
+    end
+  end
+
+  a_carrier_gain :
+  assert property (carrier_update && carrier_seeded && !rx_clear |=> carrier_freq == expected_freq);
+
+  a_gear_not_negated :
+  assert property (carrier_event && expected_gear |-> !carrier_negate);
+
   c_seeded :
   cover property ($rose(trk_acq_stream.seeded));
+
+  c_gear_product :
+  cover property (carrier_update && carrier_seeded && expected_gear);
 
   c_early_slip :
   cover property (start_any && last_start_valid && early_in_symbol != '0);
@@ -390,5 +448,11 @@ bind itc_trk itc_trk_chk u_itc_trk_chk (
     .dll_event      (u_loops.u_dll.event_valid),
     .dll_multiplying(u_loops.u_dll.valid_s[1] || u_loops.u_dll.valid_s[2]),
     .cordic_vector  (u_loops.u_carrier.u_cordic.vector_valid),
-    .cordic_busy    (u_loops.u_carrier.u_cordic.busy)
+    .cordic_busy    (u_loops.u_carrier.u_cordic.busy),
+    .carrier_update (u_loops.u_carrier.update_done),
+    .carrier_seeded (u_loops.u_carrier.carrier_seeded),
+    .carrier_step   (64'(u_loops.u_carrier.freq_step)),
+    .carrier_freq   (u_loops.u_carrier.freq),
+    .carrier_event  (u_loops.lags_event_s1.valid && u_loops.lags_event_s1.carrier),
+    .carrier_negate (u_loops.lags_event_s1.negate)
 );

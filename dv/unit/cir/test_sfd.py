@@ -20,10 +20,7 @@ BENCH = UnitBench(
 )
 
 # cases that the model or the RTL fails, each with its reason
-KNOWN: dict[str, str] = {
-    "run_head": ("known issue: the RTL of the start-of-frame run still counts decisions 1 to 4 in the head, so it "
-                 "refuses the frame whose only other decisions are run decisions 1 and 3"),
-}
+KNOWN: dict[str, str] = {}
 
 
 @pytest.fixture(scope="module")

@@ -31,15 +31,8 @@ SEQUENCE_BENCH = UnitBench(
     cases_variable="TRK_CASES",
 )
 
-GEAR_REASON = ("known issue: the RTL of the carrier loop steps the word by 2^-carrier_shift from product 5 on "
-               "and weights every product after the seed with the decisions, because the stepped gain and "
-               "the gear products are not built")
-
 # cases that the model or the RTL fails, each with its reason
-KNOWN: dict[str, str] = {
-    "gain_steps_down": GEAR_REASON,
-    "gain_steps_to_six": GEAR_REASON,
-}
+KNOWN: dict[str, str] = {}
 
 
 @pytest.fixture(scope="module")

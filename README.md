@@ -87,7 +87,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 183.2 ps, mean +34.9 ps, worst +630.9 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
-| Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.56 against a noise of 0.159, 3.5 sigma) and 200 of 200 at L = 127. The RTL does not have the stepped carrier gain or the shortened run head yet (known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
+| Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.56 against a noise of 0.159, 3.5 sigma) and 200 of 200 at L = 127. Measured on the model only. The RTL has the stepped carrier gain and the shortened run head, but no itc_top case runs a 1,024-symbol preamble (known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window, first path found through tap 0 | at most 600 cycles | 102.4 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 368.5 cycles at L = 127 (first path almost a symbol ahead of the peak), and 368.8 cycles at L = 127 and +40 ppm with an owed lane of tap p − 1 taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm) | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
@@ -150,6 +150,6 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
 23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model).
-24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, as the tracking and start-of-frame specifications give. Only the model has them (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp, the one loss a 0 pattern symbol that noise decided −1). The RTL of itc_trk_carrier, itc_trk_lags and itc_sfd, their checkers and a top-level case for a turnover packet are not built, so the model and the RTL disagree after the seed in every receive with the carrier loop on, and test_agreement.py and the other RTL-against-model tests are expected to fail on this branch until they are. The unit cases gain_steps_down and gain_steps_to_six of dv/unit/trk and run_head of the start-of-frame unit bench check the new rules against expectations written from the specifications and are expected failures for this reason (gain_without_gear, which has no gear product, passes). Ranging, CLOCK_OFFSET through the RTL, acquisition and the abort soak were not measured again.
+24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model and were not measured again through the RTL, and no itc_top case runs a 1,024-symbol preamble or a packet that turns the reference over. Of the six packets that an earlier 400-packet probe lost, the three lost without a match have not been examined under the new rule. Acquisition, ranging and the abort soak were not measured again beyond the make-test sets of test_agreement.py, test_rx.py, test_rx_track.py, test_sfd_restart.py, test_clock_offset.py, test_abort_restart.py, test_sfd_screen.py and test_ranging_target.py.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
