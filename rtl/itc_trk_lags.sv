@@ -266,9 +266,9 @@ module itc_trk_lags
     if (sfd_trk_decision.valid) begin
       event_negate   <= carrier_seeded && !carrier_gear
           && sfd_trk_decision.decision != previous_decision;
-      event_early    <= early.y;
-      event_prompt   <= prompt.y;
-      event_late     <= late.y;
+      event_early <= early.y;
+      event_prompt <= prompt.y;
+      event_late <= late.y;
       event_previous <= previous.y;
     end
   end
