@@ -45,6 +45,7 @@ module itc_ctl_check
   logic                          rx_lock_ok;
   logic                          rx_peak_ok;
   logic                          rx_pattern_ok;
+  logic                          rx_sidelobe_ok;
   logic                          tx_code_ok;
   logic                          tx_sfd_ok;
   logic                          tx_npre_ok;
@@ -110,6 +111,14 @@ module itc_ctl_check
       .rst_n          (rst_n),
       .reg_pat_sfd_cfg(reg_chk_rx_cfg.sfd),
       .pat_chk_ok     (rx_pattern_ok)
+  );
+
+  // code sidelobes against the peak fraction, two stages
+  itc_ctl_code_check u_code_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_code_rx_cfg(reg_chk_rx_cfg),
+      .code_chk_ok    (rx_sidelobe_ok)
   );
 
   // sequence blocks and payload layout
@@ -229,7 +238,7 @@ module itc_ctl_check
       chk_seq_led_ok <= 1'b0;
     end else begin
       chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_pattern_ok
-                        && rx_blocks_ok && rx_pay_ok && rx_lock_ok && rx_cir_ok;
+                        && rx_blocks_ok && rx_pay_ok && rx_lock_ok && rx_cir_ok && rx_sidelobe_ok;
       chk_seq_tx_ok <= tx_code_ok && tx_sfd_ok && tx_npre_ok && tx_blocks_ok && tx_pay_ok;
       chk_seq_led_ok <= led_range_ok && led_gap_ok;
     end

@@ -13,6 +13,7 @@ itc_ctl_regs.sv
 itc_ctl_key.sv
 itc_ctl_buf.sv
 itc_ctl_pattern.sv
+itc_ctl_code_check.sv
 itc_ctl_check.sv
 itc_ctl_seq.sv
 itc_ctl_res.sv

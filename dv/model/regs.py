@@ -248,6 +248,8 @@ FIELDS = {
     "BURST": ("PAY_CFG0", 16, 12),
     "BYTES": ("PAY_CFG0", 23, 17),
     "WINDOW": ("FPD_CFG0", 29, 24),
+    "FRACTION": ("FPD_CFG0", 15, 8),
+    "SEARCHBACK": ("FPD_CFG1", 9, 0),
     "DE_DELAY": ("LED_CFG1", 7, 0),
     "DUMP": ("LED_CFG1", 12, 8),
     "RESET": ("LED_CFG1", 20, 16),
@@ -399,12 +401,37 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
     chips = nonzero_chips(code_words, length)
     if chips and 1 <= field(values, "ACC") and field(values, "ACC") * chips < CIR_CHIPS_MIN:
         errors.append("fewer than 8 accumulated chips")
+    if sidelobe_lag(values, code_words) is not None:
+        errors.append("code sidelobe at or above the peak fraction in the searchback window")
     if field(values, "K") > MAX_BLOCKS:
         errors.append("more than 64 sequence blocks")
     if field(values, "K") > 0 and length < 16:
         errors.append("sequence with a code shorter than 16")
     errors += receive_payload_errors(values)
     return errors
+
+
+def chip_value(code_words, index: int) -> int:
+    return {0b01: 1, 0b11: -1}.get(chip_field(code_words, index), 0)
+
+
+def sidelobe_lag(values: dict[str, int], code_words) -> int | None:
+    """First chip lag k whose periodic sidelobe R(k) is nonzero and reaches the peak fraction of R(0),
+    taking 264·|R(k)| against b·R(0), for k up to ceil(W/8) with W the searchback window clamped to
+    4·L - 1. The 1/32 above 256 covers the pulse and interpolation, which lift a sidelobe tap up
+    to 1.5 % above R(k)/R(0)."""
+    length = field(values, "L")
+    if length < 8:
+        return None
+    chips = [chip_value(code_words, index) for index in range(length)]
+    peak = sum(chip * chip for chip in chips)
+    fraction = field(values, "FRACTION")
+    window = min(field(values, "SEARCHBACK"), 4 * length - 1)
+    for lag in range(1, (window + 7) // 8 + 1):
+        sidelobe = abs(sum(chips[index] * chips[(index + lag) % length] for index in range(length)))
+        if sidelobe and 264 * sidelobe >= fraction * peak:
+            return lag
+    return None
 
 
 def transmit_errors(values: dict[str, int], code_words, turn: bool) -> list[str]:

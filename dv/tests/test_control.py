@@ -687,7 +687,8 @@ async def sync_marks_running_operations(dut):
 
 def base_values() -> tuple[dict[str, int], list[int]]:
     cfg = tx_config()
-    values = {**rx_values(cfg), **tx_values(cfg), **led_values(), "PAY_CFG1": 0, "FPD_CFG0": 0}
+    values = {**rx_values(cfg), **tx_values(cfg), **led_values(), "PAY_CFG1": 0, "FPD_CFG0": 0,
+              "FPD_CFG1": 0}
     return values, cfg.code_words()
 
 
@@ -700,6 +701,10 @@ def code_with(chips: dict[int, int]) -> list[int]:
     for index, field in chips.items():
         words[index // 16] |= field << (2 * (index % 16))
     return words
+
+
+def sidelobe(fraction: int, window: int, **others) -> dict[str, int]:
+    return {"ACC": 2, "PEAK": 32, "FRACTION": fraction, "SEARCHBACK": window, **others}
 
 
 def pattern_fields(pattern, match: int) -> dict[str, int]:
@@ -758,6 +763,19 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("1 chip accumulate 8", receive, False, {"ACC": 8}, code_with({3: 0b11})),
         ("2 chips accumulate 3", receive, False, {"ACC": 3}, code_with({0: 0b01, 5: 0b11})),
         ("2 chips accumulate 4", receive, False, {"ACC": 4}, code_with({0: 0b01, 5: 0b11})),
+        # code sidelobe against the peak fraction, R(1)/R(0) = -3/5 for the base code
+        ("sidelobe 0.6 at fraction 0x40", receive, False, sidelobe(0x40, 16), None),
+        ("sidelobe 0.6 at fraction 0x9E", receive, False, sidelobe(0x9E, 16), None),
+        ("sidelobe 0.6 at fraction 0x9F", receive, False, sidelobe(0x9F, 16), None),
+        ("sidelobe 0.6 at fraction 0xA0", receive, False, sidelobe(0xA0, 16), None),
+        ("sidelobe 0.6 at fraction 0 in a window of 1", receive, False, sidelobe(0, 1), None),
+        ("sidelobe outside a window of 0", receive, False, sidelobe(0x40, 0), None),
+        ("lag 16 sidelobe at window 121", receive, False, sidelobe(0x84, 121, L=127, ACC=4, PEAK=0),
+         code_with({0: 0b01, 16: 0b01})),
+        ("lag 16 sidelobe at window 120", receive, False, sidelobe(0x84, 120, L=127, ACC=4, PEAK=0),
+         code_with({0: 0b01, 16: 0b01})),
+        ("lag 16 sidelobe at fraction 0x85", receive, False, sidelobe(0x85, 1023, L=127, ACC=4, PEAK=0),
+         code_with({0: 0b01, 16: 0b01})),
         ("3 chips accumulate 2", receive, False, {"ACC": 2}, code_with({0: 0b01, 1: 0b01, 7: 0b11})),
         ("3 chips accumulate 3", receive, False, {"ACC": 3}, code_with({0: 0b01, 1: 0b01, 7: 0b11})),
         ("7 chips and a 10 chip accumulate 1", receive, False, {"ACC": 1},

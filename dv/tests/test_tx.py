@@ -727,7 +727,7 @@ async def turnaround_receive_on_time(dut):
     tb, transmitters = await setup(dut)
     config = tx.TxConfig(code=TURN_CODE, preamble_symbols=16, pattern=TURN_PATTERN, ant_delay=0x0456)
     receive_config = RxConfig(code=TURN_CODE, preamble=16, pattern=TURN_PATTERN, match_min=4, acc_symbols=4,
-                              lock_symbols=1, peak_tap=10, pre_timeout=TURN_PRE_TIMEOUT)
+                              lock_symbols=1, peak_tap=10, sb_window=0, pre_timeout=TURN_PRE_TIMEOUT)
     frame_cycles = tx.CHIP_UNITS * config.chips_per_frame // TB_STEP
     # antenna 0 opens after the commit, antenna 1 at once, antenna 2 is late, antenna 3 is aborted while armed
     turn_delays = [300 * TB_STEP + 77, 0, 500 * TB_STEP, 2_000 * TB_STEP]

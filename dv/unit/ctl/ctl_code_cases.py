@@ -1,0 +1,176 @@
+"""cocotb cases of the receive code sidelobe check against the sidelobe rule of the interface specification,
+computed lag by lag."""
+
+from __future__ import annotations
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+CLOCK_NS = 3
+CODE_LEN_MIN = 8
+CODE_LEN_MAX = 127
+WINDOW_MAX = 1023
+RANDOM_CASES = 400
+
+# the code sidelobe example: R(0) = 5, R(1) = -3
+SIDELOBE_CODE = (1, 0, -1, 1, 0, 0, 1, -1)
+
+
+def seed() -> int:
+    return int(os.environ.get("CTL_CODE_SEED", "1"))
+
+
+def fields(code) -> tuple[int, int]:
+    pos = sum(1 << k for k, chip in enumerate(code) if chip > 0)
+    neg = sum(1 << k for k, chip in enumerate(code) if chip < 0)
+    return pos, neg
+
+
+def correlation(code, lag: int) -> int:
+    length = len(code)
+    return sum(code[k] * code[(k + lag) % length] for k in range(length))
+
+
+def accepted(code, fraction: int, window: int) -> bool:
+    """No lag up to ceil(W/8), W = min(window, 4L - 1), with a nonzero R(k) and 264·|R(k)| >= b·R(0)."""
+    length = len(code)
+    clamped = min(window, 4 * length - 1)
+    peak = correlation(code, 0)
+    for lag in range(1, -(-clamped // 8) + 1):
+        side = abs(correlation(code, lag))
+        if side and 264 * side >= fraction * peak:
+            return False
+    return True
+
+
+def highest_refused(code, window: int) -> int | None:
+    """The largest peak fraction that the rule refuses, None if it refuses none."""
+    refused = [fraction for fraction in range(256) if not accepted(code, fraction, window)]
+    return max(refused) if refused else None
+
+
+async def reset(dut):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    for name in ("code_len", "code_pos", "code_neg", "peak_frac", "sb_window"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+async def judge(dut, code, fraction: int, window: int) -> bool:
+    """Drive one configuration and read the result one clock edge later."""
+    pos, neg = fields(code)
+    dut.code_len.value = len(code)
+    dut.code_pos.value = pos
+    dut.code_neg.value = neg
+    dut.peak_frac.value = fraction
+    dut.sb_window.value = window
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    result = bool(dut.code_ok.value)
+    await FallingEdge(dut.clk)
+    return result
+
+
+async def expect(dut, failures: list[str], code, fraction: int, window: int) -> None:
+    want = accepted(code, fraction, window)
+    seen = await judge(dut, code, fraction, window)
+    if seen != want:
+        failures.append(f"L {len(code)} code {code} fraction {fraction:#04x} window {window}: "
+                        f"{'accepted' if seen else 'refused'}, the rule {'accepts' if want else 'refuses'}")
+
+
+def report(failures: list[str], count: int) -> None:
+    assert not failures, f"{len(failures)} of {count} differ, first: " + "; ".join(failures[:5])
+
+
+@cocotb.test()
+async def sidelobe_example(dut):
+    """The example code with a 16-tap window: refused at 0x40 and 0x9E, accepted at 0x9F and 0xA0, and accepted
+    at 0x40 when the window ends short of lag 1 (W = 0) or is 0."""
+    await reset(dut)
+    cases = [
+        (0x40, 16, False),
+        (0x9E, 16, False),
+        (0x9F, 16, True),
+        (0xA0, 16, True),
+        (0x40, 1, False),
+        (0x40, 0, True),
+        (0x00, 16, False),
+    ]
+    for fraction, window, want in cases:
+        seen = await judge(dut, SIDELOBE_CODE, fraction, window)
+        assert seen == want, (f"fraction {fraction:#04x} window {window}: "
+                              f"{'accepted' if seen else 'refused'}, expected {'accepted' if want else 'refused'}")
+
+
+def random_code(rng: random.Random, length: int, weight: float) -> tuple[int, ...]:
+    code = [rng.choice((1, -1)) if rng.random() < weight else 0 for _ in range(length)]
+    if not any(code):
+        code[rng.randrange(length)] = 1
+    return tuple(code)
+
+
+@cocotb.test()
+async def boundary_fraction(dut):
+    """Codes of every length class with the peak fraction at the largest value refused and one above it."""
+    await reset(dut)
+    rng = random.Random(seed())
+    codes = [
+        SIDELOBE_CODE,
+        (1,) * 8,
+        (1, 0, 0, 0, 0, 0, 0, 0),
+        (-1, 1, 1, 1, -1, 1, -1, 0),
+        (1,) * CODE_LEN_MAX,
+        (-1,) + (1,) * (CODE_LEN_MAX - 1),
+    ]
+    for length in (8, 9, 15, 16, 17, 31, 32, 33, 63, 64, 65, 100, 126, 127):
+        for weight in (0.3, 0.7, 1.0):
+            codes.append(random_code(rng, length, weight))
+    failures = []
+    count = 0
+    for code in codes:
+        for window in (8, 9, 16, 4 * len(code) - 1, WINDOW_MAX):
+            limit = highest_refused(code, window)
+            for fraction in ({0, 255} if limit is None else {limit, min(limit + 1, 255)}):
+                await expect(dut, failures, code, fraction, window)
+                count += 1
+    report(failures, count)
+
+
+@cocotb.test()
+async def boundary_window(dut):
+    """Codes with their largest sidelobe at one lag k, each with the window at 8k - 8 (accepted) and 8k - 7
+    (refused) at a fraction that refuses it, and the clamp to 4L - 1 for the lag at L/2."""
+    await reset(dut)
+    failures = []
+    count = 0
+    for length in (8, 9, 16, 33, 127):
+        for lag in (1, 2, 3, length // 2):
+            code = [0] * length
+            code[0] = 1
+            code[lag] = 1
+            code = tuple(code)
+            for window in (8 * lag - 8, 8 * lag - 7, 8 * lag, 4 * length - 1, 4 * length, WINDOW_MAX):
+                for fraction in (0x40, 0x80, 0x84, 0x85):
+                    await expect(dut, failures, code, fraction, min(window, WINDOW_MAX))
+                    count += 1
+    report(failures, count)
+
+
+@cocotb.test()
+async def random_configurations(dut):
+    await reset(dut)
+    rng = random.Random(seed() + 1)
+    failures = []
+    for _ in range(RANDOM_CASES):
+        length = rng.randint(CODE_LEN_MIN, CODE_LEN_MAX)
+        code = random_code(rng, length, rng.choice((0.2, 0.5, 0.8, 1.0)))
+        await expect(dut, failures, code, rng.randrange(256), rng.randrange(WINDOW_MAX + 1))
+    report(failures, RANDOM_CASES)

@@ -149,7 +149,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 20. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
-23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model).
+23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model). The sidelobe rule of the configuration checks now refuses that code at that threshold whenever lag 1 lies inside the searchback window.
 24. A model run at the SNR of the acquisition target with a 1,024-symbol preamble and an accumulation of 64 symbols (make sfd-long-preamble) commits no wrong marker, but loses packets in two ways. Some lose one pattern symbol to noise that the specification allows (12 of 2,800 packets, against about 8.6 expected from the noise along the reference). Others lose the reference after the carrier seed: the four seed products leave a frequency error of 6° per symbol or more, the prompt drifts from the young reference until it is decided 0, which stops the carrier updates, and the loop settles with the reference inverted, so the pattern comes out negated and the frame is refused (16 of 2,000 packets at L = 8 and 13 of 800 at L = 127). A seed from the angle of the sum of 16 seed products removed them in a trial on the model, but it seeds 12 symbols later and is not built. In the run of this state one further packet at L = 8 (number 175, pattern −1 −1 −1 −1 +1 +1 +1 +1, −14.5 ppm) was refused on the head of the start-of-frame run, although all its later preamble and pattern decisions were right: the two decisions after its seeded restart came out 0 on prompts of about half the usual amplitude, and two other decisions among the first 16 refuse the whole receive. A head that skips the first decisions, taken against a reference of few prompts, would keep such packets and is not built. test_lost_only_to_pattern_noise is an expected failure for these reasons.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
