@@ -240,7 +240,14 @@ With a constant frequency word the NCO phase is linear in time, so centre_phase 
 Marker reference
 ~~~~~~~~~~~~~~~~
 
-The marker record (symbol M = marker_sym) gives the tracked rate r (trk_sym_t.rate, signed, 2^−32, positive when the transmitter's clock runs fast). The symbol period in units with 12 fraction bits and the marker reference are
+The marker record (symbol M = marker_sym) gives the rate r at which the accumulation is carried to the marker (signed, 2^−32, positive when the transmitter's clock runs fast). It is the carrier rate of the record's frequency word, and 0 when the carrier loop is off:
+
+.. code-block:: text
+
+   r   = floor(nco_freq * rate_ratio / 2^32)    when carrier_shift != 0 (nco_freq signed)
+   r   = 0                                      when carrier_shift = 0
+
+The rate field of the record, which includes the DLL integrator, is not used, because the integrator is still settling at the marker. The symbol period in units with 12 fraction bits and the marker reference are
 
 .. code-block:: text
 

@@ -270,6 +270,13 @@ def symbol_values(records) -> tuple[list[int], list[int], list[int]]:
     return xs, fs, us
 
 
+def marker_rate(cfg, marker) -> int:
+    """Carrier rate of the marker record's frequency word, 0 with the carrier loop off."""
+    if int(cfg.carrier_shift):
+        return (wrap32(marker.nco_freq) * int(cfg.rate_ratio)) >> 32
+    return 0
+
+
 def wrap64(value: int) -> int:
     value &= (1 << 64) - 1
     return value - (1 << 64) if value >> 63 else value
@@ -325,7 +332,7 @@ class ItcSfd:
                         phase=(records[0].nco_phase + u_f + mean_u) & WORD_MASK,
                         freq=mean_f & WORD_MASK)
         marker = records[index[marker_sym]]
-        rate = wrap32(marker.rate)
+        rate = marker_rate(cfg, marker)
         period12 = (1 << 18) * period - ((64 * period * rate + (1 << 19)) >> 20)
         distance = ((marker_sym - first) & SYM_MASK) + ((marker_sym - last) & SYM_MASK)
         a8 = mean_x + ((distance * period12 + (1 << 4)) >> 5)
