@@ -240,14 +240,13 @@ With a constant frequency word the NCO phase is linear in time, so centre_phase 
 Marker reference
 ~~~~~~~~~~~~~~~~
 
-The marker record (symbol M = marker_sym) gives the rate r at which the accumulation is carried to the marker (signed, 2^−32, positive when the transmitter's clock runs fast). It is the carrier rate of the record's frequency word, and 0 when the carrier loop is off:
+The accumulation is carried to the marker at the rate r of the frequency word of the marker record (symbol M = marker_sym), signed, in units of 2^−32 and positive when the transmitter's clock runs fast:
 
 .. code-block:: text
 
-   r   = floor(nco_freq * rate_ratio / 2^32)    when carrier_shift != 0 (nco_freq signed)
-   r   = 0                                      when carrier_shift = 0
+   r   = floor(nco_freq * rate_ratio / 2^32)    (nco_freq signed, rate_ratio unsigned)
 
-The rate field of the record, which includes the DLL integrator, is not used, because the integrator is still settling at the marker. The symbol period in units with 12 fraction bits and the marker reference are
+The word is the carrier loop's estimate, or the register word when the carrier loop is off. The rate field of the record is not used, because the DLL integrator that it includes is still settling at the marker. r is formed in three cycles after the marker record is taken. The symbol period in units with 12 fraction bits and the marker reference are
 
 .. code-block:: text
 
@@ -281,7 +280,7 @@ An accumulation that runs into the pattern cannot have ended before the match, s
 Result
 ~~~~~~
 
-sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 3, r + 4, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. After a refusal it pulses in cycle m + 8, with m the cycle of the decision of the refused window, because no marker record is needed. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
+sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match, r the cycle of the marker record on trk_sfd_sym and f the cycle of fpd_sfd_result.valid, it pulses in cycle max(m + 6, r + 7, f + 3) + 5, and in cycle max(m + 3, r + 4) + 5 for a short frame, which does not wait for the first path. After a refusal it pulses in cycle m + 8, with m the cycle of the decision of the refused window, because no marker record is needed. The records of the last four symbols are kept, so the marker record is found whether it arrived before or after the match.
 
 .. list-table::
    :header-rows: 1
@@ -303,7 +302,7 @@ sfd_ctl_result.valid pulses once per receive. With m the cycle of sfd_ctl_match,
 Latency
 ~~~~~~~
 
-With the first-path result and the means in, the result pulses max(m + 8, r + 9), as above. The match m comes 3 cycles after the prompt lag of the last pattern symbol leaves the correlator, and tracking issues the marker record r as its own specification states. For L = 127 and every p both terms lie about 350 cycles after the end of the start-of-frame pattern, inside the 600 cycles of the specification. The top-level tests measure the figure at the ports.
+With the first-path result and the means in, the result pulses max(m + 11, r + 12), as above. The match m comes 3 cycles after the prompt lag of the last pattern symbol leaves the correlator, and tracking issues the marker record r as its own specification states. For L = 127 and every p both terms lie about 350 cycles after the end of the start-of-frame pattern, inside the 600 cycles of the specification. The top-level tests measure the figure at the ports.
 
 Start, abort and reset
 ----------------------

@@ -35,13 +35,14 @@ module itc_sfd
   localparam int unsigned HEAD_W = $clog2(SFD_HEAD_OTHERS + 2);
   localparam logic [HEAD_W-1:0] HEAD_FULL = HEAD_W'(SFD_HEAD_OTHERS + 1);
   localparam int unsigned X_W = TB_W + 8;
-  localparam int unsigned RESULT_STAGES = 9;
+  localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned DIST_W = SYM_W + 1;
   localparam int unsigned RATE_PROD_W = RATE_W + 17;
   localparam int unsigned WORD_HALF_W = NCO_W / 2;
   localparam int unsigned PART_W = 2 * WORD_HALF_W + 2;
   localparam int unsigned MID_W = PART_W + 1;
   localparam int unsigned TOTAL_W = PART_W + WORD_HALF_W + 1;
+  localparam int unsigned RATE_STAGES = 3;
   localparam int unsigned PERIOD_W = 30;
   localparam int unsigned HALF_W = PERIOD_W / 2;
   localparam int unsigned EXTRA_W = X_W;
@@ -195,26 +196,24 @@ module itc_sfd
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [        TAP_W+5:0] taps_64;
   tap_t                              taps;
-  logic          [        NCO_W-1:0] marker_freq;
-  logic signed   [       PART_W-1:0] part_ll_s1;
-  logic signed   [       PART_W-1:0] part_lh_s1;
-  logic signed   [       PART_W-1:0] part_hl_s1;
-  logic signed   [       PART_W-1:0] part_hh_s1;
-  logic signed   [       PART_W-1:0] part_hh_s2;
-  logic signed   [        MID_W-1:0] mid_s2;
-  logic signed   [      TOTAL_W-1:0] total_s2;
-  logic signed   [       RATE_W-1:0] marker_rate_s3;
-  logic signed   [  RATE_PROD_W-1:0] rate_product_s4;
+  logic          [  RATE_STAGES-1:0] rate_age;
+  logic signed   [       PART_W-1:0] part_ll_r1;
+  logic signed   [       PART_W-1:0] part_lh_r1;
+  logic signed   [       PART_W-1:0] part_hl_r1;
+  logic signed   [       PART_W-1:0] part_hh_r1;
+  logic signed   [       PART_W-1:0] part_hh_r2;
+  logic signed   [        MID_W-1:0] mid_r2;
+  logic signed   [      TOTAL_W-1:0] total_r2;
+  logic signed   [       RATE_W-1:0] marker_rate;
+  logic signed   [  RATE_PROD_W-1:0] rate_product_s1;
   logic          [       DIST_W-1:0] distance_s1;
   logic          [       DIST_W-1:0] distance_s2;
-  logic          [       DIST_W-1:0] distance_s3;
-  logic          [       DIST_W-1:0] distance_s4;
-  logic signed   [     PERIOD_W-1:0] period_s5;
-  logic signed   [  DIST_W+HALF_W:0] extra_low_s6;
-  logic signed   [  DIST_W+HALF_W:0] extra_high_s6;
-  logic signed   [      EXTRA_W-1:0] extra_s7;
-  logic signed   [          X_W-1:0] reference_s8;
-  tb_t                               small_s9;
+  logic signed   [     PERIOD_W-1:0] period_s2;
+  logic signed   [  DIST_W+HALF_W:0] extra_low_s3;
+  logic signed   [  DIST_W+HALF_W:0] extra_high_s3;
+  logic signed   [      EXTRA_W-1:0] extra_s4;
+  logic signed   [          X_W-1:0] reference_s5;
+  tb_t                               small_s6;
 
   assign rx_start    = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign taps        = {ctl_rx_cfg.code.len, 3'd0};
@@ -781,8 +780,54 @@ module itc_sfd
       .avg_missing     (avg_missing)
   );
 
-  assign result_ready = running && !result_done
-      && (refused || (marker_seen && (cir_short || (fp_seen && avg_ready))));
+  // carry rate from the marker word, 17 x 17 partial products
+  // the dll integrator is left out because it still settles at the marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_age <= '0;
+    end else if (rx_start || rx_abort) begin
+      rate_age <= '0;
+    end else begin
+      rate_age <= {rate_age[RATE_STAGES-2:0], marker_seen};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_seen) begin
+      part_ll_r1 <= PART_W'($signed(
+          {1'b0, marker_record.nco_freq[WORD_HALF_W-1:0]}
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[WORD_HALF_W-1:0]}
+      ));
+      part_lh_r1 <= PART_W'($signed(
+          {1'b0, marker_record.nco_freq[WORD_HALF_W-1:0]}
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[NCO_W-1-:WORD_HALF_W]}
+      ));
+      part_hl_r1 <= PART_W'($signed(
+          marker_record.nco_freq[NCO_W-1-:WORD_HALF_W]
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[WORD_HALF_W-1:0]}
+      ));
+      part_hh_r1 <= PART_W'($signed(
+          marker_record.nco_freq[NCO_W-1-:WORD_HALF_W]
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[NCO_W-1-:WORD_HALF_W]}
+      ));
+    end
+    if (rate_age[0]) begin
+      mid_r2 <= MID_W'(part_lh_r1) + MID_W'(part_hl_r1) + MID_W'(part_ll_r1 >>> WORD_HALF_W);
+      part_hh_r2 <= part_hh_r1;
+    end
+    if (rate_age[1]) begin
+      marker_rate <= RATE_W'(total_r2 >>> WORD_HALF_W);
+    end
+  end
+
+  assign total_r2 = (TOTAL_W'(part_hh_r2) <<< WORD_HALF_W) + TOTAL_W'(mid_r2);
+
+  assign result_ready = running && !result_done && (refused || (marker_seen
+      && (cir_short || (fp_seen && avg_ready && rate_age[RATE_STAGES-1]))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -799,75 +844,36 @@ module itc_sfd
     end
   end
 
-  // the carrier loop's rate, since the dll integrator is still settling at the marker
-  assign marker_freq = ctl_rx_cfg.trk.carrier_shift != '0 ? marker_record.nco_freq : '0;
-
-  // rate = floor(F * ratio / 2^32) from 17 x 17 partial products
+  // marker reference, the mean accumulated start carried to the marker
   always_ff @(posedge clk) begin
     if (result_ready) begin
-      part_ll_s1 <= PART_W'($signed(
-          {1'b0, marker_freq[WORD_HALF_W-1:0]}
-      ) * $signed(
-          {1'b0, ctl_rx_cfg.trk.rate_ratio[WORD_HALF_W-1:0]}
-      ));
-      part_lh_s1 <= PART_W'($signed(
-          {1'b0, marker_freq[WORD_HALF_W-1:0]}
-      ) * $signed(
-          {1'b0, ctl_rx_cfg.trk.rate_ratio[NCO_W-1-:WORD_HALF_W]}
-      ));
-      part_hl_s1 <= PART_W'($signed(
-          marker_freq[NCO_W-1-:WORD_HALF_W]
-      ) * $signed(
-          {1'b0, ctl_rx_cfg.trk.rate_ratio[WORD_HALF_W-1:0]}
-      ));
-      part_hh_s1 <= PART_W'($signed(
-          marker_freq[NCO_W-1-:WORD_HALF_W]
-      ) * $signed(
-          {1'b0, ctl_rx_cfg.trk.rate_ratio[NCO_W-1-:WORD_HALF_W]}
-      ));
+      rate_product_s1 <= $signed({1'b0, taps_64}) * marker_rate;
       distance_s1 <= DIST_W'(sym_t'(marker_sym - avg_first_sym))
           + DIST_W'(sym_t'(marker_sym - avg_last_sym));
     end
     if (stage_valid[0]) begin
-      mid_s2 <= MID_W'(part_lh_s1) + MID_W'(part_hl_s1) + MID_W'(part_ll_s1 >>> WORD_HALF_W);
-      part_hh_s2 <= part_hh_s1;
+      period_s2 <= $signed(
+          {1'b0, taps, 18'd0}
+      ) - PERIOD_W'((rate_product_s1 + RATE_PROD_W'(1 << 19)) >>> 20);
       distance_s2 <= distance_s1;
     end
     if (stage_valid[1]) begin
-      marker_rate_s3 <= RATE_W'(total_s2 >>> WORD_HALF_W);
-      distance_s3 <= distance_s2;
+      extra_low_s3  <= $signed({1'b0, distance_s2}) * $signed({1'b0, period_s2[HALF_W-1:0]});
+      extra_high_s3 <= $signed({1'b0, distance_s2}) * $signed(period_s2[PERIOD_W-1:HALF_W]);
     end
-  end
-
-  assign total_s2 = (TOTAL_W'(part_hh_s2) <<< WORD_HALF_W) + TOTAL_W'(mid_s2);
-
-  // marker reference, the mean accumulated start carried to the marker at that rate
-  always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      rate_product_s4 <= $signed({1'b0, taps_64}) * marker_rate_s3;
-      distance_s4 <= distance_s3;
+      extra_s4 <= (EXTRA_W'(extra_high_s3) <<< HALF_W) + EXTRA_W'(extra_low_s3);
     end
     if (stage_valid[3]) begin
-      period_s5 <= $signed({1'b0, taps, 18'd0}) -
-          PERIOD_W'((rate_product_s4 + RATE_PROD_W'(1 << 19)) >>> 20);
+      reference_s5 <= avg_mean_x + X_W'((extra_s4 + EXTRA_W'(1 << 4)) >>> 5);
     end
     if (stage_valid[4]) begin
-      extra_low_s6  <= $signed({1'b0, distance_s4}) * $signed({1'b0, period_s5[HALF_W-1:0]});
-      extra_high_s6 <= $signed({1'b0, distance_s4}) * $signed(period_s5[PERIOD_W-1:HALF_W]);
-    end
-    if (stage_valid[5]) begin
-      extra_s7 <= (EXTRA_W'(extra_high_s6) <<< HALF_W) + EXTRA_W'(extra_low_s6);
-    end
-    if (stage_valid[6]) begin
-      reference_s8 <= avg_mean_x + X_W'((extra_s7 + EXTRA_W'(1 << 4)) >>> 5);
-    end
-    if (stage_valid[7]) begin
-      small_s9 <= TB_W'((reference_s8 + X_W'(1 << 7)) >>> 8) +
+      small_s6 <= TB_W'((reference_s5 + X_W'(1 << 7)) >>> 8) +
           ((TB_W'($signed({1'b0, ctl_rx_cfg.cir.peak_tap})) + TB_W'(fp_offset)) << UNIT_SHIFT) +
           TB_W'(fp_frac);
     end
-    if (stage_valid[8]) begin
-      timestamp <= cir_short ? '0 : avg_base_time + small_s9;
+    if (stage_valid[5]) begin
+      timestamp <= cir_short ? '0 : avg_base_time + small_s6;
     end
   end
 

@@ -16,7 +16,8 @@ MATCH_DELAY = 0
 RESULT_DELAY = 3
 REFUSAL_DELAY = 8
 RECORD_DELAY = 4
-REFERENCE_DELAY = 7
+REFERENCE_DELAY = 5
+RATE_DELAY = 3
 SYM_MASK = (1 << 16) - 1
 WORD_MASK = (1 << 32) - 1
 SAMPLE_COUNT_MASK = (1 << 12) - 1
@@ -271,10 +272,8 @@ def symbol_values(records) -> tuple[list[int], list[int], list[int]]:
 
 
 def marker_rate(cfg, marker) -> int:
-    """Carrier rate of the marker record's frequency word, 0 with the carrier loop off."""
-    if int(cfg.carrier_shift):
-        return (wrap32(marker.nco_freq) * int(cfg.rate_ratio)) >> 32
-    return 0
+    """Rate of the marker record's frequency word, which leaves out the settling DLL integrator."""
+    return (wrap32(marker.nco_freq) * int(cfg.rate_ratio)) >> 32
 
 
 def wrap64(value: int) -> int:
@@ -368,6 +367,8 @@ class ItcSfd:
                  or ((last - (marker_sym - length - wrap_margin(cfg))) & SYM_MASK) < (1 << 15))
         inputs = [match_cycle + RESULT_DELAY, None if marker is None else marker.cycle + RECORD_DELAY]
         if not short:
+            # the carry rate is formed from the marker record first
+            inputs = [None if value is None else value + RATE_DELAY for value in inputs]
             inputs.append(None if fpd_result is None else fpd_result.cycle + RESULT_DELAY)
         cycle = None if any(value is None for value in inputs) else max(inputs) + REFERENCE_DELAY
         timestamp = 0

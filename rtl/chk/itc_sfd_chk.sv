@@ -51,7 +51,7 @@ module itc_sfd_chk
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned DECISION_STAGES = 3;
   localparam int unsigned RECORD_STAGES = 3;
-  localparam int unsigned RESULT_STAGES = 9;
+  localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned WINDOW = 16;
   localparam logic [31:0] RUN_STOP = 32'((1 << 16) - 1);
 

@@ -19,6 +19,7 @@ module itc_sfd_unit_tb
     input logic [SFD_LEN_MAX-1:0] sfd_pos,
     input logic [SFD_LEN_MAX-1:0] sfd_neg,
     input logic [            4:0] match_min,
+    input logic [           31:0] rate_ratio,
 
     output logic        playing,
     output logic [31:0] cycle
@@ -89,14 +90,15 @@ module itc_sfd_unit_tb
   end
 
   always_comb begin
-    ctl_rx_cfg               = '0;
-    ctl_rx_cfg.code.len      = code_len;
-    ctl_rx_cfg.cir.peak_tap  = peak_tap;
-    ctl_rx_cfg.fpd.sb_window = sb_window;
-    ctl_rx_cfg.sfd.len       = sfd_len;
-    ctl_rx_cfg.sfd.pos       = sfd_pos;
-    ctl_rx_cfg.sfd.neg       = sfd_neg;
-    ctl_rx_cfg.sfd.match_min = match_min;
+    ctl_rx_cfg                = '0;
+    ctl_rx_cfg.code.len       = code_len;
+    ctl_rx_cfg.cir.peak_tap   = peak_tap;
+    ctl_rx_cfg.fpd.sb_window  = sb_window;
+    ctl_rx_cfg.sfd.len        = sfd_len;
+    ctl_rx_cfg.sfd.pos        = sfd_pos;
+    ctl_rx_cfg.sfd.neg        = sfd_neg;
+    ctl_rx_cfg.sfd.match_min  = match_min;
+    ctl_rx_cfg.trk.rate_ratio = rate_ratio;
   end
 
   // player: word 0 is presented in the cycle after start

@@ -14,7 +14,7 @@ from model.acq import AcqStream
 from model.cir import Accumulation
 from model.fpd import FpdResult
 from model.receive import RxConfig
-from model.sfd import Decision, ItcSfd, SfdResult
+from model.sfd import RATE_DELAY, Decision, ItcSfd, SfdResult
 from model.timebase import LANES, TIME_MASK
 from model.trk import SymbolRecord
 
@@ -507,6 +507,7 @@ class Bench:
         dut.sfd_pos.value = cfg.sfd_pos
         dut.sfd_neg.value = cfg.sfd_neg
         dut.match_min.value = cfg.match_min
+        dut.rate_ratio.value = cfg.rate_ratio
         dut.length.value = len(stream.valid)
         self.load ^= 1
         dut.load_request.value = self.load
@@ -597,8 +598,9 @@ async def pattern_receives(dut, records_tracked: bool) -> None:
     want = check(dut, cfg, stream, events, seen, starts, expect_short=0)
     assert want.marker_sym == 34
 
-    # a late peak tap: the marker record arrives before the match, extreme rates
+    # a late peak tap: the marker record arrives before the match, extreme rates and rate ratio
     cfg = config(8, peak_tap=63, pattern=(1, -1, 1, -1, -1, 1, -1, 1), match_min=7)
+    cfg = cfg.replace(rate_ratio=(1 << 32) - 1)
     frame = Frame(preamble=25, record_shift=tracked(cfg), acc_last=15, fp_offset=30, fp_frac=63,
                   rotation=0.05, mu_values=(-8000, 9000, 1), rates=((1 << 31) - 1, -(1 << 31), 12345))
     stream, events, starts = generate(rng, cfg, frame)
@@ -638,8 +640,10 @@ async def long_code_latency(dut):
     dut._log.info("L = 127, p = N - 1: result %d cycles after the pattern ends at the "
                   "correlator input", latency)
     # the match 3 cycles after the last pattern prompt leaves the correlator, the result 8 after the match
+    # and the carry rate 3 more
     n_taps = cfg.period
-    bound = (cfg.peak_tap + 2 - n_taps) // 3 + acq.latency(cfg.code_len) + DECISION_DELAY + RESULT_AFTER_MATCH
+    bound = ((cfg.peak_tap + 2 - n_taps) // 3 + acq.latency(cfg.code_len) + DECISION_DELAY + RESULT_AFTER_MATCH
+             + RATE_DELAY)
     assert latency <= bound, f"timestamp {latency} cycles after the marker record, bound {bound}"
     assert latency <= TIMESTAMP_LIMIT
 
