@@ -75,6 +75,9 @@ Tests in place
    * - Tracking and timestamp
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
      - dv/tests/test_rx_track.py
+   * - DLL rate shifts
+     - on the model, the 3-unit invariant at L = 127 half a sample off the grid with dll_prop_shift 3 and dll_rate_shift 18 at three positions, with dll_prop_shift 2 and dll_rate_shift 0 to 24 at 0 and ±40 ppm, and with the carrier loop off and NCO_FREQ preset to +12.5 and −40 ppm; through the RTL, the first case, dll_rate_shift 14 at ±40 ppm, dll_rate_shift 8 at 0 ppm with the integrator at its limit and the preset word at −40 ppm, each in four instances
+     - dv/tests/test_rate_shift.py
    * - Invariant at other code lengths
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units
      - dv/tests/test_invariant_codes.py

@@ -107,8 +107,11 @@ async def rate_run(dut, name: str):
     await each(tb.antennas, configure, cfg)
     frame = make_frame(cfg, link, player_start(tb), lead_symbols=LEAD_SYMBOLS)
     model_receive(frame)
+    # a clock offset moves the marker arrival away from the placed position
     for index, position in enumerate(HALF_SAMPLE):
-        assert position_of(frame, index) == position, f"antenna {index} at {position_of(frame, index)}"
+        dut._log.info(f"antenna {index}: marker arrival at {position_of(frame, index)}")
+        if not ppm:
+            assert position_of(frame, index) == position, f"antenna {index} at {position_of(frame, index)}"
     require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
     failures = await run_frame(tb, frame)
     failures += await check_physics(dut, tb, frame)
