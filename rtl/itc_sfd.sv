@@ -38,6 +38,11 @@ module itc_sfd
   localparam int unsigned RESULT_STAGES = 7;
   localparam int unsigned DIST_W = SYM_W + 1;
   localparam int unsigned RATE_PROD_W = RATE_W + 17;
+  localparam int unsigned WORD_HALF_W = NCO_W / 2;
+  localparam int unsigned PART_W = 2 * WORD_HALF_W + 2;
+  localparam int unsigned MID_W = PART_W + 1;
+  localparam int unsigned TOTAL_W = PART_W + WORD_HALF_W + 1;
+  localparam int unsigned RATE_STAGES = 3;
   localparam int unsigned PERIOD_W = 30;
   localparam int unsigned HALF_W = PERIOD_W / 2;
   localparam int unsigned EXTRA_W = X_W;
@@ -193,6 +198,15 @@ module itc_sfd
   tap_t                              taps;
   tap_t                              taps_half;
   tap_t                              window_max;
+  logic          [  RATE_STAGES-1:0] rate_age;
+  logic signed   [       PART_W-1:0] part_ll_r1;
+  logic signed   [       PART_W-1:0] part_lh_r1;
+  logic signed   [       PART_W-1:0] part_hl_r1;
+  logic signed   [       PART_W-1:0] part_hh_r1;
+  logic signed   [       PART_W-1:0] part_hh_r2;
+  logic signed   [        MID_W-1:0] mid_r2;
+  logic signed   [      TOTAL_W-1:0] total_r2;
+  logic signed   [       RATE_W-1:0] marker_rate;
   logic signed   [  RATE_PROD_W-1:0] rate_product_s1;
   logic          [       DIST_W-1:0] distance_s1;
   logic          [       DIST_W-1:0] distance_s2;
@@ -771,8 +785,54 @@ module itc_sfd
       .avg_missing     (avg_missing)
   );
 
-  assign result_ready = running && !result_done
-      && (refused || (marker_seen && (cir_short || (fp_seen && avg_ready))));
+  // carry rate from the marker word, 17 x 17 partial products
+  // the dll integrator is left out because it still settles at the marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_age <= '0;
+    end else if (rx_start || rx_abort) begin
+      rate_age <= '0;
+    end else begin
+      rate_age <= {rate_age[RATE_STAGES-2:0], marker_seen};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_seen) begin
+      part_ll_r1 <= PART_W'($signed(
+          {1'b0, marker_record.nco_freq[WORD_HALF_W-1:0]}
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[WORD_HALF_W-1:0]}
+      ));
+      part_lh_r1 <= PART_W'($signed(
+          {1'b0, marker_record.nco_freq[WORD_HALF_W-1:0]}
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[NCO_W-1-:WORD_HALF_W]}
+      ));
+      part_hl_r1 <= PART_W'($signed(
+          marker_record.nco_freq[NCO_W-1-:WORD_HALF_W]
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[WORD_HALF_W-1:0]}
+      ));
+      part_hh_r1 <= PART_W'($signed(
+          marker_record.nco_freq[NCO_W-1-:WORD_HALF_W]
+      ) * $signed(
+          {1'b0, ctl_rx_cfg.trk.rate_ratio[NCO_W-1-:WORD_HALF_W]}
+      ));
+    end
+    if (rate_age[0]) begin
+      mid_r2 <= MID_W'(part_lh_r1) + MID_W'(part_hl_r1) + MID_W'(part_ll_r1 >>> WORD_HALF_W);
+      part_hh_r2 <= part_hh_r1;
+    end
+    if (rate_age[1]) begin
+      marker_rate <= RATE_W'(total_r2 >>> WORD_HALF_W);
+    end
+  end
+
+  assign total_r2 = (TOTAL_W'(part_hh_r2) <<< WORD_HALF_W) + TOTAL_W'(mid_r2);
+
+  assign result_ready = running && !result_done && (refused || (marker_seen
+      && (cir_short || (fp_seen && avg_ready && rate_age[RATE_STAGES-1]))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -789,10 +849,10 @@ module itc_sfd
     end
   end
 
-  // marker reference, the mean accumulated start carried to the marker at the tracked period
+  // marker reference, the mean accumulated start carried to the marker
   always_ff @(posedge clk) begin
     if (result_ready) begin
-      rate_product_s1 <= $signed({1'b0, taps_64}) * marker_record.rate;
+      rate_product_s1 <= $signed({1'b0, taps_64}) * marker_rate;
       distance_s1 <= DIST_W'(sym_t'(marker_sym - avg_first_sym))
           + DIST_W'(sym_t'(marker_sym - avg_last_sym));
     end

@@ -17,6 +17,7 @@ RESULT_DELAY = 3
 REFUSAL_DELAY = 8
 RECORD_DELAY = 4
 REFERENCE_DELAY = 5
+RATE_DELAY = 3
 SYM_MASK = (1 << 16) - 1
 WORD_MASK = (1 << 32) - 1
 SAMPLE_COUNT_MASK = (1 << 12) - 1
@@ -271,6 +272,11 @@ def symbol_values(records) -> tuple[list[int], list[int], list[int]]:
     return xs, fs, us
 
 
+def marker_rate(cfg, marker) -> int:
+    """Rate of the marker record's frequency word, which leaves out the settling DLL integrator."""
+    return (wrap32(marker.nco_freq) * int(cfg.rate_ratio)) >> 32
+
+
 def wrap64(value: int) -> int:
     value &= (1 << 64) - 1
     return value - (1 << 64) if value >> 63 else value
@@ -326,7 +332,7 @@ class ItcSfd:
                         phase=(records[0].nco_phase + u_f + mean_u) & WORD_MASK,
                         freq=mean_f & WORD_MASK)
         marker = records[index[marker_sym]]
-        rate = wrap32(marker.rate)
+        rate = marker_rate(cfg, marker)
         period12 = (1 << 18) * period - ((64 * period * rate + (1 << 19)) >> 20)
         distance = ((marker_sym - first) & SYM_MASK) + ((marker_sym - last) & SYM_MASK)
         a8 = mean_x + ((distance * period12 + (1 << 4)) >> 5)
@@ -362,6 +368,8 @@ class ItcSfd:
                  or ((last - (marker_sym - length - wrap_margin(cfg))) & SYM_MASK) < (1 << 15))
         inputs = [match_cycle + RESULT_DELAY, None if marker is None else marker.cycle + RECORD_DELAY]
         if not short:
+            # the carry rate is formed from the marker record first
+            inputs = [None if value is None else value + RATE_DELAY for value in inputs]
             inputs.append(None if fpd_result is None else fpd_result.cycle + RESULT_DELAY)
         cycle = None if any(value is None for value in inputs) else max(inputs) + REFERENCE_DELAY
         timestamp = 0
