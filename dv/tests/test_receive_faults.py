@@ -1,0 +1,380 @@
+from __future__ import annotations
+
+from types import SimpleNamespace
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from itc_env import run, status_mask, time_add
+from model import regs, sts, tx
+from model.receive import FP_INDEX, ReceiveChain, RxConfig
+from model.regs import RegisterFile
+from model.rxin import PortStream
+from model.timebase import TB_STEP
+from test_regs import Instance, keep_adc_valid, rx_values, until_cycle
+from test_rx import (
+    ANTENNAS,
+    BOOT_TIME,
+    Frame,
+    boot,
+    check_edges,
+    check_receive,
+    clear_records,
+    configure,
+    each,
+    make_frame,
+    model_receive,
+    player_start,
+    receive_frame,
+    report,
+    require,
+    rx_config,
+    wait_for_cycle,
+)
+from test_rx_track import INVARIANT_UNITS, LEAD_SYMBOLS, check_physics, position_link, position_of
+import test_sts
+
+# low periodic sidelobes (14 at lag 0, at most 1 elsewhere)
+CODE_16 = (-1, -1, 1, 0, 1, -1, 1, -1, -1, 1, 1, -1, -1, -1, -1, 0)
+CODE_24 = tuple(int(chip) for chip in np.random.default_rng(24).choice([-1, 1], size=24))
+# periodic autocorrelation 5 at lag 0 and -3 one chip away
+CODE_SIDELOBE = (1, 0, -1, 1, 0, 0, 1, -1)
+PULSE_PEAK = 30.0
+NEAR_HALF = ([(0, 20), (1, 28), (2, 36), (0, 44)], [(1, 24), (2, 32), (0, 40), (1, 52)])
+SEQUENCE_KEYS = {16: 0x20E9_FA10_2240_CC4C_1FF4_2B22_B303_5E99, 24: 0xA9B0_1363_7198_8AD4_119E_A8DD_FFA6_8BC4}
+SEQUENCE_COUNTER = 5
+CONSISTENT = 1 << 17
+GAIN_SETTLE_CYCLES = 3
+NOISE_RMS = 5.0
+NOISE_CYCLES = 4000
+
+
+def judge(cfg: RxConfig, sts_cfg: sts.StsConfig | None = None, key_words=()) -> regs.Outcome:
+    model = RegisterFile()
+    for address, value in cfg.registers().items():
+        model.write(address, value)
+    if sts_cfg is not None:
+        model.write(regs.BY_NAME["STS_CFG"].address, sts_cfg.register())
+    base = regs.WINDOW_BY_NAME["KEY"].first
+    for index, word in enumerate(key_words):
+        model.write(base + 4 * index, word)
+    return model.judge(regs.Command(regs.OP_RECEIVE, regs.WHEN_NOW, False))
+
+
+async def refused_everywhere(tb, cfg: RxConfig) -> list[str]:
+    await each(tb.antennas, configure, cfg)
+    await each(tb.antennas, lambda antenna: antenna.command("RECEIVE"))
+    await ClockCycles(tb.clk, 12)
+    failures = []
+    for antenna in tb.antennas:
+        value = await antenna.read("STATUS")
+        if value != status_mask("CFG_ERR"):
+            failures.append(f"antenna {antenna.index}: STATUS 0x{value:08x}, the specification refuses with CFG_ERR")
+    return failures
+
+
+async def first_path_case(dut, cfg: RxConfig, positions) -> None:
+    """Refused with CFG_ERR where the checks refuse the setting, otherwise within the invariant."""
+    tb = await boot(dut)
+    outcome = judge(cfg)
+    if outcome.kind != "accepted":
+        dut._log.info(f"refused: {', '.join(outcome.errors)}")
+        report(await refused_everywhere(tb, cfg))
+        return
+    await each(tb.antennas, configure, cfg)
+    link = position_link(cfg, positions, adc_gain=PULSE_PEAK)
+    frame = make_frame(cfg, link, player_start(tb), lead_symbols=LEAD_SYMBOLS)
+    model_receive(frame)
+    require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
+    await receive_frame(tb, frame, configure_first=False)
+    failures = await check_receive(tb, frame, range(ANTENNAS))
+    failures += await check_physics(dut, tb, frame)
+    for index in range(ANTENNAS):
+        value = await tb[index].read_address(FP_INDEX)
+        offset = value & 0x7FF
+        offset -= (offset >> 10) << 11
+        fraction = (value >> 16) & 0x7F
+        fraction -= (fraction >> 6) << 7
+        dut._log.info(f"antenna {index} at {position_of(frame, index)}: FP_INDEX d {offset}, fraction {fraction}")
+    report(failures)
+
+
+# searchback window of N - 1 taps
+
+def searchback_config(window: int) -> RxConfig:
+    return rx_config(code=CODE_16, peak_tap=64, acc_symbols=8, lock_symbols=0, peak_frac=0x50, sb_window=window)
+
+
+@cocotb.test()
+async def searchback_window_127(dut):
+    await first_path_case(dut, searchback_config(127), NEAR_HALF[0])
+
+
+@cocotb.test()
+async def searchback_window_1023(dut):
+    await first_path_case(dut, searchback_config(1023), NEAR_HALF[1])
+
+
+# code sidelobe above the threshold
+
+def sidelobe_config(peak_frac: int) -> RxConfig:
+    return rx_config(code=CODE_SIDELOBE, peak_tap=32, acc_symbols=2, lock_symbols=0, noise_mult=0x10,
+                     peak_frac=peak_frac, noise_log2=4, sb_window=16)
+
+
+@cocotb.test()
+async def code_sidelobe_quarter(dut):
+    await first_path_case(dut, sidelobe_config(0x40), NEAR_HALF[0])
+
+
+@cocotb.test()
+async def code_sidelobe_above_fraction(dut):
+    """A peak fraction above the sidelobe ratio of 0.6 must be accepted and hold the invariant."""
+    cfg = sidelobe_config(0xA0)
+    assert judge(cfg).kind == "accepted", "the neighbouring setting is refused"
+    await first_path_case(dut, cfg, NEAR_HALF[1])
+
+
+# one sequence block of a short code
+
+async def sequence_block_case(dut, length: int) -> None:
+    code = CODE_16 if length == 16 else CODE_24
+    key = SEQUENCE_KEYS[length]
+    cfg = test_sts.rx_config(code=code, peak_tap=40, noise_mult=0x30, peak_frac=0x40, noise_log2=6, sb_window=32)
+    sts_cfg = sts.StsConfig(1, tolerance=3, pn_floor=0x100)
+    tb = await test_sts.boot(dut)
+    words = test_sts.key_words(key, 0, SEQUENCE_COUNTER)
+    outcome = judge(cfg, sts_cfg, words)
+    if outcome.kind != "accepted":
+        dut._log.info(f"refused: {', '.join(outcome.errors)}")
+        await each(tb.antennas, lambda antenna: test_sts.configure(antenna, cfg, sts_cfg, key, 0, SEQUENCE_COUNTER))
+        await each(tb.antennas, lambda antenna: antenna.command("RECEIVE"))
+        await ClockCycles(tb.clk, 12)
+        failures = []
+        for antenna in tb.antennas:
+            value = await antenna.read("STATUS")
+            if value != status_mask("CFG_ERR"):
+                failures.append(f"antenna {antenna.index}: STATUS 0x{value:08x}, refused with CFG_ERR")
+        report(failures)
+        return
+    config = tx.TxConfig(code=code, preamble_symbols=40, pattern=test_sts.PATTERN, sts=sts_cfg, key=key,
+                         counter=SEQUENCE_COUNTER)
+    await each(tb.antennas, lambda antenna: test_sts.configure(antenna, cfg, sts_cfg, key, 0, SEQUENCE_COUNTER))
+    frame = test_sts.receive_frame_of(cfg, test_sts.model_air(config, 0), test_sts.link_of(),
+                                      test_sts.player_start(tb))
+    expectations = test_sts.expect(frame, [sts_cfg] * ANTENNAS, [key] * ANTENNAS, [SEQUENCE_COUNTER] * ANTENNAS)
+    frame.outcomes = [item.outcome for item in expectations]
+    await test_sts.run_receive(tb, frame, expectations)
+    failures = await test_sts.check_all(tb, frame, expectations)
+    failures += await check_physics(dut, tb, frame)
+    for antenna in tb.antennas:
+        info = await antenna.read("STS_INFO")
+        dut._log.info(f"antenna {antenna.index}: STS_INFO 0x{info:08x}, STS_FP 0x{await antenna.read('STS_FP'):08x}")
+        if not info & CONSISTENT:
+            failures.append(f"antenna {antenna.index}: STS_INFO[17] clear on a noiseless consistent frame")
+    report(failures)
+
+
+@cocotb.test()
+async def one_block_at_l16(dut):
+    await sequence_block_case(dut, 16)
+
+
+@cocotb.test()
+async def one_block_at_l24(dut):
+    await sequence_block_case(dut, 24)
+
+
+# gain port after the end of a receive
+
+class GainWatch:
+    """rf_rx_on, agc_gain_update and agc_gain of one instance in every cycle."""
+
+    def __init__(self, tb, antenna):
+        self.tb = tb
+        self.handle = antenna.handle
+        self.rows: dict[int, tuple[int, int, int]] = {}
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        while True:
+            await FallingEdge(self.tb.clk)
+            handle = self.handle
+            self.rows[self.tb.cycle_count] = (int(handle.rf_rx_on.value), int(handle.agc_gain_update.value),
+                                              int(handle.agc_gain.value))
+
+    def stop(self):
+        self.task.cancel()
+
+    def on_cycles(self) -> list[int]:
+        return [cycle for cycle, row in sorted(self.rows.items()) if row[0]]
+
+    def failures(self, label: str) -> list[str]:
+        failures = []
+        cycles = sorted(self.rows)
+        for previous, cycle in zip(cycles, cycles[1:]):
+            if self.rows[cycle][2] != self.rows[previous][2] and not self.rows[cycle][1]:
+                failures.append(f"{label}: agc_gain {self.rows[previous][2]} to {self.rows[cycle][2]} in cycle "
+                                f"{cycle} without agc_gain_update")
+        on = self.on_cycles()
+        if not on:
+            return failures + [f"{label}: rf_rx_on never rose"]
+        last = on[-1]
+        for cycle in cycles:
+            if cycle <= last:
+                continue
+            update, gain = self.rows[cycle][1:]
+            if update or gain != self.rows[last][2]:
+                failures.append(f"{label}: receive ended in cycle {last}, then in cycle {cycle} agc_gain_update "
+                                f"{update} and agc_gain {gain} (was {self.rows[last][2]})")
+                break
+        return failures
+
+
+def noise_frame(cfg: RxConfig, player_time: int, seed: int) -> Frame:
+    rng = np.random.default_rng(seed)
+    i_samples, q_samples = (np.clip(np.round(rng.normal(0.0, NOISE_RMS, (NOISE_CYCLES, 3))), -32, 31)
+                            .astype(np.int64) for _ in range(2))
+    ports = PortStream.uniform(player_time, i_samples, q_samples)
+    reception = SimpleNamespace(i=[i_samples] * ANTENNAS, q=[q_samples] * ANTENNAS,
+                                valid=np.ones(NOISE_CYCLES, dtype=bool))
+    start = 17
+    return Frame(cfg, player_time, time_add(player_time, TB_STEP * (start - 1)), 0, 0, reception,
+                 [ports] * ANTENNAS, start)
+
+
+def gain_loop_config(pre_timeout: int = 0) -> RxConfig:
+    return rx_config(agc_enable=True, gain_init=10, window_log2=2, power_low=400, power_high=500,
+                     pre_timeout=pre_timeout)
+
+
+@cocotb.test()
+async def timeout_at_gain_step(dut):
+    """PRE_TIMEOUT swept over the cycles around the second and third step decisions."""
+    tb = await boot(dut)
+    for antenna in tb.antennas:
+        antenna.set_settle_cycles(GAIN_SETTLE_CYCLES)
+    pilot = noise_frame(gain_loop_config(), BOOT_TIME, seed=61)
+    chain = ReceiveChain().run(pilot.cfg, pilot.ports[0], pilot.start, settle_cycles=GAIN_SETTLE_CYCLES,
+                               end_limit=pilot.start + 200)
+    decisions = [event.cycle - 1 - pilot.start for event in chain.gain_events[1:]]
+    assert len(decisions) >= 3 and all(event.code > 10 for event in chain.gain_events[1:]), (
+        f"the noise does not step the gain up in every window: {chain.gain_events}")
+    dut._log.info(f"step decisions at s + {decisions[:4]}")
+    second, third = decisions[1], decisions[2]
+    rounds = [[second - 2, second - 1, second, second + 1], [second + 2, third - 1, third, third + 1]]
+    failures = []
+    for timeouts in rounds:
+        frame = noise_frame(gain_loop_config(), player_start(tb), seed=61)
+        for index, timeout in enumerate(timeouts):
+            await configure(tb[index], gain_loop_config(timeout))
+            await clear_records(tb[index])
+        watches = [GainWatch(tb, antenna) for antenna in tb.antennas]
+        frame.outcomes = [ReceiveChain().run(gain_loop_config(timeout), frame.ports[index], frame.start,
+                                             settle_cycles=GAIN_SETTLE_CYCLES)
+                          for index, timeout in enumerate(timeouts)]
+        await receive_frame(tb, frame, configure_first=False)
+        await ClockCycles(tb.clk, 40)
+        for index, timeout in enumerate(timeouts):
+            watches[index].stop()
+            label = f"antenna {index}, PRE_TIMEOUT s + {timeout}"
+            failures += watches[index].failures(label)
+            failures += [f"{label}: {text}" for text in await check_edges(tb[index], frame, frame.outcomes[index])]
+            value = await tb[index].read("STATUS")
+            if value != status_mask(*frame.outcomes[index].events):
+                failures.append(f"{label}: STATUS 0x{value:08x}, model {frame.outcomes[index].events}")
+    report(failures)
+
+
+@cocotb.test()
+async def abort_at_receive_start(dut):
+    """An abort written 2 to 9 cycles after an immediate receive, with a new gain_init."""
+    tb = await boot(dut)
+    instances = [Instance(tb, antenna) for antenna in tb.antennas]
+    values = {**rx_values(), "AGC_CFG": 5 << 8}
+    failures = []
+    for spacings in ([2, 3, 4, 5], [6, 7, 8, 9]):
+        for instance in instances:
+            keep_adc_valid(tb, instance, cycles=2000)
+            await instance.load(values)
+            await instance.command(regs.OP_RECEIVE)
+            await ClockCycles(tb.clk, 20)
+            await instance.abort()
+            await ClockCycles(tb.clk, 8)
+            await instance.clear_status()
+            await instance.write("AGC_CFG", 20 << 8)
+            instance.model.busy = False
+        watches = [GainWatch(tb, antenna) for antenna in tb.antennas]
+        await FallingEdge(tb.clk)
+        access = tb.cycle_count + 12
+
+        async def pair(instance, spacing):
+            await until_cycle(tb, access - 2)
+            response = await instance.command(regs.OP_RECEIVE)
+            assert response.cycle == access, f"CMD in cycle {response.cycle}, planned {access}"
+            await until_cycle(tb, access + spacing - 2)
+            response = await instance.abort()
+            assert response.cycle == access + spacing, f"abort in cycle {response.cycle}"
+
+        await each(instances, lambda instance: pair(instance, spacings[instance.index]))
+        await ClockCycles(tb.clk, 30)
+        for index, spacing in enumerate(spacings):
+            watch = watches[index]
+            watch.stop()
+            label = f"antenna {index}, abort at a + {spacing}"
+            before = watch.rows[access][2]
+            if before != 5:
+                failures.append(f"{label}: agc_gain {before} before the start, expected 5")
+            on = watch.on_cycles()
+            dut._log.info(f"{label}: rf_rx_on high in {[cycle - access for cycle in on]} after a")
+            failures += watch.failures(label)
+            value = await instances[index].status()
+            if value != status_mask("ABORTED", "OP_END"):
+                failures.append(f"{label}: STATUS {regs.status_names(value)}")
+            await instances[index].clear_status()
+    report(failures)
+
+
+CASES = [
+    "searchback_window_127",
+    "searchback_window_1023",
+    "code_sidelobe_quarter",
+    "code_sidelobe_above_fraction",
+    "one_block_at_l16",
+    "one_block_at_l24",
+    "timeout_at_gain_step",
+    "abort_at_receive_start",
+]
+
+
+def test_searchback_window_127():
+    run("test_receive_faults", testcase="searchback_window_127")
+
+
+def test_searchback_window_1023():
+    run("test_receive_faults", testcase="searchback_window_1023")
+
+
+def test_code_sidelobe_quarter():
+    run("test_receive_faults", testcase="code_sidelobe_quarter")
+
+
+def test_code_sidelobe_above_fraction():
+    run("test_receive_faults", testcase="code_sidelobe_above_fraction")
+
+
+def test_one_block_at_l16():
+    run("test_receive_faults", testcase="one_block_at_l16")
+
+
+def test_one_block_at_l24():
+    run("test_receive_faults", testcase="one_block_at_l24")
+
+
+def test_timeout_at_gain_step():
+    run("test_receive_faults", testcase="timeout_at_gain_step")
+
+
+def test_abort_at_receive_start():
+    run("test_receive_faults", testcase="abort_at_receive_start")
