@@ -266,10 +266,10 @@ async def timeout_at_gain_step(dut):
     rounds = [[second - 2, second - 1, second, second + 1], [second + 2, third - 1, third, third + 1]]
     failures = []
     for timeouts in rounds:
-        frame = noise_frame(gain_loop_config(), player_start(tb), seed=61)
         for index, timeout in enumerate(timeouts):
             await configure(tb[index], gain_loop_config(timeout))
             await clear_records(tb[index])
+        frame = noise_frame(gain_loop_config(), player_start(tb), seed=61)
         watches = [GainWatch(tb, antenna) for antenna in tb.antennas]
         frame.outcomes = [ReceiveChain().run(gain_loop_config(timeout), frame.ports[index], frame.start,
                                              settle_cycles=GAIN_SETTLE_CYCLES)
@@ -307,7 +307,7 @@ async def abort_at_receive_start(dut):
             instance.model.busy = False
         watches = [GainWatch(tb, antenna) for antenna in tb.antennas]
         await FallingEdge(tb.clk)
-        access = tb.cycle_count + 12
+        access = tb.cycle_count + 40
 
         async def pair(instance, spacing):
             await until_cycle(tb, access - 2)
