@@ -12,7 +12,7 @@ from model.receive import FP_INDEX, ReceiveChain, RxConfig
 from model.regs import RegisterFile
 from model.rxin import PortStream
 from model.timebase import TB_STEP
-from test_regs import Instance, keep_adc_valid, rx_values, until_cycle
+from test_regs import Instance, keep_adc_valid, rx_values, tx_config, until_cycle
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
@@ -287,6 +287,14 @@ async def timeout_at_gain_step(dut):
     report(failures)
 
 
+async def falling_edge_of(tb, cycle: int) -> None:
+    while True:
+        await FallingEdge(tb.clk)
+        if tb.cycle_count >= cycle:
+            break
+    assert tb.cycle_count == cycle, f"cycle {cycle} has passed, now {tb.cycle_count}"
+
+
 @cocotb.test()
 async def abort_at_receive_start(dut):
     """An abort written 2 to 9 cycles after an immediate receive, with a new gain_init."""
@@ -297,7 +305,7 @@ async def abort_at_receive_start(dut):
     for spacings in ([2, 3, 4, 5], [6, 7, 8, 9]):
         for instance in instances:
             keep_adc_valid(tb, instance, cycles=2000)
-            await instance.load(values)
+            await instance.load(values, tx_config().code_words())
             await instance.command(regs.OP_RECEIVE)
             await ClockCycles(tb.clk, 20)
             await instance.abort()
@@ -313,7 +321,9 @@ async def abort_at_receive_start(dut):
             await until_cycle(tb, access - 2)
             response = await instance.command(regs.OP_RECEIVE)
             assert response.cycle == access, f"CMD in cycle {response.cycle}, planned {access}"
-            await until_cycle(tb, access + spacing - 2)
+            # an abort two cycles on must follow back to back, so it skips the wait
+            if spacing > 2:
+                await falling_edge_of(tb, access + spacing - 2)
             response = await instance.abort()
             assert response.cycle == access + spacing, f"abort in cycle {response.cycle}"
 
