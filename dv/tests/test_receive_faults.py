@@ -38,11 +38,14 @@ import test_sts
 # low periodic sidelobes (14 at lag 0, at most 1 elsewhere)
 CODE_16 = (-1, -1, 1, 0, 1, -1, 1, -1, -1, 1, 1, -1, -1, -1, -1, 0)
 CODE_24 = tuple(int(chip) for chip in np.random.default_rng(24).choice([-1, 1], size=24))
+# periodic sidelobes at most 7 of 53
+CODE_53 = tuple(int(chip) for chip in np.random.default_rng(1629).choice([-1, 1], size=53))
 # periodic autocorrelation 5 at lag 0 and -3 one chip away
 CODE_SIDELOBE = (1, 0, -1, 1, 0, 0, 1, -1)
 PULSE_PEAK = 30.0
 NEAR_HALF = ([(0, 20), (1, 28), (2, 36), (0, 44)], [(1, 24), (2, 32), (0, 40), (1, 52)])
-SEQUENCE_KEYS = {16: 0x20E9_FA10_2240_CC4C_1FF4_2B22_B303_5E99, 24: 0xA9B0_1363_7198_8AD4_119E_A8DD_FFA6_8BC4}
+SEQUENCE_KEYS = {16: 0x20E9_FA10_2240_CC4C_1FF4_2B22_B303_5E99, 24: 0xA9B0_1363_7198_8AD4_119E_A8DD_FFA6_8BC4,
+                 53: 0x5C1D_3E77_0A92_64B8_F0E3_1B5A_9D26_C841}
 SEQUENCE_COUNTER = 5
 CONSISTENT = 1 << 17
 GAIN_SETTLE_CYCLES = 3
@@ -138,52 +141,92 @@ async def code_sidelobe_above_fraction(dut):
 
 # one sequence block of a short code
 
-async def sequence_block_case(dut, length: int) -> None:
-    code = CODE_16 if length == 16 else CODE_24
-    key = SEQUENCE_KEYS[length]
-    cfg = test_sts.rx_config(code=code, peak_tap=40, noise_mult=0x30, peak_frac=0x40, noise_log2=6, sb_window=32)
-    sts_cfg = sts.StsConfig(1, tolerance=3, pn_floor=0x100)
-    tb = await test_sts.boot(dut)
-    words = test_sts.key_words(key, 0, SEQUENCE_COUNTER)
-    outcome = judge(cfg, sts_cfg, words)
-    if outcome.kind != "accepted":
-        dut._log.info(f"refused: {', '.join(outcome.errors)}")
-        await each(tb.antennas, lambda antenna: test_sts.configure(antenna, cfg, sts_cfg, key, 0, SEQUENCE_COUNTER))
-        await each(tb.antennas, lambda antenna: antenna.command("RECEIVE"))
-        await ClockCycles(tb.clk, 12)
-        failures = []
-        for antenna in tb.antennas:
-            value = await antenna.read("STATUS")
-            if value != status_mask("CFG_ERR"):
-                failures.append(f"antenna {antenna.index}: STATUS 0x{value:08x}, refused with CFG_ERR")
-        report(failures)
-        return
-    config = tx.TxConfig(code=code, preamble_symbols=40, pattern=test_sts.PATTERN, sts=sts_cfg, key=key,
+async def sequence_refused(tb, cfg: RxConfig, sts_cfg: sts.StsConfig, key: int) -> list[str]:
+    chips = sts_cfg.blocks * cfg.code_len
+    failures = []
+    outcome = judge(cfg, sts_cfg, test_sts.key_words(key, 0, SEQUENCE_COUNTER))
+    if outcome.kind == "accepted":
+        failures.append(f"K·L = {chips}: the model accepts the start")
+    await each(tb.antennas, lambda antenna: test_sts.configure(antenna, cfg, sts_cfg, key, 0, SEQUENCE_COUNTER))
+    await each(tb.antennas, lambda antenna: antenna.command("RECEIVE"))
+    await ClockCycles(tb.clk, 12)
+    for antenna in tb.antennas:
+        value = await antenna.read("STATUS")
+        if value != status_mask("CFG_ERR"):
+            failures.append(f"antenna {antenna.index}, K·L = {chips}: STATUS 0x{value:08x}, expected CFG_ERR alone")
+            await antenna.command("ABORT")
+    await ClockCycles(tb.clk, 8)
+    return failures
+
+
+async def sequence_accepted(dut, tb, cfg: RxConfig, sts_cfg: sts.StsConfig, key: int) -> list[str]:
+    chips = sts_cfg.blocks * cfg.code_len
+    outcome = judge(cfg, sts_cfg, test_sts.key_words(key, 0, SEQUENCE_COUNTER))
+    assert outcome.kind == "accepted", f"K·L = {chips}: the model refuses {outcome.errors}"
+    config = tx.TxConfig(code=cfg.code, preamble_symbols=40, pattern=test_sts.PATTERN, sts=sts_cfg, key=key,
                          counter=SEQUENCE_COUNTER)
     await each(tb.antennas, lambda antenna: test_sts.configure(antenna, cfg, sts_cfg, key, 0, SEQUENCE_COUNTER))
     frame = test_sts.receive_frame_of(cfg, test_sts.model_air(config, 0), test_sts.link_of(),
                                       test_sts.player_start(tb))
     expectations = test_sts.expect(frame, [sts_cfg] * ANTENNAS, [key] * ANTENNAS, [SEQUENCE_COUNTER] * ANTENNAS)
     frame.outcomes = [item.outcome for item in expectations]
+    failures = [f"antenna {index}, K·L = {chips}: the model flags the noiseless consistent frame"
+                for index, consistent in enumerate(test_sts.flags(expectations)) if not consistent]
     await test_sts.run_receive(tb, frame, expectations)
-    failures = await test_sts.check_all(tb, frame, expectations)
+    failures += await test_sts.check_all(tb, frame, expectations, full=True)
     failures += await check_physics(dut, tb, frame)
     for antenna in tb.antennas:
         info = await antenna.read("STS_INFO")
-        dut._log.info(f"antenna {antenna.index}: STS_INFO 0x{info:08x}, STS_FP 0x{await antenna.read('STS_FP'):08x}")
+        dut._log.info(f"antenna {antenna.index}, K·L = {chips}: STS_INFO 0x{info:08x}, "
+                      f"STS_FP 0x{await antenna.read('STS_FP'):08x}")
         if not info & CONSISTENT:
-            failures.append(f"antenna {antenna.index}: STS_INFO[17] clear on a noiseless consistent frame")
-    report(failures)
+            failures.append(f"antenna {antenna.index}, K·L = {chips}: STS_INFO[17] clear on a noiseless consistent "
+                            f"frame")
+    return failures
+
+
+def sequence_config(code) -> RxConfig:
+    return test_sts.rx_config(code=code, peak_tap=40, noise_mult=0x30, peak_frac=0x40, noise_log2=6, sb_window=32)
+
+
+SEQUENCE_STS = {"tolerance": 3, "pn_floor": 0x100}
+
+
+async def one_block_case(dut, code) -> None:
+    """K = 1 with fewer block chips than the specification's minimum of 53 is refused with CFG_ERR."""
+    tb = await test_sts.boot(dut)
+    key = SEQUENCE_KEYS[len(code)]
+    report(await sequence_refused(tb, sequence_config(code), sts.StsConfig(1, **SEQUENCE_STS), key))
 
 
 @cocotb.test()
 async def one_block_at_l16(dut):
-    await sequence_block_case(dut, 16)
+    await one_block_case(dut, CODE_16)
 
 
 @cocotb.test()
 async def one_block_at_l24(dut):
-    await sequence_block_case(dut, 24)
+    await one_block_case(dut, CODE_24)
+
+
+@cocotb.test()
+async def sequence_chips_at_limit(dut):
+    """At L = 53 a noiseless consistent frame of one block keeps its flag within 3 units, and L = 52 is refused."""
+    tb = await test_sts.boot(dut)
+    key = SEQUENCE_KEYS[53]
+    failures = await sequence_accepted(dut, tb, sequence_config(CODE_53), sts.StsConfig(1, **SEQUENCE_STS), key)
+    failures += await sequence_refused(tb, sequence_config(CODE_53[:52]), sts.StsConfig(1, **SEQUENCE_STS), key)
+    report(failures)
+
+
+@cocotb.test()
+async def sequence_blocks_at_limit_l16(dut):
+    """At L = 16 a noiseless consistent frame of four blocks keeps its flag within 3 units, and K = 3 is refused."""
+    tb = await test_sts.boot(dut)
+    key = SEQUENCE_KEYS[16]
+    failures = await sequence_accepted(dut, tb, sequence_config(CODE_16), sts.StsConfig(4, **SEQUENCE_STS), key)
+    failures += await sequence_refused(tb, sequence_config(CODE_16), sts.StsConfig(3, **SEQUENCE_STS), key)
+    report(failures)
 
 
 # gain port after the end of a receive
@@ -353,6 +396,8 @@ CASES = [
     "code_sidelobe_above_fraction",
     "one_block_at_l16",
     "one_block_at_l24",
+    "sequence_chips_at_limit",
+    "sequence_blocks_at_limit_l16",
     "timeout_at_gain_step",
     "abort_at_receive_start",
 ]
@@ -380,6 +425,14 @@ def test_one_block_at_l16():
 
 def test_one_block_at_l24():
     run("test_receive_faults", testcase="one_block_at_l24")
+
+
+def test_sequence_chips_at_limit():
+    run("test_receive_faults", testcase="sequence_chips_at_limit")
+
+
+def test_sequence_blocks_at_limit_l16():
+    run("test_receive_faults", testcase="sequence_blocks_at_limit_l16")
 
 
 def test_timeout_at_gain_step():
