@@ -1,5 +1,6 @@
 from __future__ import annotations
 
+import dataclasses
 from types import SimpleNamespace
 
 import cocotb
@@ -16,6 +17,7 @@ from test_regs import Instance, keep_adc_valid, rx_values, tx_config, until_cycl
 from test_rx import (
     ANTENNAS,
     BOOT_TIME,
+    CODE_127,
     Frame,
     boot,
     check_edges,
@@ -32,7 +34,8 @@ from test_rx import (
     rx_config,
     wait_for_cycle,
 )
-from test_rx_track import INVARIANT_UNITS, LEAD_SYMBOLS, check_physics, position_link, position_of
+from test_rx_slip import slip_config, slips_inside
+from test_rx_track import INVARIANT_UNITS, LEAD_SYMBOLS, check_physics, position_link, position_of, track_config
 import test_sts
 
 # low periodic sidelobes (14 at lag 0, at most 1 elsewhere)
@@ -51,6 +54,8 @@ CONSISTENT = 1 << 17
 GAIN_SETTLE_CYCLES = 3
 NOISE_RMS = 5.0
 NOISE_CYCLES = 4000
+RATE_RATIO = 537_731_282
+SLIP_PPM = 40.0
 
 
 def judge(cfg: RxConfig, sts_cfg: sts.StsConfig | None = None, key_words=()) -> regs.Outcome:
@@ -229,6 +234,91 @@ async def sequence_blocks_at_limit_l16(dut):
     report(failures)
 
 
+# tracked receives against the true arrival
+
+async def tracked_receives(dut, receives, condition=None, reason: str = "") -> None:
+    """Receives one after the other, each bit-exact with the model and within 3 units in all four instances."""
+    tb = await boot(dut)
+    failures = []
+    for number, (cfg, positions, options) in enumerate(receives, start=1):
+        await each(tb.antennas, configure, cfg)
+        for antenna in tb.antennas:
+            await clear_records(antenna)
+        shift = options.pop("shift_cycles", 0)
+        link = position_link(cfg, positions, adc_gain=PULSE_PEAK, **options)
+        link = dataclasses.replace(link, delay=link.delay + TB_STEP * shift)
+        frame = make_frame(cfg, link, player_start(tb), lead_symbols=LEAD_SYMBOLS)
+        model_receive(frame, frame_number=number)
+        require(frame, lambda outcome: outcome.committed, f"receive {number} does not commit on the model")
+        if condition is not None:
+            require(frame, condition, f"receive {number}: {reason}")
+        await receive_frame(tb, frame, frame_number=number, configure_first=False)
+        seen = await check_receive(tb, frame, range(ANTENNAS), frame_number=number)
+        seen += await check_physics(dut, tb, frame)
+        failures += [f"receive {number}: {text}" for text in seen]
+    report(failures)
+
+
+# delay-lock loop rate integrator
+
+def integrator_config(preamble: int) -> RxConfig:
+    return track_config(code=CODE_127, preamble=preamble, acc_symbols=30, lock_symbols=0, peak_tap=700,
+                        noise_mult=0x40, peak_frac=0x60, noise_log2=6, sb_window=16, dll_prop_shift=3,
+                        dll_rate_shift=18, carrier_shift=4, rate_ratio=RATE_RATIO)
+
+
+# arrivals half a sample off the grid
+INTEGRATOR_RECEIVES = (
+    (47, [(0, 32), (1, 32), (2, 32), (0, 32)]),
+    (48, [(1, 32), (2, 32), (0, 32), (1, 32)]),
+    (50, [(2, 32), (0, 32), (1, 32), (2, 32)]),
+)
+
+
+def integrator_receives():
+    return [(integrator_config(preamble), positions, {}) for preamble, positions in INTEGRATOR_RECEIVES]
+
+
+@cocotb.test()
+async def rate_integrator_settling(dut):
+    """dll_rate_shift 18 at 0 ppm, three receives of 47 to 50 preamble symbols."""
+    await tracked_receives(dut, integrator_receives())
+
+
+# early slip in a short accumulation
+
+def short_accumulation_config(acc_symbols: int) -> RxConfig:
+    return slip_config(127, SLIP_PPM, acc_symbols=acc_symbols, preamble=80, lock_symbols=0, sb_window=16,
+                       rate_ratio=RATE_RATIO)
+
+
+def early_slip(outcome) -> bool:
+    return slips_inside(outcome, 1) >= 1
+
+
+SLIP_REASON = "no early slip among the accumulated symbols"
+
+# (RX_ACC, arrival moved by cycles, positions) with the early slip on different accumulated symbols
+SHORT_RECEIVES = (
+    (8, 6 * 42, [(0, 40), (0, 42), (0, 44), (0, 46)]),
+    (8, 15 * 42, [(0, 36), (0, 38), (0, 40), (0, 42)]),
+    (12, 0, [(0, 40), (0, 42), (0, 44), (0, 46)]),
+    (12, 6 * 42, [(0, 42), (0, 44), (0, 46), (0, 48)]),
+)
+
+
+def short_receives():
+    return [(short_accumulation_config(acc_symbols), positions,
+             {"clock_offset_ppm": SLIP_PPM, "shift_cycles": shift})
+            for acc_symbols, shift, positions in SHORT_RECEIVES]
+
+
+@cocotb.test()
+async def early_slip_short_accumulation(dut):
+    """+40 ppm with RX_ACC 8 and 12 from the first seeded symbol and an early slip among the accumulated symbols."""
+    await tracked_receives(dut, short_receives(), early_slip, SLIP_REASON)
+
+
 # gain port after the end of a receive
 
 class GainWatch:
@@ -398,6 +488,8 @@ CASES = [
     "one_block_at_l24",
     "sequence_chips_at_limit",
     "sequence_blocks_at_limit_l16",
+    "rate_integrator_settling",
+    "early_slip_short_accumulation",
     "timeout_at_gain_step",
     "abort_at_receive_start",
 ]
@@ -433,6 +525,14 @@ def test_sequence_chips_at_limit():
 
 def test_sequence_blocks_at_limit_l16():
     run("test_receive_faults", testcase="sequence_blocks_at_limit_l16")
+
+
+def test_rate_integrator_settling():
+    run("test_receive_faults", testcase="rate_integrator_settling")
+
+
+def test_early_slip_short_accumulation():
+    run("test_receive_faults", testcase="early_slip_short_accumulation")
 
 
 def test_timeout_at_gain_step():
