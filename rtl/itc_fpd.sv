@@ -147,6 +147,9 @@ module itc_fpd
   tap_t                                           around_start;
   logic        [       MAG_W-1:0]                 scale_value;
   logic        [             7:0]                 scale_factor;
+  logic        [ STS_CHIPS_W-1:0]                 sequence_chips;
+  logic        [             7:0]                 sequence_floor;
+  logic        [             7:0]                 peak_factor;
   logic        [     MAG_W+8-1:0]                 scaled;
   logic        [     MAG_W+8-1:0]                 noise_scaled;
   logic        [       MAG_W-1:0]                 peak_part;
@@ -441,9 +444,23 @@ module itc_fpd
     end
   end
 
+  // sequence peak fraction over two stages, which the configuration allows because it holds through a receive
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_chips <= '0;
+      peak_factor    <= '0;
+    end else begin
+      sequence_chips <= STS_CHIPS_W'(ctl_rx_cfg.sts.blocks) * STS_CHIPS_W'(ctl_rx_cfg.code.len);
+      peak_factor    <= bank == BANK_SEQUENCE && sequence_floor > ctl_rx_cfg.fpd.peak_frac
+                        ? sequence_floor : ctl_rx_cfg.fpd.peak_frac;
+    end
+  end
+
+  assign sequence_floor = sts_fraction_floor(sequence_chips);
+
   // threshold, one multiplier for the peak part before the noise pass and the noise part after it
   assign scale_value = state == FPD_THRESHOLD ? noise : peak_mag;
-  assign scale_factor = state == FPD_THRESHOLD ? ctl_rx_cfg.fpd.noise_mult : ctl_rx_cfg.fpd.peak_frac;
+  assign scale_factor = state == FPD_THRESHOLD ? ctl_rx_cfg.fpd.noise_mult : peak_factor;
   assign scaled = scale_value * scale_factor;
   assign noise_scaled = scaled >> 4;
 

@@ -25,6 +25,9 @@ package itc_pkg;
   localparam int unsigned SFD_HEAD_OTHERS = 1;
   localparam int unsigned STS_BLOCKS_MAX = 64;
   localparam int unsigned STS_BLOCKS_W = 7;
+  localparam int unsigned STS_CHIPS_W = STS_BLOCKS_W + CODE_LEN_W;
+  localparam int unsigned STS_CHIPS_MIN = 28;
+  localparam int unsigned STS_FLOOR_STEPS = 14;
   localparam int unsigned PAY_BYTES_MAX = 127;
   localparam int unsigned PAY_BYTES_W = 7;
   localparam int unsigned BURST_MAX = 16;
@@ -525,5 +528,34 @@ package itc_pkg;
     logic valid;
     logic [7:0] data;
   } tx_buf_rsp_t;
+
+  // sequence peak fraction floor, 0xf0 from the least block chips of step 0 and 0x10 less at each later step
+  localparam logic [STS_FLOOR_STEPS-1:0][STS_CHIPS_W-1:0] STS_FLOOR_CHIPS = {
+    STS_CHIPS_W'(2136),
+    STS_CHIPS_W'(949),
+    STS_CHIPS_W'(532),
+    STS_CHIPS_W'(339),
+    STS_CHIPS_W'(235),
+    STS_CHIPS_W'(172),
+    STS_CHIPS_W'(130),
+    STS_CHIPS_W'(102),
+    STS_CHIPS_W'(82),
+    STS_CHIPS_W'(66),
+    STS_CHIPS_W'(53),
+    STS_CHIPS_W'(46),
+    STS_CHIPS_W'(38),
+    STS_CHIPS_W'(STS_CHIPS_MIN)
+  };
+
+  function automatic logic [7:0] sts_fraction_floor(input logic [STS_CHIPS_W-1:0] chips);
+    logic [7:0] floor;
+    floor = '0;
+    for (int step = 0; step < STS_FLOOR_STEPS; step++) begin
+      if (chips >= STS_FLOOR_CHIPS[step]) begin
+        floor = 8'(8'hf0 - 8'(16 * step));
+      end
+    end
+    return floor;
+  endfunction
 
 endpackage
