@@ -23,6 +23,7 @@ SAMPLE_COUNT_MASK = (1 << 12) - 1
 RUN_MIN = 16
 RUN_TOLERANCE = 16
 HEAD_LENGTH = 16
+HEAD_SKIP = 4
 HEAD_OTHERS = 1
 RUN_STOP = (1 << 16) - 1
 
@@ -40,7 +41,7 @@ def wrap_margin(cfg) -> int:
     """1 when the taps that first-path detection reads below a peak at p wrap through tap 0, so that they hold
     the symbol after the one they were accumulated in."""
     period = 8 * int(cfg.code_len)
-    return int(int(cfg.peak_tap) < min(int(cfg.sb_window), period - 1) + 4)
+    return int(int(cfg.peak_tap) < min(int(cfg.sb_window), period // 2 - 1) + 4)
 
 
 def negated_threshold(pattern, minimum: int) -> int:
@@ -195,7 +196,7 @@ class Decider:
         # the decision just ahead of the window joins the run, never the restart's own
         if number >= length + 1:
             other = int(self.recent[0] != 1)
-            if self.run_length < HEAD_LENGTH:
+            if HEAD_SKIP <= self.run_length < HEAD_LENGTH:
                 self.head_others += other
             self.run_length = min(self.run_length + 1, RUN_STOP)
             self.run_others = min(self.run_others + other, RUN_STOP)
