@@ -82,15 +82,14 @@ async def refused_everywhere(tb, cfg: RxConfig) -> list[str]:
     return failures
 
 
-async def first_path_case(dut, cfg: RxConfig, positions) -> None:
-    """Refused with CFG_ERR where the checks refuse the setting, otherwise within the invariant."""
-    tb = await boot(dut)
+async def first_path_case(dut, cfg: RxConfig, positions, tb=None) -> None:
+    """Accepted by the model and within the invariant, bit-exact with the model."""
+    tb = tb or await boot(dut)
     outcome = judge(cfg)
-    if outcome.kind != "accepted":
-        dut._log.info(f"refused: {', '.join(outcome.errors)}")
-        report(await refused_everywhere(tb, cfg))
-        return
+    assert outcome.kind == "accepted", f"the model refuses the setting: {', '.join(outcome.errors)}"
     await each(tb.antennas, configure, cfg)
+    for antenna in tb.antennas:
+        await clear_records(antenna)
     link = position_link(cfg, positions, adc_gain=PULSE_PEAK)
     frame = make_frame(cfg, link, player_start(tb), lead_symbols=LEAD_SYMBOLS)
     model_receive(frame)
@@ -133,15 +132,22 @@ def sidelobe_config(peak_frac: int) -> RxConfig:
 
 @cocotb.test()
 async def code_sidelobe_quarter(dut):
-    await first_path_case(dut, sidelobe_config(0x40), NEAR_HALF[0])
+    """R(1) = -3 of R(0) = 5 reaches the threshold of b = 0x40 inside a 16-tap window, so CFG_ERR."""
+    tb = await boot(dut)
+    cfg = sidelobe_config(0x40)
+    failures = [] if judge(cfg).kind != "accepted" else ["the model accepts b = 0x40"]
+    report(failures + await refused_everywhere(tb, cfg))
 
 
 @cocotb.test()
-async def code_sidelobe_above_fraction(dut):
-    """A peak fraction above the sidelobe ratio of 0.6 must be accepted and hold the invariant."""
-    cfg = sidelobe_config(0xA0)
-    assert judge(cfg).kind == "accepted", "the neighbouring setting is refused"
-    await first_path_case(dut, cfg, NEAR_HALF[1])
+async def code_sidelobe_at_limit(dut):
+    """b = 0x9E is refused, and b = 0x9F, the least accepted, holds the invariant."""
+    tb = await boot(dut)
+    refused = sidelobe_config(0x9E)
+    failures = [] if judge(refused).kind != "accepted" else ["the model accepts b = 0x9E"]
+    failures += await refused_everywhere(tb, refused)
+    report(failures)
+    await first_path_case(dut, sidelobe_config(0x9F), NEAR_HALF[1], tb)
 
 
 # one sequence block of a short code
@@ -481,7 +487,7 @@ CASES = [
     "searchback_window_127",
     "searchback_window_1023",
     "code_sidelobe_quarter",
-    "code_sidelobe_above_fraction",
+    "code_sidelobe_at_limit",
     "one_block_at_l16",
     "one_block_at_l24",
     "sequence_chips_at_limit",
@@ -505,8 +511,8 @@ def test_code_sidelobe_quarter():
     run("test_receive_faults", testcase="code_sidelobe_quarter")
 
 
-def test_code_sidelobe_above_fraction():
-    run("test_receive_faults", testcase="code_sidelobe_above_fraction")
+def test_code_sidelobe_at_limit():
+    run("test_receive_faults", testcase="code_sidelobe_at_limit")
 
 
 def test_one_block_at_l16():
