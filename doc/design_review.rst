@@ -904,3 +904,53 @@ Carrier gain after the seed and the head of the run
      - low
      - The carrier_shift row gives the final gain, and the accuracy names the model test that measures it.
      - test_clock_offset.py accuracy (model, make test)
+
+Receive faults at the ports
+---------------------------
+
+The cases below were found at the ports of the block, each breaking a rule of the requirements or of the interface specification. The changes of V1 to V4 were built without being given to a reader who had no part in them, so no independent review of them exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - L = 16, RX_PEAK 64, peak fraction 0x50, FPD_CFG1 127 or 1023, noiseless pulse half a nanosecond after a sample. The window clamped to N − 1 begins at tap p + 1, on the falling side of the peak's own pulse, and RX_TS is 21 to 55 units late with d = +1.
+     - high
+     - The searchback window is limited to N/2 − 1 taps in itc_fpd, in the wrap rule of itc_sfd and in the model. The longest search and the timestamp latency are measured again on the new worst case.
+     - window_limit and longest_search in dv/unit/fpd, cir_short_owed in dv/unit/cir, test_receive_faults.py searchback_window_127 and searchback_window_1023, test_ts_latency.py
+   * - V2
+     - L = 8, CODE 1 0 −1 1 0 0 1 −1, RX_ACC 2, peak fraction 0x40, FPD_CFG1 16. The code's sidelobe one chip early is 0.6 of the peak, above the threshold, and RX_TS is 511 to 513 units early in every receive.
+     - high
+     - The receive start is refused with CFG_ERR when a nonzero periodic autocorrelation of the code at a chip lag inside the searchback window reaches the peak fraction, with a margin of 264/256 taken from the model (itc_ctl_code_check).
+     - test_control.py config_checks_refuse, test_ctl_code in dv/unit/ctl, test_receive_faults.py code_sidelobe_quarter and code_sidelobe_at_limit
+   * - V3
+     - L = 16 to 24, K = 1, tolerance 3, noiseless single path, random key. The chip-spaced sidelobes of one random block pass the peak fraction of FPD_CFG0 in the sequence CIR, and STS_FAIL is set on a consistent frame.
+     - high
+     - The sequence pass takes the larger of the peak fraction and a floor by K·L, in steps of 1/16, that keeps a block sidelobe below it with a probability of 1 − 1e-6 per frame. A sequence with 0 < K·L < 28 is refused with CFG_ERR.
+     - test_receive_faults.py one_block_at_l16, one_block_at_l24, sequence_chips_at_limit and sequence_blocks_at_limit_l16, test_sts.py short_code_with_sequence_refused, test_sts_short_codes.py
+   * - V4
+     - L = 127, dll_prop_shift 3, dll_rate_shift 18, RX_ACC 30, 47 to 50 preamble symbols, noiseless at 0 ppm. The accumulation is carried to the marker at a rate that holds the still-settling DLL integrator, and RX_TS is 7 to 10 units off.
+     - high
+     - The carry takes the rate of the marker record's NCO word through the ratio of symbol time to carrier period, which is the carrier loop's rate while it runs and the register word's when it is off. Only a result with a timestamp waits for the product. The unstable shifts are stated in TRK_CFG0 and the tracking specification.
+     - test_rate_shift.py, test_receive_faults.py rate_integrator_settling, the sfd cases of dv/unit/cir
+   * - V5
+     - L = 127, +40 ppm, RX_ACC 8 to 16 from the first seeded symbol, an early slip in the accumulation. The slipped symbol's tap p − 1 is taken from a later symbol that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most chips at the next lag. RX_TS is up to 4.88 units late.
+     - medium
+     - None yet. The cause is shown on the model against an accumulation of the true lags (README known issue 27).
+     - test_rx_slip.py test_short_accumulation_ideal_model, and as expected failures test_short_accumulation_invariant_model, short_early_acc8, short_early_acc8_late and test_receive_faults.py early_slip_short_accumulation
+   * - V6
+     - A gain step decided in the last cycle of a receive, or a receive that ends in its start cycle, changes agc_gain with a pulse after rf_rx_on has fallen.
+     - medium
+     - The abort cancels the pulse of its own cycle, and agc_gain holds the code of the last pulse in a register of its own.
+     - test_receive_faults.py timeout_at_gain_step and abort_at_receive_start
+   * - V7
+     - A unit input was taken as stable for 600 ps after the edge while the driving unit held for 20 ps, so most of every unit-to-unit hold path was checked by neither layout, and no port had a driving cell or a load.
+     - medium
+     - Every port of the block, a unit or a sub-module has a minimum input delay of 100 ps and a minimum output delay of −100 ps, a BUFx2 driving every input and 4 fF on every output. The interface specification gives the block's port timing.
+     - make pnr and make pnr-report of the units in the README's layout table. The other units have no layout on these constraints (README known issue 8)

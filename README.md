@@ -100,8 +100,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, again in this state of the design, and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | In this state make synth stops in ABC (known issue 26). With ABC_AREA=1, +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
-| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of this state (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_led and itc_rxin on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | Not run on this state (known issue 26). In the state before the searchback limit, the code sidelobe check, the sequence floor, the stepped carrier gain and the rate carry, make synth stopped in ABC, and with ABC_AREA=1 it gave +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
+| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of the state before the receive-fault changes (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_led and itc_rxin on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_led and itc_tx whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame with their port budget. The other units and sub-modules have no layout on these constraints, and itc_acq_line missed on the earlier ones (known issue 8) | make pnr, make pnr-report |
@@ -154,5 +154,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model). The sidelobe rule of the configuration checks now refuses that code at that threshold whenever lag 1 lies inside the searchback window.
 24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model and were not measured again through the RTL, and no itc_top case runs a 1,024-symbol preamble or a packet that turns the reference over. Of the six packets that an earlier 400-packet probe lost, the three lost without a match have not been examined under the new rule. Acquisition, ranging and the abort soak were not measured again beyond the make-test sets of test_agreement.py, test_rx.py, test_rx_track.py, test_sfd_restart.py, test_clock_offset.py, test_abort_restart.py, test_sfd_screen.py and test_ranging_target.py.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
-26. make synth of the whole block does not complete in this state, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of this state come from the area script and the whole block's netlist of this state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
-27. Target not met: at +40 ppm an accumulation of a few symbols that holds an early slip puts the timestamp up to 4.88 units late (L = 127, the recommended loop shifts, RX_ACC 8 from the first seeded symbol, lock 0). The slipped symbol has no lane for tap p − 1, which is taken from a symbol after the accumulation that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most of their chips at the next lag (tracking specification, Framing). Each of the two moves the first path by up to 2 units. The same symbols accumulated at their true lags, with the model's own records and marker reference, lie within 3 units (test_rx_slip.py test_short_accumulation_ideal_model), so the records are not at fault. test_rx_slip.py test_short_accumulation_invariant_model at +40 ppm and the RTL runs short_early_acc8 and short_early_acc8_late are expected failures. On the model, taking the missing tap as the mean of tap p − 1 of the symbols on either side of the slip brings the same 40 receives within 2.41 units in a floating-point estimate of the reference, which the straddling lags still leave close to the target.
+26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, has no bound checker, and its area was not measured. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
+27. Target not met: at +40 ppm an accumulation of a few symbols that holds an early slip puts the timestamp up to 4.88 units late (L = 127, the recommended loop shifts, RX_ACC 8 from the first seeded symbol, lock 0). The slipped symbol has no lane for tap p − 1, which is taken from a symbol after the accumulation that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most of their chips at the next lag (tracking specification, Framing). Each of the two moves the first path by up to 2 units. The same symbols accumulated at their true lags, with the model's own records and marker reference, lie within 3 units (test_rx_slip.py test_short_accumulation_ideal_model), so the records are not at fault. test_rx_slip.py test_short_accumulation_invariant_model at +40 ppm the RTL runs short_early_acc8 and short_early_acc8_late and test_receive_faults.py early_slip_short_accumulation (RX_ACC 8 and 12, 6 of 16 instances up to 4.88 units late) are expected failures. On the model, taking the missing tap as the mean of tap p − 1 of the symbols on either side of the slip brings the same 40 receives within 2.41 units in a floating-point estimate of the reference, which the straddling lags still leave close to the target.
+28. The sequence floor keeps the flag on a noiseless consistent frame with a probability of 1 − 1e-6 per frame, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A floor up to 0xF0, which K·L of 28 to 37 chips takes, may move the sequence first path to a later path on a two-path channel whose first path lies more than 5 dB below it, which was not measured. No case of dv/unit/fpd exercises the floor, and the refusal below 28 block chips is tested on the model and through itc_top only.
+29. until_cycle of test_regs.py never returns in the falling edge of its own target cycle, so a caller that reaches it in that cycle fails and a caller that reaches it earlier may act one cycle later than its name says. test_receive_faults.py works around it, and the other callers were not examined.
