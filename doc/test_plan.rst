@@ -88,7 +88,7 @@ Tests in place
      - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model; at L = 127 with two sequence blocks, a frame that still owes tap p − 1 at the match in every instance ends as CIR short before the first sequence lane, with STATUS, the end, CIR0 and the Trigg-Leach state in CIR1 equal to the model in every instance
      - dv/tests/test_rx_slip.py
    * - Preamble too short
-     - seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated pattern, a pattern starting with +1 whose window agrees in full but has no run ahead of it and ends as CIR short 8 cycles after its last decision, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart
+     - at a carrier gain of 2^−3, which has no gear products, seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated pattern, a pattern starting with +1 whose window agrees in full but has no run ahead of it and ends as CIR short 8 cycles after its last decision, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart With gear products (2^−4) the same seed commits no marker on the model
      - dv/tests/test_rx_short_preamble.py
    * - Seeded restarts inside the pattern
      - a pattern of eight −1 symbols seeded on its first symbol, a restart on a 0 pattern symbol at 12 dB in which a window of one instance straddles the seed and agrees in SFD_MATCH symbols without being taken, and a restart on a later −1 symbol whose negated windows stay below the threshold, each at L = 8 on four instances ending by the SFD timeout or as CIR short, with STATUS, the missing group and the end cycle equal to the model

@@ -1335,6 +1335,8 @@ async def busy_instance(tb, instance: Instance, rng: random.Random) -> None:
     cfg = tx_config()
     # rx_values clears STS_CFG and PAY_CFG0, so the random K and layout cannot refuse the start
     await instance.load(rx_values(cfg), cfg.code_words())
+    # no searchback window, so the code's sidelobes cannot refuse the start
+    await instance.write("FPD_CFG1", 0)
     await instance.write("IRQ_EN", regs.STATUS_MASK)
     await instance.command(regs.OP_RECEIVE)
     await instance.command(regs.OP_RECEIVE)

@@ -37,7 +37,8 @@ WARMUP = 7
 
 
 def short_config(pattern=NEGATED, match_min: int = 8, preamble: int = SHORT_PREAMBLE, **changes):
-    values = {"sfd_timeout": SFD_TIMEOUT, **changes}
+    # a carrier gain of 2^-3 has no gear products, which would turn the word on the pattern symbols after the seed
+    values = {"sfd_timeout": SFD_TIMEOUT, "carrier_shift": 3, **changes}
     return track_config(code=CODE_127, peak_tap=300, preamble=preamble, pattern=pattern, match_min=match_min,
                         acc_symbols=16, warmup=WARMUP, noise_mult=0x40, peak_frac=0x60, noise_log2=6,
                         sb_window=32, **values)
@@ -71,6 +72,17 @@ def decide(pattern, match_min: int, prompts, seeded_at: int | None = None):
 
 
 # model
+
+def test_gear_products_on_pattern_model():
+    """With gear products a seed on the first pattern symbol turns the carrier word, and no marker commits."""
+    cfg = short_config(carrier_shift=4)
+    frame = short_frame(cfg, BOOT_TIME)
+    for index, port in enumerate(frame.ports):
+        outcome = ReceiveChain().run(cfg, port, frame.start, settle_cycles=SETTLE_CYCLES)
+        assert not outcome.committed, f"antenna {index}: committed a marker"
+        assert outcome.units["sfd"].match_cycle is None, f"antenna {index}: pattern matched"
+        assert outcome.events in (["CIR_SHORT", "OP_END"], ["SFD_TIMEOUT", "OP_END"]), f"antenna {index}: {outcome.events}"
+
 
 def test_negated_threshold():
     """T_neg of the pattern and match_min, above every noiseless window of preamble running into the pattern."""

@@ -648,7 +648,8 @@ async def short_code_with_sequence_refused(dut):
     cases = [(code_8, 1, False), (CODE_16, 2, True), (CODE_16, 1, False), (code_8, 0, True), (code_8, 64, False)]
     failures = []
     for index, (code, blocks, accepted) in enumerate(cases):
-        cfg = rx_config(code=code, peak_tap=4)
+        # no searchback window, so the sidelobes of code_8 cannot refuse the start
+        cfg = rx_config(code=code, peak_tap=4, sb_window=0)
         await configure(antenna, cfg, sts.StsConfig(blocks, **STS_DEFAULT), KEY, 0, 100 * index)
         await antenna.command("RECEIVE")
         await ClockCycles(tb.clk, 12)
