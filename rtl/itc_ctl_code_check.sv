@@ -1,13 +1,13 @@
 module itc_ctl_code_check
   import itc_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
+    input  logic    clk,
+    input  logic    rst_n,
     // only the code, the peak fraction and the searchback window are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rx_cfg_t  reg_code_rx_cfg,
+    input  rx_cfg_t reg_code_rx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     code_chk_ok
+    output logic    code_chk_ok
 );
 
   localparam int unsigned LAGS = (CODE_LEN_MAX + 1) / 2;
@@ -21,21 +21,21 @@ module itc_ctl_code_check
   localparam int unsigned WRAP_W = 2 * CODE_LEN_MAX;
   localparam int unsigned WINDOW_W = TAP_W + 1;
 
-  logic        [CODE_LEN_MAX-1:0]                                 code_pos;
-  logic        [CODE_LEN_MAX-1:0]                                 code_neg;
-  logic        [      WRAP_W-1:0]                                 wrap_pos;
-  logic        [      WRAP_W-1:0]                                 wrap_neg;
-  logic        [        LAGS-1:0][CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum;
-  logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]               group_chips;
-  logic        [        LAGS-1:0]                                 lag_used;
+  logic [CODE_LEN_MAX-1:0]                                     code_pos;
+  logic [CODE_LEN_MAX-1:0]                                     code_neg;
+  logic [      WRAP_W-1:0]                                     wrap_pos;
+  logic [      WRAP_W-1:0]                                     wrap_neg;
+  logic [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum;
+  logic [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips;
+  logic [        LAGS-1:0]                                     lag_used;
 
-  logic        [        LAGS-1:0][CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum_s1;
-  logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]               group_chips_s1;
-  logic        [        LAGS-1:0]                                 lag_used_s1;
+  logic [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum_s1;
+  logic [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips_s1;
+  logic [        LAGS-1:0]                                     lag_used_s1;
 
-  logic        [CHIP_COUNT_W-1:0]                                 code_chips;
-  logic        [     LEVEL_W-1:0]                                 peak_level;
-  logic        [        LAGS-1:0]                                 lag_reaches;
+  logic [CHIP_COUNT_W-1:0]                                     code_chips;
+  logic [     LEVEL_W-1:0]                                     peak_level;
+  logic [        LAGS-1:0]                                     lag_reaches;
 
   assign code_pos = reg_code_rx_cfg.code.pos;
   assign code_neg = reg_code_rx_cfg.code.neg;
@@ -47,24 +47,27 @@ module itc_ctl_code_check
                   | ({{CODE_LEN_MAX{1'b0}}, code_neg} << reg_code_rx_cfg.code.len);
 
   // chip products by lag and group
-  always_comb begin
-    int unsigned chip;
-    logic        agree;
-    logic        differ;
-    lag_group_sum = '0;
-    for (int lag = 1; lag <= LAGS; lag++) begin
+  for (genvar lag = 1; lag <= LAGS; lag++) begin : g_lag
+    logic [CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] group_sum;
+
+    always_comb begin
+      int unsigned chip;
+      logic        agree;
+      logic        differ;
+      group_sum = '0;
       for (int g = 0; g < CHIP_GROUPS; g++) begin
         for (int k = 0; k < CHIP_GROUP; k++) begin
           chip = g * CHIP_GROUP + k;
           if (chip < CODE_LEN_MAX) begin
             agree  = (code_pos[chip] && wrap_pos[chip+lag]) || (code_neg[chip] && wrap_neg[chip+lag]);
             differ = (code_pos[chip] && wrap_neg[chip+lag]) || (code_neg[chip] && wrap_pos[chip+lag]);
-            lag_group_sum[lag-1][g] = lag_group_sum[lag-1][g] + GROUP_SUM_W'(agree)
-                                      - GROUP_SUM_W'(differ);
+            group_sum[g] = group_sum[g] + GROUP_SUM_W'(agree) - GROUP_SUM_W'(differ);
           end
         end
       end
     end
+
+    assign lag_group_sum[lag-1] = group_sum;
   end
 
   // nonzero chips
