@@ -139,7 +139,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_led, itc_tx, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame are laid out, and all of them meet every target. The itc_rxin layout was made from a tree in which the gain pulse change of itc_rxin_agc may not yet have been committed, which was not recorded, and a layout of this state of itc_rxin was started and stopped unfinished, as were itc_cir and itc_sts. itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd, itc_sts and the sub-module itc_trk_loops have no layout on these constraints, so their hold at the ports is not checked. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
-11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants has not been run on the whole table in this state of the design. Rows 8, 12, 15, 17, 19, 24, 25 and 26 were run against their catching tests on copies of rtl/ and are killed. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1. The other 30 rows, row 4 among them, were not run in this state.
+11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state (before the code sidelobe products were split by lag, a file with no row) killed the other 37 rows and left no survivor. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
 12. .ci/run on two cores was timed only in an earlier state (79.3 minutes, inside the two-hour limit). This state took 15.5 minutes on eight idle cores and 29.0 minutes on four cores beside a layout, and its CPU time was not measured (sign-off chapter, CI run time).
 13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
