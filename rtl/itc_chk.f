@@ -1,6 +1,7 @@
 chk/itc_ctl_chk.sv
 chk/itc_ctl_apb_chk.sv
 chk/itc_ctl_key_chk.sv
+chk/itc_ctl_code_check_chk.sv
 chk/itc_rxin_chk.sv
 chk/itc_trk_chk.sv
 chk/itc_acq_chk.sv
