@@ -425,14 +425,6 @@ async def timeout_at_gain_step(dut):
     report(failures)
 
 
-async def falling_edge_of(tb, cycle: int) -> None:
-    while True:
-        await FallingEdge(tb.clk)
-        if tb.cycle_count >= cycle:
-            break
-    assert tb.cycle_count == cycle, f"cycle {cycle} has passed, now {tb.cycle_count}"
-
-
 @cocotb.test()
 async def abort_at_receive_start(dut):
     """An abort written 2 to 9 cycles after an immediate receive, with a new gain_init."""
@@ -461,7 +453,7 @@ async def abort_at_receive_start(dut):
             assert response.cycle == access, f"CMD in cycle {response.cycle}, planned {access}"
             # an abort two cycles on must follow back to back, so it skips the wait
             if spacing > 2:
-                await falling_edge_of(tb, access + spacing - 2)
+                await until_cycle(tb, access + spacing - 2)
             response = await instance.abort()
             assert response.cycle == access + spacing, f"abort in cycle {response.cycle}"
 

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
 from itc_env import CYCLE_STEP, Testbench, run, time_add
+from itc_env.harness import CLOCK_PERIOD_PS
 from model import regs
 from model.regs import BY_NAME, REGISTERS, WINDOW_BY_NAME, RegisterFile, command_word, status
 from model.tx import TxConfig
@@ -99,20 +100,23 @@ class ApbPort:
 
 
 async def until_cycle(tb, cycle: int) -> None:
-    """Return at the falling edge of the given cycle."""
-    await FallingEdge(tb.clk)
+    """Return at the falling edge of the given cycle.
+
+    A caller already in the low clock half of that cycle returns at once. A cycle before the caller's own fails.
+    """
+    # cycle_count still shows the cycle that ends in a rising edge callback, so it is read only with clk low
+    if int(tb.clk.value):
+        await FallingEdge(tb.clk)
     now = tb.cycle_count
     if now > cycle:
         raise AssertionError(f"cycle {cycle} has passed, now {now}")
     if cycle - now > 8:
         await tb.cycles(cycle - now - 4)
-    while True:
+    while now < cycle:
         await FallingEdge(tb.clk)
         now = tb.cycle_count
-        if now == cycle:
-            return
-        if now > cycle:
-            raise AssertionError(f"cycle {cycle} was skipped, now {now}")
+    if now != cycle:
+        raise AssertionError(f"cycle {cycle} was skipped, now {now}")
 
 
 class Trace:
@@ -657,6 +661,35 @@ async def instances_independent(dut):
         await compare_all(instance)
 
 
+@cocotb.test()
+async def until_cycle_edges(dut):
+    """until_cycle from either clock edge, for the caller's own cycle, near and far cycles and a passed one."""
+    tb, _ = await bench(dut)
+    await FallingEdge(tb.clk)
+    reference, reference_time = tb.cycle_count, get_sim_time(unit="ps")
+
+    async def edge_of(start: str) -> int:
+        await FallingEdge(tb.clk)
+        cycle = tb.cycle_count
+        if start == "rising":
+            await RisingEdge(tb.clk)
+            cycle += 1
+        return cycle
+
+    for lead in (0, 1, 2, 8, 9, 64, 70, 300):
+        for start in ("falling", "rising"):
+            base = await edge_of(start)
+            await until_cycle(tb, base + lead)
+            seen = (tb.cycle_count, get_sim_time(unit="ps") - reference_time)
+            expected = (base + lead, (base + lead - reference) * CLOCK_PERIOD_PS)
+            assert seen == expected, f"{lead} on from the {start} edge of cycle {base}: {seen}, expected {expected}"
+
+    for start in ("falling", "rising"):
+        base = await edge_of(start)
+        with pytest.raises(AssertionError, match="has passed"):
+            await until_cycle(tb, base - 1)
+
+
 REG_TESTS = [
     "reset_values_all",
     "read_write_strobes",
@@ -666,6 +699,7 @@ REG_TESTS = [
     "timebase_capture",
     "read_only_windows",
     "instances_independent",
+    "until_cycle_edges",
 ]
 EXPECTED_FAILURES: dict[str, str] = {}
 
