@@ -93,6 +93,8 @@ class RecordingDecider(sfd_unit.Decider):
         super().__init__(cfg)
         self.taken: dict[int, tuple] = {}
         self.seed_sym: int | None = None
+        self.numbers: dict[int, int] = {}
+        self.last_run: tuple | None = None
 
     def prompt(self, y_i, y_q, held, sym, cycle, seeded=False):
         restart = seeded and not self.seed_seen
@@ -103,6 +105,11 @@ class RecordingDecider(sfd_unit.Decider):
         if not held:
             self.taken[sym] = (decision.value, y_i, y_q) + state
         return decision
+
+    def search(self, value, sym, cycle):
+        self.numbers[sym] = self.number
+        super().search(value, sym, cycle)
+        self.last_run = (self.run_length, self.run_others, self.head_others)
 
 
 def recorded_decisions(cfg, acq) -> RecordingDecider:
@@ -149,6 +156,8 @@ class Packet:
     error: float | None = None
     sigma: float | None = None
     early: list = field(default_factory=list)
+    run: tuple | None = None
+    head: list = field(default_factory=list)
     preamble: list = field(default_factory=list)
     symbols: list = field(default_factory=list)
 
@@ -170,6 +179,8 @@ class Packet:
             return "reference turned away from the preamble"
         if any(decision != sent for sent, decision, _ in self.symbols):
             return "pattern symbol decided wrong by noise"
+        if self.outcome == "refused (run)":
+            return "run not qualified"
         return "other"
 
 
@@ -220,6 +231,14 @@ def run_packet(task) -> Packet:
     if settled:
         packet.sigma = float(np.std(settled))
     packet.early = [projection(packet.seed_sym + i)[1] if packet.seed_sym + i in usable else None for i in (1, 4)]
+
+    # run of the last window searched and its head decisions other than +1
+    packet.run = decider.last_run
+    restart = max((sym for sym, number in decider.numbers.items() if number == 0), default=None)
+    if restart is not None:
+        packet.head = [(decider.numbers[sym],) + projection(sym) for sym in sorted(decider.numbers)
+                       if sym > restart and sfd_unit.HEAD_SKIP < decider.numbers[sym] <= sfd_unit.HEAD_LENGTH
+                       and sym in usable and decider.taken[sym][0] != 1]
     packet.preamble = [projection(sym) for sym in range(first - HISTORY, first) if sym in usable]
     packet.symbols = [(sent,) + projection(first + m) for m, sent in enumerate(cfg.pattern) if first + m in usable]
     return packet
@@ -230,11 +249,26 @@ def symbol_probability(sent: int, sigma: float) -> float:
     return (2.0 if sent == 0 else 1.0) * float(norm.sf(HALF / sigma))
 
 
+def noise_loss_probability(packet: Packet) -> float:
+    """Probability that independent noise along the reference leaves the true window below match_min."""
+    pattern, match_min = PATTERNS[packet.pattern]
+    agreements = [1.0]
+    for sent in pattern:
+        wrong = symbol_probability(sent, packet.sigma)
+        agreements = [(agreements[k] if k < len(agreements) else 0.0) * wrong
+                      + (agreements[k - 1] * (1.0 - wrong) if k else 0.0) for k in range(len(agreements) + 1)]
+    return float(sum(agreements[:match_min]))
+
+
 def describe(packet: Packet) -> str:
     lines = [f"L {packet.length} packet {packet.number} ({packet.pattern}, {packet.ppm:+.1f} ppm): {packet.outcome}, "
              f"{packet.cause}, seed at symbol {packet.seed_sym}, true marker {packet.marker}"]
     if packet.seed_error is not None:
         lines.append(f"  carrier seed off by {packet.seed_error:+.1f} degrees per symbol")
+    if packet.run is not None:
+        head = ", ".join(f"{number} {value:+d} at {v:+.2f}" for number, value, v in packet.head) or "none"
+        lines.append(f"  run at the last window searched: R {packet.run[0]}, X {packet.run[1]}, H {packet.run[2]}, "
+                     f"head decisions other than +1: {head}")
     if packet.preamble:
         values = [value for value, _ in packet.preamble]
         projections = [v for _, v in packet.preamble]
@@ -274,6 +308,10 @@ def packets() -> list[Packet]:
             if values:
                 print(f"decision {number} after the seeded restart: projection RMS {np.std(values):.3f} about "
                       f"{np.mean(values):.3f}")
+        measured = [packet for packet in own if packet.sigma and packet.reference_right]
+        expected = sum(noise_loss_probability(packet) for packet in measured)
+        print(f"losses to pattern noise expected from the noise of each packet {expected:.2f}, "
+              f"seen {causes.get('pattern symbol decided wrong by noise', 0)}")
         for packet in lost:
             print(describe(packet))
     return results
