@@ -130,6 +130,13 @@ clean:
 long-receive:
 	ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/long_receive.py
 
+# one long-preamble packet whose start-of-frame reference turns over, through itc_top, about 350,000 cycles on four
+# instances, so it stays out of make test
+.PHONY: turnover-packet
+
+turnover-packet:
+	ITC_BUILD_ROOT=$${ITC_BUILD_ROOT:-$(abspath $(BUILD))} $(PYTHON) -m pytest -p no:cacheprovider -q -s -rfEX dv/tests/turnover_packet.py
+
 # per-corner timing and routed nets of each laid-out unit, then one results row per unit
 PNR_UNITS ?= $(UNIT)
 

@@ -54,6 +54,7 @@ make test runs as many pytest processes at once as the machine has cores. Every 
 | make mutants | each row of dv/mutants/mutants.tsv on a copy of rtl/, against its catching case, which must have passed in the last `make test` of the same BUILD |
 | make model | the model-only statistical tests |
 | make long-receive | one receive through itc_top past marker + 2^15 symbols at L = 8, in its own testbench build with an ADC player of 2^20 cycles |
+| make turnover-packet | L = 127 packet 84 of make sfd-long-preamble through itc_top on four instances, a 1,024-symbol preamble whose start-of-frame reference turns over after the carrier seed, against the model |
 | make abort-soak | random abort-and-restart sequences of test_abort_restart.py, ABORT_OPERATIONS operations (default 200) from ABORT_SEED (default 1700) |
 | make sfd-noise | the start-of-frame noise run on the model, SFD_NOISE_RECEIVES receives (default 10,000) at each of two SNRs, of which make test runs 6 |
 | make sfd-long-preamble | 200 model packets at each of L = 8 and 127 with a 1,024-symbol preamble at the acquisition-target SNR, with the decisions of every lost packet |
