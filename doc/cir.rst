@@ -80,7 +80,7 @@ The engine takes the lanes of acq_cir_stream in stream order, lane 0 to lane 2 o
 
 A lane is engaged when it belongs to the current pass of the active operator (defined below) and its tap is below N. An engaged lane is updated when its cycle is valid, the lane has use_lag set and, for the Trigg-Leach operator, the cycle is not held. Every engaged lane occupies its tap in the word being visited. An engaged lane that is not updated leaves its tap unchanged (zero on a first visit).
 
-A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, D, lock), except that it ends OWE as described below.
+A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, the slip-tap state, lock), except that it ends OWE as described below.
 
 Consecutive engaged lanes with taps in the same word form one visit of that word. A visit starts at an engaged lane whose predecessor in stream order is not engaged, lies in another word or ended the previous pass, and it ends at the last engaged lane before the next visit starts or the engagement ends. Two lanes of one visit may carry the same tap (a lane with use_lag clear and the lane after it), and only the lane with use_lag set updates the tap. A tap that the framing passed over with a skip lane has no lane in that symbol and keeps its value in that visit.
 
@@ -119,9 +119,18 @@ Every cycle of acq_cir_stream appears on cir_acq_tl exactly 6 cycles later (inpu
 Accumulation operator
 ---------------------
 
-Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane in stream order by the states WAIT, RUN, OWE and DONE, with a count C of completed symbols and a count D of owed symbols. Lanes of cycles without valid are never engaged and change no state. A cycle holds at most one sym_start lane.
+Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane in stream order by the states WAIT, RUN, OWE and DONE, with a count C of completed symbols. Lanes of cycles without valid are never engaged and change no state. A cycle holds at most one sym_start lane.
 
-A symbol with an early slip has no lane for tap t_o = (p − 1) mod N, where p is cir.peak_tap (see Framing in the tracking specification). Every other tap has exactly one updated lane in every symbol, with or without a late slip. A lane *hits* when it has use_lag set and its tap is t_o. D counts the accumulated symbols without a hit, and OWE takes tap t_o from the symbols after the accumulation until D of them have been added. Every tap of bank 0 then holds exactly acc_symbols symbols, the first acc_symbols symbols from the first accumulated one that hold that tap. OWE engages every lane of word w_o = t_o >> 3, so each of its visits spans a whole word, and only the hit lanes update their tap.
+An early slip spoils two taps next to the peak, so bank 0 takes both from the symbols on either side of the slip (see Framing in the tracking specification). With p = cir.peak_tap, the symbol that the slip shortens has no lane for tap t_o = (p − 1) mod N. The lane ahead of the lead sample has tap t_s = (p − 2) mod N and takes every chip but its first after the slip point, so it holds lag t_o. This lane is called straddled, and the engine finds it because the lane after it carries tap (t_s + 2) mod N. It lies in the symbol that holds the lead sample, or in the symbol before when p = 1. t_s and t_o are the slip taps. A lane *hits* slip tap t when it has use_lag set, carries tap t and is not straddled. Every other tap has exactly one updated lane in every symbol, with or without a late slip.
+
+For each slip tap t the engine holds the last hit A_t of the accumulation and a count D_t of the accumulated symbols after that hit without one. A hit of t in RUN adds y + D_t·m_t to the tap, with
+
+.. code-block:: text
+
+   m_t = (A_t + y) >>> 1          (I and Q separately, y and A_t after the shift s below)
+   m_t = y                        when the accumulation has no earlier hit of t
+
+and then sets A_t ← y and D_t ← 0. Each symbol without a hit thus contributes the mean of the hits in the symbols on either side of it, rounded down. D_t is 0 or 1, because the tracking loop never slips early in two consecutive symbols. When the last accumulated symbol has no hit of a slip tap, OWE takes the first hit of that tap after the accumulation and adds only D_t·m_t, so the symbol of that hit is not accumulated. OWE engages every lane of the words w_s = t_s >> 3 and w_o = t_o >> 3, which are the same word unless t_o is a multiple of 8, so each of its visits spans whole words, and only the hits of owed taps update their tap. Every tap of bank 0 then holds exactly acc_symbols symbols.
 
 .. list-table::
    :header-rows: 1
@@ -132,30 +141,30 @@ A symbol with an early slip has no lane for tap t_o = (p − 1) mod N, where p i
      - Action
    * - WAIT
      - valid, framed, seeded, sym_start, not held
-     - Enter RUN with C = 0, clear the visited flags of bank 0. The lane is engaged with its own tap as the first lane of the first symbol
+     - Enter RUN with C = 0, D_s = D_o = 0 and no earlier hit of either slip tap, clear the visited flags of bank 0. The lane is engaged with its own tap as the first lane of the first symbol
    * - RUN
      - valid and held
      - Restart: the accumulation is discarded, C = 0, enter WAIT. The lane is not engaged
    * - RUN
      - sym_start
-     - The symbol ends: C ← C + 1, D ← D + 1 when no lane of the symbol hit, and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols with D = 0, enter DONE and the lane is not engaged. When C reaches acc_symbols with D > 0, enter OWE and handle this lane by the OWE rows. Otherwise the lane is engaged with its own tap (0, or 1 after an early slip at p = 1) as the first lane of the next symbol
+     - The symbol ends: C ← C + 1, D_t ← D_t + 1 for each slip tap t that no lane of the symbol hit, and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols with D_s = D_o = 0, enter DONE and the lane is not engaged. When C reaches acc_symbols with D_s or D_o above 0, enter OWE and handle this lane by the OWE rows. Otherwise the lane is engaged with its own tap (0, or 1 after an early slip at p = 1) as the first lane of the next symbol
    * - RUN
      - any other lane
-     - Engaged (when its tap is below N)
+     - Engaged (when its tap is below N). A hit updates its slip tap as above, and a straddled lane is not updated
    * - OWE
      - valid and held
-     - Restart as in RUN, and D = 0
+     - Restart as in RUN
    * - OWE
-     - D > 0, tap in word w_o
-     - Engaged. When the lane hits, it is updated and D ← D − 1, and when D reaches 0 final_sym ← symbol number of the lane. Other lanes are not updated
+     - D_s or D_o above 0, tap in word w_s or w_o
+     - Engaged. A hit of a slip tap t with D_t > 0 adds D_t·m_t to the tap and sets D_t ← 0, and when both counts are 0 final_sym ← symbol number of the lane. Other lanes are not updated
    * - OWE
-     - D = 0, tap in word w_o
+     - D_s = D_o = 0, tap in word w_s or w_o
      - Engaged, not updated (the rest of the closing visit)
    * - OWE
-     - D > 0, tap not in word w_o
+     - D_s or D_o above 0, tap in neither word
      - Not engaged
    * - OWE
-     - D = 0, tap not in word w_o
+     - D_s = D_o = 0, tap in neither word
      - Enter DONE. The lane is not engaged
    * - DONE
      - any lane
@@ -171,9 +180,11 @@ For an updated lane with correlator output y (14-bit signed I and Q) the tap bec
    s     = max(0, ceil(log2(acc_symbols)) - 10)
    acc' = acc + v                    (24-bit two's complement, I and Q separately)
 
-where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap, with zero for a symbol in which no lane updated it. Tap t_o holds the same count, taken from the C accumulated symbols and the D owed symbols after them. The lags ahead of the slip point of a slip symbol also take their chips across the slip, as the tracking specification describes.
+where acc is zero on the first visit of the word in the accumulation. For every legal count (1 to 1,024) s is 0, and the sum of 1,024 symbols of magnitude up to 8,128 per component stays below 2^23. For the unused encodings 1,025 to 2,047 s is 1. The first symbol therefore writes every word without reading, and each tap of bank 0 at acc_done holds the sum over the C accumulated symbols of y of the updated lane that carried that tap. A slip tap holds the same sum with m_t in place of each symbol that did not hit it. The other lags ahead of the slip point, and the lags of the symbol before from tap p + 7 on, still take some of their chips across the slip, as the tracking specification describes.
 
-A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A sequence cycle that ends OWE only ends the engagement, so the visit of word w_o in progress at it is written with the owed lanes it took. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
+Taking the slip taps from the neighbouring symbols keeps the timestamp of a short accumulation within the 3-unit invariant while the delay-lock loop still pulls in. At +40 ppm and L = 127 with RX_ACC[10:0] from 8 to 27 from the first seeded symbol, a noiseless single path lies between −1.12 and +1.88 units of the arrival over 40 receives (test_rx_slip.py, test_short_accumulation_invariant_model). At RX_ACC[10:0] = 8 that is also the worst case of the same symbols accumulated at their true lags (test_short_accumulation_ideal_model). Taking tap t_o from a symbol after the accumulation, which the loop samples at another delay, and keeping the straddled lane put the same receives up to 4.88 units late.
+
+A restart discards the visit that was in progress at the held lane, so that word is not written. Words whose visit had ended before the held lane are still written. In the same way, the visit in progress when the Trigg-Leach pass ends (the first framed cycle) or when a cycle without valid arrives is not written. A sequence cycle that ends OWE only ends the engagement, so the visit of word w_s or w_o in progress at it is written with the owed lanes it took. A cycle without valid during a receive is an ADC gap, which ends the receive. The contents of bank 0 after a restart are undefined until the new accumulation completes, and every word of the completed accumulation has been rewritten.
 
 Lock
 ~~~~
@@ -190,7 +201,7 @@ Status
    * - Field
      - Value
    * - acc_done
-     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE from RUN or OWE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen. With D = 0 this is the lane that completed the count. With D > 0 it is the lane after the closing visit of word w_o in the symbol of the last owed lane, D symbols or more after the end of the last accumulated symbol
+     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE from RUN or OWE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen. Without owed taps this is the lane that completed the count. Otherwise it is the lane after the closing visit of words w_s and w_o in the symbol of the last owed lane, the symbol after the last accumulated one
    * - sts_done
      - One-cycle pulse when the sequence pass in bank 1 is complete, see Sequence accumulation
    * - lock
@@ -202,9 +213,9 @@ Status
    * - last_sym
      - Symbol number of the last completed accumulated symbol, updated with acc_count
    * - final_sym
-     - Symbol number of the last symbol from which bank 0 took a lane: the symbol of the last owed lane, or last_sym when D = 0. Valid from acc_done
+     - Symbol number of the last symbol from which bank 0 took a lane: the symbol of the last owed lane, or last_sym without owed taps. Valid from acc_done
 
-The owed symbols follow the accumulation directly. An owed symbol with its own early slip has no hit and adds nothing. The tracking loop never slips early in two consecutive symbols, so OWE lasts at most 2D symbols, and at ±40 ppm D or D + 1. At +40 ppm and L = 127 an early slip comes once in 24.6 symbols, so 80 accumulated symbols owe 3 or 4.
+Taps are owed only when the last accumulated symbol holds the lead sample of an early slip, or at p = 1 when the symbol after it does. The tracking loop never slips early in two consecutive symbols, so the symbol after the accumulation supplies every owed hit and final_sym is last_sym or last_sym + 1. At +40 ppm and L = 127 an early slip comes once in 24.6 symbols.
 
 Sequence accumulation
 ---------------------
@@ -233,7 +244,9 @@ The write of a visit is issued from one of four word buffers when its last lane 
 
 A visit of a word spans 8 lanes, 9 or more when taps repeat and 7 when a slip skips a tap label. As long as every visit spans at least 6 lanes, no bank sees two engine accesses in one cycle, whatever the order and spacing of the slips. Two reads of a bank in adjacent cycles, a moved write that meets a read, or two writes in one cycle each need a visit of 5 lanes or fewer. A fixed distance between read and write fails for some patterns. At seven cycles, for example, two 9-lane visits in a row or three 7-lane visits in a row put a write and a read of one bank in the same cycle. With L ≥ 8 a word is visited again at the earliest 63 lanes later, long after its write.
 
-OWE visits are whole visits of word w_o, because OWE engages every lane of that word and not only the lane of tap t_o. A visit of the single owed lane could end in the same cycle as the last RUN visit at p = 1 and p = 2, and the engine takes one visit end per cycle. Every word of bank 0 was written by the first accumulated symbol, so every OWE visit reads its word.
+OWE visits are whole visits of words w_s and w_o, because OWE engages every lane of those words and not only the owed lanes. A visit of a single owed lane could end in the same cycle as the last RUN visit at p = 1 and p = 2, and the engine takes one visit end per cycle. Every word of bank 0 was written by the first accumulated symbol, so every OWE visit reads its word.
+
+A lane of tap t_s is known to be straddled when it is decoded in s1, because the lane after it is in the same cycle or in lane 0 of the cycle in s0. A lane in a cycle without valid never follows it, because such a cycle ends the receive. The slip taps add a register pair A_t and a one-bit D_t for each of the two taps, and a hit updates its tap with two terms, y and D_t·m_t, where other lanes add one.
 
 Read ports
 ----------
@@ -258,7 +271,7 @@ Bank 0 holds a valid preamble CIR after a receive whose timestamp group committe
 Start, abort and reset
 ----------------------
 
-start clears the mode, the accumulation state, the counts C and D, final_sym, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start or abort, so no lane or visit of an earlier receive reaches a bank after a start, also when the start restarts a turnaround receive without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
+start clears the mode, the accumulation state, the count C, the slip-tap state, final_sym, lock, the sequence pass state and the visited flags of both banks, cancels every pipeline stage and sets owned. acq_cir_stream is ignored in the cycle of start or abort, so no lane or visit of an earlier receive reaches a bank after a start, also when the start restarts a turnaround receive without an abort. abort clears the same state, cancels every pipeline stage (so no write of the engine follows abort) and releases ownership. When start and abort arrive in the same cycle, abort wins. rst_n clears every control flop, including the pipeline valid flags and the read-port valid flags; the word buffers, the lane data registers and the RAM contents are not reset. No read port answers a request made while rst_n is low.
 
 State across operations
 -----------------------
@@ -308,6 +321,6 @@ A start ends a running receive in the unit even when no abort came before it, so
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D = 0, that every tap below N has been updated exactly acc_symbols times in bank 0 when acc_done pulses unless a sequence pass has begun in the receive (a_tap_count), that OWE holds a completed count and engages only lanes of word w_o and updates only tap t_o, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D_s = D_o = 0, that every tap below N holds exactly acc_symbols symbols in bank 0 when acc_done pulses, a hit of a slip tap counting D_t + 1 symbols in RUN and D_t in OWE, unless a sequence pass has begun in the receive (a_tap_count), that D_t never exceeds 1, that OWE holds a completed count and engages only lanes of words w_s and w_o and updates only the slip taps, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
 
 The same checker also holds the ownership properties that make formal proves with the RAMs cut: a window read reaches a bank only while no receive owns the banks and no start is pulsed, it reads the addressed word and shares its cycle with no other access to that bank, and a window request while the banks are owned is answered with err and zero data two cycles later. Under the stream rules listed in Formal properties of the test plan, make formal also proves by induction that no bank sees two accesses of the engine, first-path detection and the windows in one cycle.

@@ -31,6 +31,43 @@ def owed_tap(cfg) -> int:
     return (int(cfg.peak_tap) - 1) % (8 * int(cfg.code_len))
 
 
+def slip_taps(cfg) -> tuple[int, int]:
+    """Taps (p - 2) mod N and (p - 1) mod N, which bank 0 takes from the neighbours of an early slip."""
+    return (owed_tap(cfg) - 1) % (8 * int(cfg.code_len)), owed_tap(cfg)
+
+
+def straddled(tap: np.ndarray, period: int, before: int) -> np.ndarray:
+    """Lanes of tap `before` followed by a lane two taps on: the lane ahead of the lead sample of an early slip."""
+    out = np.zeros(tap.size, dtype=bool)
+    out[:-1] = (tap[:-1] == before) & (tap[1:] == (before + 2) % period)
+    return out
+
+
+def slip_sum(hits: list[tuple[int, int] | None], owed: tuple[int, int] | None) -> tuple[int, int]:
+    """Sum of one slip tap over the accumulated symbols in order, each entry the (I, Q) of its hit or None.
+
+    A symbol without a hit takes the mean of the hits on either side, rounded down, or the later hit alone
+    when no earlier symbol of the accumulation has one. `owed` is the first hit after the accumulation, which
+    makes up the symbols before it and is not accumulated itself.
+    """
+    total = [0, 0]
+    earlier = None
+    missing = 0
+    for value in list(hits) + [owed]:
+        if value is None:
+            missing += 1
+            continue
+        for part in range(2):
+            mean = value[part] if earlier is None else (earlier[part] + value[part]) >> 1
+            total[part] += missing * mean
+        if value is not owed:
+            total[0] += value[0]
+            total[1] += value[1]
+        missing = 0
+        earlier = value
+    return total[0], total[1]
+
+
 def accumulation_shift(symbols: int) -> int:
     symbols = int(symbols)
     if symbols <= 1:
@@ -260,28 +297,28 @@ class ItcCir:
 
         tap_flat = acq.tap.reshape(-1)
         use_flat = acq.use_lag.reshape(-1)
-        before = owed_tap(cfg)
-        word = before // TAPS_PER_WORD
+        slips = slip_taps(cfg)
+        words = {tap // TAPS_PER_WORD for tap in slips}
+        cut_lane = straddled(tap_flat, period, slips[0])
+        hit_flat = plain & use_flat & np.isin(tap_flat, slips) & ~cut_lane
         owed = 0
         owed_lanes: list[int] = []
         final_sym = None
         cut = None
         cut_cycle = None
 
-        def hit(lane):
-            return bool(plain[lane] and use_flat[lane] and tap_flat[lane] == before)
-
-        def owed_symbols(low, high):
-            """Accumulated symbols in [low, high) without a lane of tap p - 1."""
+        def owed_taps(low, high):
+            """Slip taps whose last accumulated symbols in [low, high) have no hit."""
             bounds = starts_flat[(starts_flat >= low) & (starts_flat <= high)]
-            lanes = np.arange(low, high)
-            hits = lanes[plain[lanes] & use_flat[lanes] & (tap_flat[lanes] == before)]
-            return int(bounds.size - 1 - np.unique(np.searchsorted(bounds, hits, side="right")).size)
+            last = bounds[-2:]
+            lanes = np.arange(last[0], last[1])
+            return [tap for tap in slips if not np.any(hit_flat[lanes] & (tap_flat[lanes] == tap))]
 
-        def owe(lane, owed_left):
+        def owe(lane, pending):
             """Scan from the lane that completed the count; returns (WAIT, held lane), (DONE, DONE lane, owed
             lanes, final_sym), (cut, cut lane, owed lanes) when a sequence cycle or a gap ends it, or (None,)
             at the end of the stream."""
+            pending = set(pending)
             taken = []
             last = None
             total = tap_flat.size
@@ -290,19 +327,21 @@ class ItcCir:
                 if sequence[row]:
                     return ("sequence", lane, taken)
                 if not valid[row]:
-                    # the visit of word w_o that runs into the gap is not written
+                    # the visit that runs into the gap is not written
                     visit = lane - 1
-                    while visit >= 0 and tap_flat[visit] // TAPS_PER_WORD == word:
-                        visit -= 1
+                    word = tap_flat[visit] // TAPS_PER_WORD
+                    if word in words:
+                        while visit >= 0 and tap_flat[visit] // TAPS_PER_WORD == word:
+                            visit -= 1
                     return ("gap", lane, [taken_lane for taken_lane in taken if taken_lane <= visit])
                 if hold[row]:
                     return (WAIT, lane)
-                inside = tap_flat[lane] // TAPS_PER_WORD == word
-                if owed_left and inside and hit(lane):
+                inside = tap_flat[lane] // TAPS_PER_WORD in words
+                if pending and inside and hit_flat[lane] and int(tap_flat[lane]) in pending:
                     taken.append(lane)
-                    owed_left -= 1
+                    pending.discard(int(tap_flat[lane]))
                     last = int(sym_flat[lane])
-                elif not owed_left and not inside:
+                elif not pending and not inside:
                     return (DONE, lane, taken, last)
                 lane += 1
             return (None,)
@@ -367,14 +406,15 @@ class ItcCir:
                 lock(row)
             if count == target:
                 lock(row)
-                owed = owed_symbols(running_from, next_start)
+                pending = owed_taps(running_from, next_start)
+                owed = len(pending)
                 if not owed:
                     state = DONE
                     final_sym = last_sym
                     done_cycle = acq.offset + row + DONE_DELAY
                     running_to = next_start
                     break
-                outcome = owe(next_start, owed)
+                outcome = owe(next_start, pending)
                 if outcome[0] == WAIT:
                     restarts.append(acq.offset + outcome[1] // LANES)
                     count = 0
@@ -399,13 +439,26 @@ class ItcCir:
         bank_i = np.zeros(period, dtype=np.int64)
         bank_q = np.zeros(period, dtype=np.int64)
         if running_to is not None:
-            # every lane from the start that entered RUN up to the start that completed the count, and the
-            # owed lanes of tap p - 1 after it
-            span = np.concatenate([np.arange(running_from, running_to), np.array(owed_lanes, dtype=np.int64)])
-            taps = acq.tap.reshape(-1)[span]
-            update = acq.use_lag.reshape(-1)[span] & plain[span] & (taps < period)
+            # every lane from the start that entered RUN up to the start that completed the count, with the two
+            # slip taps made up per symbol from their hits and the owed lanes after them
+            span = np.arange(running_from, running_to)
+            taps = tap_flat[span]
+            update = use_flat[span] & plain[span] & (taps < period) & ~np.isin(taps, slips)
             np.add.at(bank_i, taps[update], acq.y_i.reshape(-1)[span][update] >> shift)
             np.add.at(bank_q, taps[update], acq.y_q.reshape(-1)[span][update] >> shift)
+            bounds = starts_flat[(starts_flat >= running_from) & (starts_flat < running_to)]
+            for tap in slips:
+                hits: list[tuple[int, int] | None] = [None] * bounds.size
+                for lane in span[hit_flat[span] & (tap_flat[span] == tap)].tolist():
+                    number = int(np.searchsorted(bounds, lane, side="right")) - 1
+                    hits[number] = (int(acq.y_i.reshape(-1)[lane]) >> shift, int(acq.y_q.reshape(-1)[lane]) >> shift)
+                owed_hit = None
+                for lane in owed_lanes:
+                    if tap_flat[lane] == tap:
+                        owed_hit = (int(acq.y_i.reshape(-1)[lane]) >> shift, int(acq.y_q.reshape(-1)[lane]) >> shift)
+                value_i, value_q = slip_sum(hits, owed_hit)
+                bank_i[tap] += value_i
+                bank_q[tap] += value_q
             bank_i = wrap24(bank_i)
             bank_q = wrap24(bank_q)
         return Accumulation(bank_i=bank_i, bank_q=bank_q, count=count, done_cycle=done_cycle,

@@ -8,7 +8,7 @@ import pytest
 
 from itc_env import run, time_difference
 from model import sts, tx
-from model.cir import COUNT_DELAY, DONE_DELAY, TAPS_PER_WORD, ItcCir, accumulation_shift, owed_tap, wrap24
+from model.cir import COUNT_DELAY, DONE_DELAY, TAPS_PER_WORD, ItcCir, accumulation_shift, slip_taps, wrap24
 from model.fpd import ItcFpd
 from model.receive import ReceiveChain, search_receptions
 from model.timebase import LANES, TB_STEP, TIME_MASK
@@ -88,9 +88,11 @@ RTL_POSITIONS = {
 }
 
 
-# p = 0 at +40 ppm with three owed symbols: the last owed lane, tap N - 1 of symbol 90, holds the first pattern
-# symbol at a delay of -1 when the pattern starts at 91, and a preamble symbol when it starts at 92
-WRAP_SHORT_PREAMBLE = 97
+# p = 0 at +40 ppm with 81 accumulated symbols, the last of them shortened by an early slip: the owed lane of tap
+# N - 1 in symbol 88 holds the first pattern symbol at a delay of -1 when the pattern starts at 89, and a preamble
+# symbol when it starts at 90
+WRAP_SHORT_PREAMBLE = 95
+WRAP_ACC_SYMBOLS = 81
 WRAP_PATTERN = (-1, 1, -1, 1, 1, -1, 1, -1)
 
 # +40 ppm at L = 127 with two sequence blocks: the 36 symbols from symbol 7 end two symbols before the marker and
@@ -171,7 +173,9 @@ def transmitted_lags(frame, outcome, antenna: int = 0, high: int | None = None):
 
 def label_failures(frame, outcome) -> list[str]:
     """Labels against the arrivals, and CIR0 against an ideal accumulation that takes, for every lag, the first
-    acc_symbols lanes that hold it from the first accumulated symbol on."""
+    acc_symbols lanes that hold it from the first accumulated symbol on, apart from lags p - 2 and p - 1. Each of
+    those takes, for every accumulated symbol, its lane whose chips do not straddle an early slip, or else the
+    mean of the nearest such lanes before and after it."""
     cfg = frame.cfg
     acq = outcome.units["acq"]
     accumulation = outcome.units["accumulation"]
@@ -196,25 +200,49 @@ def label_failures(frame, outcome) -> list[str]:
     if np.any(lags[skip] != cfg.peak_tap):
         failures.append(f"a skip lane holds lag {lags[skip][:3]}, not p")
 
-    # the first acc_symbols lanes of every lag
+    # the first acc_symbols lanes of every other lag
+    slip_lags = slip_taps(cfg)
     chosen = np.zeros(samples.size, dtype=bool)
     for lag in range(cfg.period):
-        lanes = np.flatnonzero(use & (lags == lag))[:cfg.acc_symbols]
-        chosen[lanes] = True
+        if lag not in slip_lags:
+            chosen[np.flatnonzero(use & (lags == lag))[:cfg.acc_symbols]] = True
     counts = np.bincount(lags[chosen], minlength=cfg.period)
-    if np.any(counts != cfg.acc_symbols):
-        tap = int(np.flatnonzero(counts != cfg.acc_symbols)[0])
-        failures.append(f"lag {tap} is held by {counts[tap]} lanes up to the last owed lane, expected "
+    short = [tap for tap in range(cfg.period) if tap not in slip_lags and counts[tap] != cfg.acc_symbols]
+    if short:
+        failures.append(f"lag {short[0]} is held by {counts[short[0]]} lanes up to the last owed lane, expected "
                         f"{cfg.acc_symbols}")
 
+    # a lane straddles an early slip when its last chip lies one lag further than its first
+    reach = 8 * (cfg.code_len - 1)
+    _, far_lags, _ = transmitted_lags(frame, outcome, high=owed_end(outcome) + reach)
+    clean = (far_lags[reach:] - reach - lags) % cfg.period != 1
+    _, span_high = accumulated_span(outcome)
+    symbols = (acq.sym.reshape(-1)[samples] - accumulation.first_sym) & 0xFFFF
     shift = accumulation_shift(cfg.acc_symbols)
     for name, bank in (("y_i", accumulation.bank_i), ("y_q", accumulation.bank_q)):
+        values = getattr(acq, name).reshape(-1)[samples] >> shift
         sums = np.zeros(cfg.period, dtype=np.int64)
-        np.add.at(sums, lags[chosen], getattr(acq, name).reshape(-1)[samples][chosen] >> shift)
+        np.add.at(sums, lags[chosen], values[chosen])
+        for lag in slip_lags:
+            held = use & clean & (lags == lag)
+            inside = [values[held & (symbols == number)] for number in range(cfg.acc_symbols)]
+            after = values[held & (samples >= span_high)]
+            entries = [int(found[0]) if found.size == 1 else None for found in inside]
+            entries.append(int(after[0]) if after.size else None)
+            earlier = None
+            missing = 0
+            for position, value in enumerate(entries):
+                if value is None:
+                    missing += 1
+                    continue
+                sums[lag] += missing * (value if earlier is None else (earlier + value) >> 1)
+                if position < cfg.acc_symbols:
+                    sums[lag] += value
+                earlier, missing = value, 0
         ideal = wrap24(sums)
         if not np.array_equal(ideal, bank):
             tap = int(np.flatnonzero(ideal != bank)[0])
-            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the first lanes of lag {tap} sum to "
+            failures.append(f"CIR {name} tap {tap} is {int(bank[tap])}, the ideal accumulation of lag {tap} is "
                             f"{int(ideal[tap])}")
     return failures
 
@@ -263,7 +291,8 @@ LABEL_CASES = [
 @pytest.mark.parametrize("ppm,length,peak_tap", LABEL_CASES)
 def test_labels_follow_arrivals_model(ppm, length, peak_tap):
     """Noiseless path at 40 ppm with three forced slips in the accumulation: every used lane holds the lag it is
-    labelled with, and CIR0 is the sum of the lanes grouped by the lag they hold."""
+    labelled with, and CIR0 is the sum of the lanes grouped by the lag they hold, with the neighbours' mean where
+    an early slip spoils lag p - 2 or p - 1."""
     cfg = slip_config(length, ppm, peak_tap=peak_tap)
     link = position_link(cfg, [LABEL_POSITIONS[(ppm, length)]], clock_offset_ppm=ppm)
     frame = make_frame(cfg, link, BOOT_TIME, lead_symbols=LEAD_SYMBOLS)
@@ -372,11 +401,7 @@ def ideal_timestamp(cfg, outcome) -> int:
             + fpd.fp_frac) & TIME_MASK
 
 
-@pytest.mark.parametrize("ppm", [
-    pytest.param(OFFSET_PPM, marks=pytest.mark.xfail(reason=SHORT_EARLY_MISS, strict=True)),
-    -OFFSET_PPM,
-    0.0,
-])
+@pytest.mark.parametrize("ppm", [OFFSET_PPM, -OFFSET_PPM, 0.0])
 def test_short_accumulation_invariant_model(ppm):
     """RX_ACC 8 to 27 from the first seeded symbol at L = 127, the arrival moved across the symbol, within 3 units."""
     failures = []
@@ -426,7 +451,8 @@ def test_short_accumulation_ideal_model():
 
 
 def wrap_frame(player_time: int, preamble: int):
-    cfg = slip_config(127, OFFSET_PPM, peak_tap=0, pattern=WRAP_PATTERN, match_min=len(WRAP_PATTERN))
+    cfg = slip_config(127, OFFSET_PPM, peak_tap=0, pattern=WRAP_PATTERN, match_min=len(WRAP_PATTERN),
+                      acc_symbols=WRAP_ACC_SYMBOLS)
     link = position_link(cfg, [LABEL_POSITIONS[(OFFSET_PPM, 127)]] * 4, clock_offset_ppm=OFFSET_PPM)
     return cfg, make_frame(cfg, link, player_time, preamble=preamble, lead_symbols=LEAD_SYMBOLS)
 
@@ -443,7 +469,7 @@ def test_wrap_short_model(preamble, short):
           f"{accumulation.owed} owed, first pattern symbol {first_pattern}")
     assert accumulation.owed >= 1
     assert accumulation.final_sym == first_pattern - (1 if short else 2), "the stimulus has moved"
-    assert accumulation.last_sym < first_pattern - 2, "last_sym alone would make the frame short"
+    assert accumulation.last_sym < first_pattern - 1, "last_sym alone would make the frame short"
     assert outcome.units["sfd"].cir_short == short
     assert outcome.committed != short, outcome.events
 
@@ -471,7 +497,8 @@ def first_sequence_cycle(outcome) -> int:
 
 def bank0_written(cfg, outcome) -> int:
     """Cycle by which the engine has written its last word of bank 0, 9 cycles after the completing symbol start,
-    the lane after the closing visit or the last lane of the visit of word w_o that took the last owed lane."""
+    the lane after the closing visit or the last lane of the visit of words w_s and w_o that took the last owed
+    lane."""
     accumulation = outcome.units["accumulation"]
     acq = outcome.units["acq"]
     last = max(when for when, count in accumulation.count_events if count == cfg.acc_symbols) - COUNT_DELAY
@@ -480,7 +507,7 @@ def bank0_written(cfg, outcome) -> int:
     elif accumulation.owed_lanes:
         taps = acq.tap.reshape(-1)
         lane = accumulation.owed_lanes[-1]
-        while taps[lane + 1] // TAPS_PER_WORD == owed_tap(cfg) // TAPS_PER_WORD:
+        while taps[lane + 1] // TAPS_PER_WORD in {tap // TAPS_PER_WORD for tap in slip_taps(cfg)}:
             lane += 1
         last = max(last, acq.offset + lane // LANES)
     return last + DONE_DELAY - 1

@@ -42,12 +42,13 @@ CASES = {
     "latency_l127": dict(cfg=rx_config(code=CODE_127, peak_tap=504, preamble=24, sb_window=507, noise_log2=8,
                                        noise_mult=0x30, peak_frac=0xA0),
                          later_ns=505.5, delays=(0.0, 58.0, 0.0, 58.0), last_gap=10),
-    # at +40 ppm an early slip in the 19 accumulated symbols owes tap p - 1, and the owed lane comes from the
-    # symbol two before the pattern, the latest that commits with the first-path taps wrapped
-    "latency_l127_owed": dict(cfg=rx_config(code=CODE_127, peak_tap=504, preamble=32, acc_symbols=19,
+    # at +40 ppm the last of the 23 accumulated symbols holds an early slip and owes taps p - 2 and p - 1, and the
+    # owed lanes come from the symbol two before the pattern, the latest that commits with the first-path taps
+    # wrapped
+    "latency_l127_owed": dict(cfg=rx_config(code=CODE_127, peak_tap=504, preamble=36, acc_symbols=23,
                                             sb_window=507, noise_log2=8, noise_mult=0x30, peak_frac=0xA0,
                                             **TRACKING),
-                              later_ns=505.5, delays=(0.0, 58.0, 0.0, 58.0), last_gap=None,
+                              later_ns=505.5, delays=(58.0, 58.0, 58.0, 58.0), last_gap=None,
                               clock_offset_ppm=40.0, owed_gap=10),
 }
 LATER_POWER_DB = 2.0
