@@ -78,7 +78,7 @@ Lanes and stream order
 
 The engine takes the lanes of acq_cir_stream in stream order, lane 0 to lane 2 of one cycle and then the next cycle. Each lane carries its tap and its symbol number. The symbol number of lane j is sym, plus one when a lane k with 0 < k ≤ j of the same cycle has sym_start.
 
-A lane is engaged when it belongs to the current pass of the active operator (defined below) and its tap is below N. An engaged lane is updated when its cycle is valid, the lane has use_lag set and, for the Trigg-Leach operator, the cycle is not held. Every engaged lane occupies its tap in the word being visited. An engaged lane that is not updated leaves its tap unchanged (zero on a first visit).
+A lane is engaged when it belongs to the current pass of the active operator (defined below) and its tap is below N. An engaged lane is updated when its cycle is valid and the lane has use_lag set. The Trigg-Leach operator does not update a lane of a held cycle, and the accumulation operator never updates a straddled lane (see Accumulation operator), whichever state handles it. Every engaged lane occupies its tap in the word being visited. An engaged lane that is not updated leaves its tap unchanged (zero on a first visit).
 
 A cycle in which any lane has sts set is a sequence cycle. Only its sts lanes can be engaged, and only in the sequence pass on bank 1. The Trigg-Leach and accumulation operators engage no lane of a sequence cycle, and a sequence cycle changes no accumulation state (WAIT, RUN, DONE, C, the slip-tap state, lock), except that it ends OWE as described below.
 
@@ -121,7 +121,7 @@ Accumulation operator
 
 Accumulation runs on bank 0 once the loops are seeded. It is controlled per lane in stream order by the states WAIT, RUN, OWE and DONE, with a count C of completed symbols. Lanes of cycles without valid are never engaged and change no state. A cycle holds at most one sym_start lane.
 
-An early slip spoils two taps next to the peak, so bank 0 takes both from the symbols on either side of the slip (see Framing in the tracking specification). With p = cir.peak_tap, the symbol that the slip shortens has no lane for tap t_o = (p − 1) mod N. The lane ahead of the lead sample has tap t_s = (p − 2) mod N and takes every chip but its first after the slip point, so it holds lag t_o. This lane is called straddled, and the engine finds it because the lane after it carries tap (t_s + 2) mod N. It lies in the symbol that holds the lead sample, or in the symbol before when p = 1. t_s and t_o are the slip taps. A lane *hits* slip tap t when it has use_lag set, carries tap t and is not straddled. Every other tap has exactly one updated lane in every symbol, with or without a late slip.
+An early slip spoils two taps next to the peak, so bank 0 takes both from the symbols on either side of the slip (see Framing in the tracking specification). With p = cir.peak_tap, the symbol that the slip shortens has no lane for tap t_o = (p − 1) mod N. The lane ahead of the lead sample has tap t_s = (p − 2) mod N and takes every chip but its first after the slip point, so it holds lag t_o. This lane is called straddled, and the engine finds it because the lane after it carries tap (t_s + 2) mod N. It lies in the symbol that holds the lead sample, or in the symbol before when p = 0 or 1. t_s and t_o are the slip taps. A lane *hits* slip tap t when it has use_lag set, carries tap t and is not straddled. Every other tap has exactly one updated lane in every symbol, with or without a late slip.
 
 For each slip tap t the engine holds the last hit A_t of the accumulation and a count D_t of the accumulated symbols after that hit without one. A hit of t in RUN adds y + D_t·m_t to the tap, with
 
@@ -130,7 +130,9 @@ For each slip tap t the engine holds the last hit A_t of the accumulation and a 
    m_t = (A_t + y) >>> 1          (I and Q separately, y and A_t after the shift s below)
    m_t = y                        when the accumulation has no earlier hit of t
 
-and then sets A_t ← y and D_t ← 0. Each symbol without a hit thus contributes the mean of the hits in the symbols on either side of it, rounded down. D_t is 0 or 1, because the tracking loop never slips early in two consecutive symbols. When the last accumulated symbol has no hit of a slip tap, OWE takes the first hit of that tap after the accumulation and adds only D_t·m_t, so the symbol of that hit is not accumulated. OWE engages every lane of the words w_s = t_s >> 3 and w_o = t_o >> 3, which are the same word unless t_o is a multiple of 8, so each of its visits spans whole words, and only the hits of owed taps update their tap. Every tap of bank 0 then holds exactly acc_symbols symbols.
+and then sets A_t ← y and D_t ← 0. Each symbol without a hit thus contributes the mean of the hits in the symbols on either side of it, rounded down. D_t is 0 or 1, because the tracking loop never slips early in two consecutive symbols. The lane that starts a symbol carries tap 0, or tap 1 after an early slip at p = 1. It can hit t_o at p = 1 and t_s at p = 2, and such a hit uses D_t after the increment for the symbol that the lane ends. At p = 2 the lane is straddled when its own symbol holds an early slip.
+
+When the last accumulated symbol has no hit of a slip tap, OWE takes the first hit of that tap after the accumulation and adds only D_t·m_t, so the symbol of that hit is not accumulated. While a tap is owed, OWE engages every lane of the words w_s = t_s >> 3 and w_o = t_o >> 3, which are the same word unless t_o is a multiple of 8, and only the hits of owed taps update their tap. The visit that takes the last owed hit is the closing visit. OWE ends at the first lane after it, even when that lane lies in the other slip word, as tap 0 does after a closing visit of word N/8 − 1 at p = 1. Every tap of bank 0 then holds exactly acc_symbols symbols.
 
 .. list-table::
    :header-rows: 1
@@ -141,16 +143,16 @@ and then sets A_t ← y and D_t ← 0. Each symbol without a hit thus contribute
      - Action
    * - WAIT
      - valid, framed, seeded, sym_start, not held
-     - Enter RUN with C = 0, D_s = D_o = 0 and no earlier hit of either slip tap, clear the visited flags of bank 0. The lane is engaged with its own tap as the first lane of the first symbol
+     - Enter RUN with C = 0, D_s = D_o = 0 and no earlier hit of either slip tap, clear the visited flags of bank 0. The lane is then handled as any other RUN lane, as the first lane of the first symbol
    * - RUN
      - valid and held
      - Restart: the accumulation is discarded, C = 0, enter WAIT. The lane is not engaged
    * - RUN
      - sym_start
-     - The symbol ends: C ← C + 1, D_t ← D_t + 1 for each slip tap t that no lane of the symbol hit, and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols with D_s = D_o = 0, enter DONE and the lane is not engaged. When C reaches acc_symbols with D_s or D_o above 0, enter OWE and handle this lane by the OWE rows. Otherwise the lane is engaged with its own tap (0, or 1 after an early slip at p = 1) as the first lane of the next symbol
+     - The symbol ends: C ← C + 1, D_t ← D_t + 1 for each slip tap t that no lane of the symbol hit, and last_sym ← symbol number of the lane − 1. When C reaches acc_symbols with D_s = D_o = 0, enter DONE and the lane is not engaged. When C reaches acc_symbols with D_s or D_o above 0, enter OWE and handle this lane by the OWE rows. Otherwise the lane is handled as any other RUN lane, as the first lane of the next symbol
    * - RUN
      - any other lane
-     - Engaged (when its tap is below N). A hit updates its slip tap as above, and a straddled lane is not updated
+     - Engaged (when its tap is below N). A hit updates its slip tap as above
    * - OWE
      - valid and held
      - Restart as in RUN
@@ -158,13 +160,13 @@ and then sets A_t ← y and D_t ← 0. Each symbol without a hit thus contribute
      - D_s or D_o above 0, tap in word w_s or w_o
      - Engaged. A hit of a slip tap t with D_t > 0 adds D_t·m_t to the tap and sets D_t ← 0, and when both counts are 0 final_sym ← symbol number of the lane. Other lanes are not updated
    * - OWE
-     - D_s = D_o = 0, tap in word w_s or w_o
+     - D_s = D_o = 0, tap in the word of the closing visit
      - Engaged, not updated (the rest of the closing visit)
    * - OWE
      - D_s or D_o above 0, tap in neither word
      - Not engaged
    * - OWE
-     - D_s = D_o = 0, tap in neither word
+     - D_s = D_o = 0, tap in another word
      - Enter DONE. The lane is not engaged
    * - DONE
      - any lane
@@ -201,7 +203,7 @@ Status
    * - Field
      - Value
    * - acc_done
-     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE from RUN or OWE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen. Without owed taps this is the lane that completed the count. Otherwise it is the lane after the closing visit of words w_s and w_o in the symbol of the last owed lane, the symbol after the last accumulated one
+     - One-cycle pulse 10 cycles after the acq_cir_stream cycle whose lane entered DONE from RUN or OWE. The last word of bank 0 is written at most 9 cycles after that cycle, so the bank is complete when acc_done is seen. Without owed taps this is the lane that completed the count. Otherwise it is the first lane after the closing visit, which takes the last owed lane from the symbol after the last accumulated one
    * - sts_done
      - One-cycle pulse when the sequence pass in bank 1 is complete, see Sequence accumulation
    * - lock
@@ -215,7 +217,7 @@ Status
    * - final_sym
      - Symbol number of the last symbol from which bank 0 took a lane: the symbol of the last owed lane, or last_sym without owed taps. Valid from acc_done
 
-Taps are owed only when the last accumulated symbol holds the lead sample of an early slip, or at p = 1 when the symbol after it does. The tracking loop never slips early in two consecutive symbols, so the symbol after the accumulation supplies every owed hit and final_sym is last_sym or last_sym + 1. At +40 ppm and L = 127 an early slip comes once in 24.6 symbols.
+Taps are owed only when an early slip leaves the last accumulated symbol without a hit. At p ≥ 2 that symbol holds the lead sample and owes both taps. At p = 0 the symbol after it starts on the lead sample, and both taps are owed. At p = 1 tap t_o is owed when the last accumulated symbol starts on the lead sample, and tap t_s when the symbol after it does. The tracking loop never slips early in two consecutive symbols, so the symbol after the accumulation supplies every owed hit and final_sym is last_sym or last_sym + 1. At +40 ppm and L = 127 an early slip comes once in 24.6 symbols.
 
 Sequence accumulation
 ---------------------
@@ -244,7 +246,7 @@ The write of a visit is issued from one of four word buffers when its last lane 
 
 A visit of a word spans 8 lanes, 9 or more when taps repeat and 7 when a slip skips a tap label. As long as every visit spans at least 6 lanes, no bank sees two engine accesses in one cycle, whatever the order and spacing of the slips. Two reads of a bank in adjacent cycles, a moved write that meets a read, or two writes in one cycle each need a visit of 5 lanes or fewer. A fixed distance between read and write fails for some patterns. At seven cycles, for example, two 9-lane visits in a row or three 7-lane visits in a row put a write and a read of one bank in the same cycle. With L ≥ 8 a word is visited again at the earliest 63 lanes later, long after its write.
 
-OWE visits are whole visits of words w_s and w_o, because OWE engages every lane of those words and not only the owed lanes. A visit of a single owed lane could end in the same cycle as the last RUN visit at p = 1 and p = 2, and the engine takes one visit end per cycle. Every word of bank 0 was written by the first accumulated symbol, so every OWE visit reads its word.
+OWE visits are whole visits of words w_s and w_o, because while a tap is owed OWE engages every lane of those words and not only the owed lanes. A visit of a single owed lane could end in the same cycle as the last RUN visit at p = 1 and p = 2, and the engine takes one visit end per cycle. Every word of bank 0 was written by the first accumulated symbol, so every OWE visit reads its word.
 
 A lane of tap t_s is known to be straddled when it is decoded in s1, because the lane after it is in the same cycle or in lane 0 of the cycle in s0. A lane in a cycle without valid never follows it, because such a cycle ends the receive. The slip taps add a register pair A_t and a one-bit D_t for each of the two taps, and a hit updates its tap with two terms, y and D_t·m_t, where other lanes add one.
 
@@ -321,6 +323,6 @@ A start ends a running receive in the unit even when no abort came before it, so
 Checks
 ------
 
-rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D_s = D_o = 0, that every tap below N holds exactly acc_symbols symbols in bank 0 when acc_done pulses, a hit of a slip tap counting D_t + 1 symbols in RUN and D_t in OWE, unless a sequence pass has begun in the receive (a_tap_count), that D_t never exceeds 1, that OWE holds a completed count and engages only lanes of words w_s and w_o and updates only the slip taps, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
+rtl/chk/itc_cir_chk.sv is bound to itc_cir. It checks that a bank never sees two accesses in one cycle, that a read of the engine never hits a word that has not been written in the current pass, that the engine never accesses a bank that is not owned, that first-path reads come only while the banks are owned (a_fpd_owned), that a word buffer is never loaded while the write of an earlier visit from it is still waiting (a_buffer_written), that a cycle holds at most one symbol start and one visit end, that a word buffer is never loaded and updated in the same cycle, that acc_done pulses at most once per receive and only with C equal to acc_symbols and D_s = D_o = 0, that every tap below N holds exactly acc_symbols symbols in bank 0 when acc_done pulses, a hit of a slip tap counting D_t + 1 symbols in RUN and D_t in OWE and a straddled lane none, unless a sequence pass has begun in the receive (a_tap_count), that D_t never exceeds 1, that OWE holds a completed count, engages only lanes of words w_s and w_o and, once nothing is owed, only the rest of the closing visit, and updates only the slip taps, that final_sym is not before last_sym at acc_done, that sts_done pulses at most once per receive and only after a sequence pass, that lock never falls during a receive, that every request on either read port is answered exactly two cycles later, and that the APB port answers err while owned. Every start and every abort opens a new operation in the checker, and each stage, bank write and done pulse carries the operation in which its stream cycle was taken. No Trigg-Leach return, bank write, acc_done or sts_done may leave the engine with an earlier operation than the current one (a_tl_current, a_write_current, a_late_write_current, a_done_current).
 
 The same checker also holds the ownership properties that make formal proves with the RAMs cut: a window read reaches a bank only while no receive owns the banks and no start is pulsed, it reads the addressed word and shares its cycle with no other access to that bank, and a window request while the banks are owned is answered with err and zero data two cycles later. Under the stream rules listed in Formal properties of the test plan, make formal also proves by induction that no bank sees two accesses of the engine, first-path detection and the windows in one cycle.
