@@ -321,6 +321,7 @@ class ItcCir:
             pending = set(pending)
             taken = []
             last = None
+            closing = None
             total = tap_flat.size
             while lane < total:
                 row = lane // LANES
@@ -336,12 +337,14 @@ class ItcCir:
                     return ("gap", lane, [taken_lane for taken_lane in taken if taken_lane <= visit])
                 if hold[row]:
                     return (WAIT, lane)
-                inside = tap_flat[lane] // TAPS_PER_WORD in words
-                if pending and inside and hit_flat[lane] and int(tap_flat[lane]) in pending:
+                word = tap_flat[lane] // TAPS_PER_WORD
+                if pending and word in words and hit_flat[lane] and int(tap_flat[lane]) in pending:
                     taken.append(lane)
                     pending.discard(int(tap_flat[lane]))
                     last = int(sym_flat[lane])
-                elif not pending and not inside:
+                    closing = word
+                elif not pending and word != closing:
+                    # only the rest of the closing visit is engaged, even when the next word is the other slip word
                     return (DONE, lane, taken, last)
                 lane += 1
             return (None,)

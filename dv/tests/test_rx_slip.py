@@ -8,9 +8,10 @@ import pytest
 
 from itc_env import run, time_difference
 from model import sts, tx
+from model.acq import AcqStream
 from model.cir import COUNT_DELAY, DONE_DELAY, TAPS_PER_WORD, ItcCir, accumulation_shift, slip_taps, wrap24
 from model.fpd import ItcFpd
-from model.receive import ReceiveChain, search_receptions
+from model.receive import ReceiveChain, RxConfig, search_receptions
 from model.timebase import LANES, TB_STEP, TIME_MASK
 from model.trk import FARROW_PAD, MU_SHIFT, farrow
 from test_rx import (
@@ -472,6 +473,115 @@ def test_wrap_short_model(preamble, short):
     assert accumulation.last_sym < first_pattern - 1, "last_sym alone would make the frame short"
     assert outcome.units["sfd"].cir_short == short
     assert outcome.committed != short, outcome.events
+
+
+# symbol j carries I = 2 * 5^j up to symbol 5 and Q = 2, so a tap of bank 0 reads back as base-5 digits of twice
+# the weight of each symbol
+RULE_LENGTH = 8
+RULE_FIRST = 1
+RULE_DIGIT = 5
+RULE_SYMBOLS = 9
+RULE_PEAKS = (0, 1, 2, 9, 63)
+RULE_CASES = [(acc_symbols, shortened) for acc_symbols in (1, 4)
+              for shortened in range(RULE_FIRST, RULE_FIRST + acc_symbols + 1)]
+
+
+def rule_stream(period: int, peak_tap: int, shortened: int) -> AcqStream:
+    """Framed symbols after a few unframed lanes, the symbol `shortened` without a lane of tap (p - 1) mod N as an
+    early slip leaves it, seeded from symbol 1."""
+    missing = (peak_tap - 1) % period
+    taps, symbols, starts = list(range(period - 7, period)), [0xFFFF] * 7, [False] * 7
+    framed_from = len(taps) // LANES
+    for symbol in range(RULE_SYMBOLS):
+        kept = [tap for tap in range(period) if symbol != shortened or tap != missing]
+        taps += kept
+        symbols += [symbol] * len(kept)
+        starts += [True] + [False] * (len(kept) - 1)
+    size = len(taps) // LANES * LANES
+    tap, sym, start = (np.array(values[:size]).reshape(-1, LANES) for values in (taps, symbols, starts))
+    cycles = tap.shape[0]
+    framed = np.arange(cycles) >= framed_from
+    seeded = np.arange(cycles) > np.flatnonzero(start.any(axis=1))[RULE_FIRST - 1]
+    y_i = np.where(sym <= RULE_DIGIT, 2 * RULE_DIGIT ** np.minimum(sym, RULE_DIGIT), 0).astype(np.int64)
+    zeros = np.zeros(tap.shape, dtype=np.int64)
+    return AcqStream(offset=0, valid=np.ones(cycles, dtype=bool), hold=np.zeros(cycles, dtype=bool), framed=framed,
+                     seeded=seeded, tag=np.zeros(cycles, dtype=np.int64), y_i=y_i, y_q=zeros + 2, energy=zeros,
+                     eps=zeros, tap=tap, sym=sym, sym_start=start, use_lag=np.ones(tap.shape, dtype=bool))
+
+
+def rule_clean(period: int, peak_tap: int, shortened: int, tap: int, symbol: int) -> bool:
+    """Whether the symbol holds a lane of slip tap `tap` that does not straddle the slip."""
+    # at p = 1 lane N - 1 straddles the slip of the next symbol
+    if tap == (peak_tap - 2) % period and peak_tap == 1:
+        symbol += 1
+    return symbol != shortened
+
+
+def rule_weights(period: int, peak_tap: int, shortened: int, acc_symbols: int) -> dict[int, dict[int, int]]:
+    """Twice the weight of every symbol in each slip tap, counted from the rule: a symbol with a clean lane of
+    the tap weighs 1, and one without gives 1/2 to each neighbour, or 1 to the next when it is the first."""
+    weights = {}
+    for tap in ((peak_tap - 2) % period, (peak_tap - 1) % period):
+        weight = {symbol: 0 for symbol in range(RULE_SYMBOLS)}
+        for symbol in range(RULE_FIRST, RULE_FIRST + acc_symbols):
+            if rule_clean(period, peak_tap, shortened, tap, symbol):
+                weight[symbol] += 2
+            elif symbol == RULE_FIRST:
+                weight[symbol + 1] += 2
+            else:
+                weight[symbol - 1] += 1
+                weight[symbol + 1] += 1
+        weights[tap] = weight
+    return weights
+
+
+def rule_done_lane(acq: AcqStream, period: int, peak_tap: int, shortened: int, acc_symbols: int):
+    """Lane that enters DONE and the owed lanes: the start after the accumulation when nothing is owed, else the
+    lane after the visit that takes the last owed lane in the next symbol, which engages no other word."""
+    taps, symbols = acq.tap.reshape(-1), acq.sym.reshape(-1)
+    after = RULE_FIRST + acc_symbols
+    owed = [tap for tap in ((peak_tap - 2) % period, (peak_tap - 1) % period)
+            if not rule_clean(period, peak_tap, shortened, tap, after - 1)]
+    lanes = sorted(int(np.flatnonzero((taps == tap) & (symbols == after))[0]) for tap in owed)
+    if not lanes:
+        return int(np.flatnonzero(acq.sym_start.reshape(-1) & (symbols == after))[0]), lanes
+    lane = lanes[-1] + 1
+    while taps[lane] // TAPS_PER_WORD == taps[lanes[-1]] // TAPS_PER_WORD:
+        lane += 1
+    return lane, lanes
+
+
+@pytest.mark.parametrize("peak_tap", RULE_PEAKS)
+@pytest.mark.parametrize("acc_symbols,shortened", RULE_CASES)
+def test_slip_tap_rule_model(acc_symbols, shortened, peak_tap):
+    """N = 64, one early slip in an accumulated symbol or the symbol after: every tap of bank 0 holds exactly
+    RX_ACC symbols, the slip taps with the weights of the rule, and acc_done comes 10 cycles after the lane after
+    the closing visit."""
+    period = 8 * RULE_LENGTH
+    cfg = RxConfig(code=(1,) * RULE_LENGTH, acc_symbols=acc_symbols, lock_symbols=acc_symbols, peak_tap=peak_tap)
+    acq = rule_stream(period, peak_tap, shortened)
+    accumulation = ItcCir().accumulate(cfg, acq)
+    weights = rule_weights(period, peak_tap, shortened, acc_symbols)
+    plain = sum(2 * RULE_DIGIT ** symbol for symbol in range(RULE_FIRST, RULE_FIRST + acc_symbols))
+    failures = []
+    for tap in range(period):
+        weight = weights.get(tap)
+        want_i = plain if weight is None else sum(value * RULE_DIGIT ** symbol for symbol, value in weight.items())
+        if int(accumulation.bank_q[tap]) != 2 * acc_symbols:
+            failures.append(f"tap {tap} holds {int(accumulation.bank_q[tap]) / 2:g} symbols")
+        elif int(accumulation.bank_i[tap]) != want_i:
+            failures.append(f"tap {tap} is {int(accumulation.bank_i[tap])}, the rule gives {want_i}")
+
+    done_lane, owed_lanes = rule_done_lane(acq, period, peak_tap, shortened, acc_symbols)
+    last_sym = RULE_FIRST + acc_symbols - 1
+    if accumulation.done_cycle != done_lane // LANES + DONE_DELAY:
+        failures.append(f"acc_done at {accumulation.done_cycle}, the lane entering DONE is {done_lane} "
+                        f"(cycle {done_lane // LANES})")
+    if accumulation.owed_lanes != owed_lanes:
+        failures.append(f"owed lanes {accumulation.owed_lanes}, the rule takes {owed_lanes}")
+    if (accumulation.last_sym, accumulation.final_sym) != (last_sym, last_sym + bool(owed_lanes)):
+        failures.append(f"last_sym {accumulation.last_sym} and final_sym {accumulation.final_sym}")
+    report(failures)
 
 
 def owed_sequence_config():
