@@ -62,11 +62,11 @@ itc_trk converts the stream to the 7-bit correlator input and labels it with the
 
 itc_acq correlates three consecutive lags per cycle, y(t) = Σ c(k)·x(t + 8k), over a delay line that carries the per-sample flags with the data. Before acquisition, bank 1 of itc_cir holds the Trigg-Leach state of every lag modulo N, updated by the cir engine in stream order from the statistic ε = \|y\|² − κ·m̂. The test e_f ≥ λ·e_a after the warm-up is free of scale, so a sidelobe lag with a steady positive statistic can pass it before the peak lag comes round, which is common at high SNR. The first lag that passes therefore only opens a scan of the next full symbol of returned lags, and the lag with the largest e_f in that symbol becomes the candidate. It is verified over the dwell symbols at lags within ±1, and the verified peak time goes to itc_trk, which starts the framing so that the peak falls at the programmed tap p. When the scan winner lies on the tap of the largest lag of the last complete block before the first hit, or on a tap next to it modulo N, the scanned symbol counts as the first dwell symbol, so a receiver opened on the first preamble symbol does not lose a symbol to the scan. ε is scaled down by a shift that grows with the code length instead of saturating, so the peak of a full-scale input stays unique. The delay line and adder trees of the correlator have no load enables. They run on a gated clock (itc_clk_gate) that stops outside an operation.
 
-itc_cir accumulates exactly the programmed number of symbols into bank 0, starting at the first symbol after the loops are seeded. A symbol shortened by an early slip has no lag p − 1, so that tap is taken from the symbols that follow the accumulation, and every tap holds exactly the programmed count. The banks are single-port RAMs of 128 words by eight complex taps, so the engine collects eight taps, prefetches the word and writes it back. The first symbol writes without reading. The input is shifted right by max(0, ⌈log2 count⌉ − 10) so that no sum overflows 24 bits. A gain step before lock discards the accumulation, which restarts at the next symbol after the gain settles. Lock freezes the gain and the DC estimate.
+itc_cir accumulates exactly the programmed number of symbols into bank 0, starting at the first symbol after the loops are seeded. A symbol that holds an early slip has no clean lane of lags p − 2 and p − 1, so both taps take the mean of the symbols on either side of it, and every tap holds exactly the programmed count. The banks are single-port RAMs of 128 words by eight complex taps, so the engine collects eight taps, prefetches the word and writes it back. The first symbol writes without reading. The input is shifted right by max(0, ⌈log2 count⌉ − 10) so that no sum overflows 24 bits. A gain step before lock discards the accumulation, which restarts at the next symbol after the gain settles. Lock freezes the gain and the DC estimate.
 
 itc_fpd then reads bank 0 in fixed passes: the peak, a power-of-two noise block half a symbol from the peak, the searchback window [peak − Wsb, peak] modulo N, oldest first, and the neighbourhood of the first path. The first tap above max(a·noise, b·peak) is the first path. An 8x polyphase FIR interpolates the neighbourhood, and a parabola through the largest upsampled magnitude of the first lobe gives the fraction in 1/64 ns. Its position leaves as a signed offset from p, d = ((fp − p + N/2) mod N) − N/2, so a first path that wraps through tap 0 stays in its symbol period.
 
-itc_sfd decides each symbol as +1, 0 or −1 from the prompt value against a reference phasor built over the preamble from the first prompt taken after the loops are seeded, and matches the last M decisions with the pattern. The RX timestamp is the start time of the marker symbol plus (µ + p + d)·64 plus the fraction, modulo 2^40. When the CIR took a lane from the first pattern symbol or later, including the owed lanes of tap p − 1 that make up for early slips, the frame ends with CIR_SHORT and no timestamp. The boundary is one symbol earlier when the taps that first-path detection reads below the peak wrap through tap 0.
+itc_sfd decides each symbol as +1, 0 or −1 from the prompt value against a reference phasor built over the preamble from the first prompt taken after the loops are seeded, and matches the last M decisions with the pattern. The RX timestamp is the start time of the marker symbol plus (µ + p + d)·64 plus the fraction, modulo 2^40. When the CIR took a lane from the first pattern symbol or later, including the owed lanes of taps p − 2 and p − 1 that make up for an early slip, the frame ends with CIR_SHORT and no timestamp. The boundary is one symbol earlier when the taps that first-path detection reads below the peak wrap through tap 0.
 
 Tracking references
 ~~~~~~~~~~~~~~~~~~~
@@ -113,6 +113,6 @@ Budgets
    * - Listen decision
      - last DE bit to result within 64 cycles for N ≤ 64
    * - First path
-     - acc_done (after the last owed tap of p − 1) to result within 400 cycles
+     - acc_done (after the last owed lane) to result within 400 cycles
    * - Timestamp
      - end of the start-of-frame pattern to the RX timestamp within 600 cycles

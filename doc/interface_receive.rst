@@ -17,7 +17,7 @@ Steps
    * - Seed
      - The symbol framing starts so that the peak lag falls at tap p. Accumulation waits until the loops hold their seed
    * - Accumulate
-     - Exactly RX_ACC[10:0] symbols are summed into every tap of the preamble CIR, starting at a symbol boundary. A symbol shortened by an early slip of the symbol framing lacks one tap, which is then taken from a symbol after the accumulation. A gain step before lock discards the sum and restarts it at the first symbol boundary after the gain has settled. Lock is declared after RX_ACC[26:16] symbols without a gain step, and the gain and DC estimate are frozen from then on. A gain step that reaches accumulation while it takes owed taps after the last accumulated symbol also restarts it. RX_ACC[26:16] must be at most RX_ACC[10:0] − 2, so that every gain step decided before lock reaches the accumulation before it ends, and a larger lock count is refused at start
+     - Exactly RX_ACC[10:0] symbols are summed into every tap of the preamble CIR, starting at a symbol boundary. A symbol that holds an early slip of the symbol framing has no clean lane of taps p − 2 and p − 1, and each of those taps takes the mean of the symbols on either side of it instead, including the symbol after the accumulation. A gain step before lock discards the sum and restarts it at the first symbol boundary after the gain has settled. Lock is declared after RX_ACC[26:16] symbols without a gain step, and the gain and DC estimate are frozen from then on. A gain step that reaches accumulation while it takes owed taps after the last accumulated symbol also restarts it. RX_ACC[26:16] must be at most RX_ACC[10:0] − 2, so that every gain step decided before lock reaches the accumulation before it ends, and a larger lock count is refused at start
    * - First path
      - The first path is searched in the accumulated CIR, as described below. Its result is ready within 400 cycles after the end of accumulation, which is the last owed tap when the accumulated symbols owe taps, or the end of the last accumulated symbol otherwise
    * - Start of frame
@@ -65,7 +65,7 @@ With a noiseless single-path input the timestamp minus the receive antenna delay
 CIR short
 ~~~~~~~~~
 
-The accumulated symbols and the owed taps after them must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last symbol from which the CIR took a tap is at or after the first pattern symbol (marker symbol − M). When p < min(FPD searchback window, N/2 − 1) + 4 the taps that first-path detection reads below the peak wrap through tap 0 and hold the symbol after the one they were accumulated in, so the last such symbol must then lie one symbol earlier. The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the seed of the loops and the accumulation. With a clock offset ε between transmitter and receiver, the accumulation and its owed taps take at most ⌈RX_ACC[10:0] / (1 − N·|ε|)⌉ symbols, one more for loop jitter, and one more again when the first-path taps wrap. At 40 ppm, L = 127 and 80 accumulated symbols that is 84 + 1 symbols, and at 1,024 symbols 1,068 + 1.
+The accumulated symbols and the owed taps after them must all lie in the preamble. When the pattern is matched, CIR_SHORT is raised if accumulation has not completed yet or if the last symbol from which the CIR took a tap is at or after the first pattern symbol (marker symbol − M). When p < min(FPD searchback window, N/2 − 1) + 4 the taps that first-path detection reads below the peak wrap through tap 0 and hold the symbol after the one they were accumulated in, so the last such symbol must then lie one symbol earlier. The receive then ends without a group. RX_ACC[10:0] must therefore leave room between acquisition and the pattern for the seed of the loops and the accumulation. The accumulation and its owed taps take RX_ACC[10:0] symbols, one more when an early slip at the end of the accumulation leaves taps owed, and one more again when the first-path taps wrap.
 
 CIR_SHORT is also raised when the start-of-frame search refuses the frame. The search counts only decisions made after the seed of the loops, and it starts its count again after every gain step. It stops at the first window of M decisions that agrees with the pattern in at least SFD_MATCH symbols, or with the negated pattern in at least T_neg symbols, where T_neg is the larger of SFD_MATCH and one more than the negated agreement of any noiseless window of preamble symbols running into the pattern. The pattern is found only when the window agrees with the pattern and at least 16 decisions lie between the seed (or the last such gain step) and the window, with at most one of decisions 5 to 16 and at most one in every 16 of all of them other than +1. Every other stop is a refusal, and it ends the receive as CIR_SHORT. The rule keeps a seed inside the pattern, after the frame or on noise from committing a wrong marker. A frame is therefore received only when its preamble holds the acquisition, the seed of the loops (up to six symbols with the carrier loop, tracking specification, Seeded) and at least 17 further symbols before the pattern, counted from the seed and from the last gain step before lock, of which the accumulation and its owed taps are part. The transmit check accepts preambles from 16 symbols, which is the format's limit and shorter than any receive can take. The exact rule, its reasons, its limit for payloads that repeat the code, and the probability that it leaves in noise are given in the start-of-frame section.
 

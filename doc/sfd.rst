@@ -265,7 +265,7 @@ with d = fp_offset and fraction = fp_frac of the preamble first-path result. Wit
 CIR short
 ~~~~~~~~~
 
-A refused frame is reported as a short CIR. At the match, the frame has a short CIR when accumulation has not signalled acc_done in an earlier cycle of this receive, or when bank 0 took a lane from the first pattern symbol or later. final_sym of the CIR status is the last symbol from which bank 0 took a lane, which includes the owed lanes of tap p − 1 after the accumulated symbols:
+A refused frame is reported as a short CIR. At the match, the frame has a short CIR when accumulation has not signalled acc_done in an earlier cycle of this receive, or when bank 0 took a lane from the first pattern symbol or later. final_sym of the CIR status is the last symbol from which bank 0 took a lane, which includes the owed lanes of taps p − 2 and p − 1 taken from the symbol after the accumulation:
 
 .. code-block:: text
 
@@ -273,7 +273,7 @@ A refused frame is reported as a short CIR. At the match, the frame has a short 
    wrap      = 1 when p < W + 4, else 0
    cir_short = !acc_done_seen  or  (final_sym - (marker_sym - M - wrap)) mod 2^16 < 2^15
 
-Tap t of framing symbol j correlates the samples from t to t + N − 1 after the start of j. A tap that first-path detection reads below tap 0 of a peak at p (the searchback window down to p − W and the four taps ahead of the searchback tap) therefore holds the early paths of symbol j + 1, and so does tap N − 1 when p = 0, which an owed symbol supplies. When wrap is 1 those taps of the last preamble symbol would hold the first pattern symbol, which is sent as +1, −1 or 0 times the code, so the boundary moves one symbol earlier. A found peak more than a tap below p, far from the DLL's centre, can still reach one or two further taps.
+Tap t of framing symbol j correlates the samples from t to t + N − 1 after the start of j. A tap that first-path detection reads below tap 0 of a peak at p (the searchback window down to p − W and the four taps ahead of the searchback tap) therefore holds the early paths of symbol j + 1, and so do taps N − 2 and N − 1 when p = 0, which the symbol after the accumulation supplies when they are owed. When wrap is 1 those taps of the last preamble symbol would hold the first pattern symbol, which is sent as +1, −1 or 0 times the code, so the boundary moves one symbol earlier. A found peak more than a tap below p, far from the DLL's centre, can still reach one or two further taps.
 
 An accumulation that runs into the pattern cannot have ended before the match, so the first condition covers it. A short frame does not wait for the first-path result.
 

@@ -70,7 +70,7 @@ Tests in place
      - L = 8, 31, 127, random flags, slips, timebase wrap, abort, reset, a start without an abort with returns still in flight, Trigg-Leach decision, dwell, listen window, listen phase with a sub-nanosecond fraction at both window edges, sidelobe first, scan ties and drops, input cycles without valid in the scan and the first dwell symbol
      - dv/unit/acq
    * - CIR engine, first path, start of frame
-     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of tap p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, a sequence block inside the accumulation (an expected failure of a_tap_count), the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap, two other decisions in the head of the run against one and against two later in it, a held cycle in the cycle of the first acc_done and one in the cycle after it, each restarting the run
+     - partial words, slips, holds, 1,024 symbols at full scale, random RAM, ownership edges, wrapped first paths, CIR-short boundaries, decisions after the match, owed lanes of taps p − 2 and p − 1 at p = 0, 1, 2, N/2, N − 2 and N − 1 for N = 64 and 128 against an ideal accumulation of the generator's lanes that gives those taps the mean of the neighbouring symbols where an early slip leaves no clean lane, with early slips in the first, the last and an owed symbol and a late slip in an owed symbol, a single accumulated symbol, a restart while taps are owed, OWE ended without acc_done by a sequence cycle before an owed lane, after one of two owed lanes, inside the visit of word w_o that took one and after the last owed lane in the closing visit, and by a gap in the visit of the owed lane, with both banks read back, a sequence block inside the accumulation (an expected failure of a_tap_count), the CIR-short boundary on final_sym and one symbol earlier when the first-path taps wrap, two other decisions in the head of the run against one and against two later in it, a held cycle in the cycle of the first acc_done and one in the cycle after it, each restarting the run
      - dv/unit/cir
    * - Tracking and timestamp
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
@@ -85,7 +85,7 @@ Tests in place
      - the receive check of RX_ACC[10:0] times the nonzero chips against 8 for 1 to 8 chips, with a 10 chip, with chips from L on and with TURN; on the model, L = 8 with four, three and two nonzero chips at RX_ACC[10:0] = 2, 3 and 4 within 3 units at 32 fractions on three lanes, four instances to a frame, at pulse peaks of 25, 27 and 29 ADC steps and at 31; through itc_top, RX_ACC[10:0] = 1 refused with CFG_ERR in all four instances, then RX_ACC[10:0] = 2 bit-exact with the model and within 3 units at the four positions of largest model error at a peak of 31 steps
      - dv/tests/test_control.py
    * - Slips forced by a clock offset
-     - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model; at L = 127 with two sequence blocks, a frame that still owes tap p − 1 at the match in every instance ends as CIR short before the first sequence lane, with STATUS, the end, CIR0 and the Trigg-Leach state in CIR1 equal to the model in every instance
+     - on the model, every used lane of the accumulation labelled with the lag it holds by the channel's arrivals and CIR0 equal to an ideal accumulation that sums, for every lag, the first acc_symbols lanes that hold it, except that lags p − 2 and p − 1 take, for every accumulated symbol, its lane that does not straddle an early slip or else the mean of such lanes in the symbols on either side, at ±40 ppm for L = 31 and 127 and p = 0, 1, 40 and N − 1; the 3-unit invariant at ±40 ppm over 64 fractions on three lanes at L = 127 with three slips in the accumulation, and on the four-instance stimuli of the simulator runs; through the RTL, CIR0 and the group bit-exact with three early or three late slips at L = 31 and 127, and the invariant at 16 fractions of each sign spread over four instances; at p = 0 the frame whose last owed lane lies in the last preamble symbol ends as CIR short on the model and in every instance, and one preamble symbol more commits on the model; at L = 127 with two sequence blocks, a frame that still owes slip taps at the match in every instance ends as CIR short before the first sequence lane, with STATUS, the end, CIR0 and the Trigg-Leach state in CIR1 equal to the model in every instance; on lane streams at N = 64 with RX_ACC 1 and 4 and one early slip in each accumulated symbol in turn and in the symbol after, at p = 0, 1, 2, 9 and 63, every tap of bank 0 holding exactly RX_ACC symbols, the slip taps with the weight of each symbol that a count of the rule gives, and acc_done 10 cycles after the lane that follows the closing visit
      - dv/tests/test_rx_slip.py
    * - Preamble too short
      - at a carrier gain of 2^−3, which has no gear products, seed on a first pattern symbol of −1 ending as CIR short 8 cycles after the negated pattern, a pattern starting with +1 whose window agrees in full but has no run ahead of it and ends as CIR short 8 cycles after its last decision, a pattern of four −1 and four +1 that commits, the SFD timeout in the cycle of the negated result; on the model also the timeout one cycle before and after it, the negated threshold and a window reaching back before the seeded restart With gear products (2^−4) the same seed commits no marker on the model
@@ -112,7 +112,7 @@ Tests in place
      - the three later-path packets of the ranging target with an early slip in a pattern symbol, their timestamps within half a nanosecond of the first path on the model, every wrongly decided pattern symbol lying on an early slip, the same packets without noise and with another noise draw, and each packet through the RTL against the model
      - dv/tests/test_rx_twopath.py
    * - Timestamp latency
-     - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol one symbol before the last preamble symbol, the latest that commits with the searchback through tap 0, at L = 127 with the first path almost a symbol ahead of the peak, and the same L = 127 frame at +40 ppm whose accumulation owes tap p − 1 and takes it from that latest symbol, against 600 cycles
+     - the widest first-path window with the first path found through tap 0, at L = 8 with the last accumulated symbol one symbol before the last preamble symbol, the latest that commits with the searchback through tap 0, at L = 127 with the first path almost a symbol ahead of the peak, and the same L = 127 frame at +40 ppm whose accumulation owes taps p − 2 and p − 1 and takes them from that latest symbol, against 600 cycles
      - dv/tests/test_ts_latency.py
    * - Clock offset
      - CLOCK_OFFSET on the model at 0, ±10 and ±40 ppm at 30 dB with L = 127, and packets at +10 and −40 ppm through the RTL
@@ -278,7 +278,7 @@ Formal properties
      - itc_cir_fv, itc_cir at full size with the bank RAMs cut to free outputs. Stream, configuration and commands are free. First-path reads come only while the banks are owned, which a_fpd_owned asserts in simulation
      - prove, k-induction depth 4, cover depth 14
      - Two accesses of the engine and first-path detection to one bank in one cycle, which the next row covers under the stream rules, and the read data
-   * - CIR engine accesses (checker itc_cir_chk, a_one_access). A bank never sees two of engine write in s7, moved engine write in s8, engine read, first-path read and window read in one cycle. After acc_done the accumulation stays done and no access to bank 0 is left in the engine pipeline. OWE holds a completed count, engages only lanes of the word of tap p − 1 and updates only that tap, and acc_done comes with nothing owed
+   * - CIR engine accesses (checker itc_cir_chk, a_one_access). A bank never sees two of engine write in s7, moved engine write in s8, engine read, first-path read and window read in one cycle. After acc_done the accumulation stays done and no access to bank 0 is left in the engine pipeline. OWE holds a completed count and updates only taps p − 2 and p − 1. It engages only lanes of their words, and after the last owed lane only the rest of that lane's visit. acc_done comes with nothing owed
      - itc_cir_fv with STREAM_RULES set and the bank RAMs cut to free outputs. Codes of 8 to 16 chips (N from 64 to 128). Each lane carries the tap after the previous lane's tap modulo N, the same tap after a lane without use_lag that is not itself a repeat, or the tap after next, and two skipped tap labels are at least four lanes apart. sym_start is set exactly where the tap wraps. framed and seeded never fall, configuration is held from the start, no start comes while owned, and there are no sequence lanes. First-path detection reads bank 0 only from the acc_done cycle on and never reads bank 1
      - prove, k-induction depth 12, cover depth 14
      - The sequence pass and the first-path reads of bank 1 after it, a word that loses three or more tap labels in one visit, and the contents of the words. The cover job does not reach OWE, which needs a whole symbol of at least 48 lanes (about 20 steps) and did not finish at depth 24, so OWE is reached only in simulation (dv/unit/cir owed cases). The induction starts from any state, so visits read their word whether or not they are first visits
