@@ -908,7 +908,7 @@ Carrier gain after the seed and the head of the run
 Receive faults at the ports
 ---------------------------
 
-The cases below were found at the ports of the block, each breaking a rule of the requirements or of the interface specification. The changes of V1 to V4 were built without being given to a reader who had no part in them, so no independent review of them exists.
+The cases below were found at the ports of the block, each breaking a rule of the requirements or of the interface specification. The changes of V1 to V4 were built before a reader who had no part in them reviewed them. That review came afterwards, and its findings are the W rows below.
 
 .. list-table::
    :header-rows: 1
@@ -954,3 +954,83 @@ The cases below were found at the ports of the block, each breaking a rule of th
      - medium
      - Every port of the block, a unit or a sub-module has a minimum input delay of 100 ps and a minimum output delay of −100 ps, a BUFx2 driving every input and 4 fF on every output. The interface specification gives the block's port timing.
      - make pnr and make pnr-report of the units in the README's layout table. The other units have no layout on these constraints (README known issue 8)
+
+Review of the receive-fault changes
+-----------------------------------
+
+A reader who had no part in V1 to V4 worked cases through their specifications with a floating-point sketch of the first-path rules (raised-cosine pulses, no ADC quantization, Farrow filter, slips or carrier), after the changes were built. The rates below are estimates from that sketch, not runs of the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - L = 127, K = 1, noiseless two-path channels of the tolerance target (later path 0 to 10 dB stronger, 0 to 4 ns behind). The sequence floor of 0x90 hides a first path more than 5 dB below the later path in the sequence CIR only, and 27 of 400 frames give a difference of 4, against the tolerance of 3 that the sequence specification gives for K = 1 without noise. 11% at L = 32, K = 1 and at L = 16, K = 2 (floor 0xF0). At a tolerance of 4 an early ghost of 6 ns is flagged in 72.5% of frames.
+     - medium
+     - None yet. Applying the floor only to taps more than five ahead of the sequence peak, where the chip-spaced block sidelobes lie, is the proposed fix. README known issue 28
+     - Not run on the model. make sts-tolerance has not been run since the floor
+   * - W2
+     - The carry to the marker uses the marker record's NCO word, so with the carrier loop off an NCO_FREQ that differs from the clock offset, or TRK_CFG1 left at 0 with the loop on (104 units at +40 ppm, L = 127, 40 symbols), misses the 3-unit bound although every check accepts the setting.
+     - medium
+     - The receive interface (Timestamp accuracy) now states that the bound needs TRK_CFG1 and, with the carrier loop off, NCO_FREQ to give the rate. No check refuses such a setting, because the block cannot see the true offset. README known issue 30
+     - test_rate_shift.py and test_receive_faults.py rate_integrator_settling cover the loop on. No case with a wrong TRK_CFG1
+   * - W3
+     - L = 8, CODE 1 0 −1 1 0 0 1 −1, peak fraction 0x9F (accepted by the sidelobe rule), 30 dB accumulated peak-to-noise: 213 of 1,000 receives take the sidelobe one chip early, because the margin of 264/256 is 3.1% of the peak against a noise of about 2.2% per component.
+     - medium
+     - None. The receive interface (Timestamp accuracy) now states that the rule is set for noiseless input. README known issue 23
+     - Noiseless boundary cases only (test_receive_faults.py code_sidelobe_at_limit)
+   * - W4
+     - L = 127, p = 600, FPD_CFG1 1023, paths at p − 4 (strongest), p and p − 510. The peak tap lies four taps ahead of p, and the window of N/2 − 1 from the peak reaches the path 506 taps ahead of it, which gives d = +506 and a timestamp one symbol late.
+     - low
+     - None yet. Limiting the window by p as well, or forming d from the peak tap, is the proposed fix. The channel needs a path about half a symbol ahead of a near-equal pair. README known issue 29
+     - No case
+   * - W5
+     - At K·L = 32 the floor times the block chips is exactly 30, which a block sidelobe can equal, so a sidelobe at the threshold gives a bound of 1.9e-6 per frame instead of 1e-6 if it is taken.
+     - low
+     - None. README known issue 28
+     - No case
+   * - W6
+     - The TRK_CFG0 row and the tracking specification said that the timestamp keeps its accuracy at the unstable DLL shifts. At dll_prop_shift 3 or more the proportional step cannot follow a rate integrator at its limit, and the model gives no timestamp at some such shifts.
+     - low
+     - None yet. README known issue 30 lists the settings without a timestamp and the range the sweep covered
+     - No case
+
+Review of the slip taps
+-----------------------
+
+A reader who had no part in the rule that takes taps p − 2 and p − 1 of an early slip from the neighbouring symbols worked it at N = 64 for p = 0 to 11, 62 and 63, RX_ACC 1 to 30 and 200 random slip patterns each, with a count of the rule of its own, before itc_cir was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - N = 64, p = 2, RX_ACC 5, early slip in symbol 2. The straddled lane is the first lane of the slipped symbol, which the symbol-start row handled, and the text updated it, so tap 0 held 6 symbols.
+     - medium
+     - The accumulation operator never updates a straddled lane, whichever row handles it, and the symbol-start rows update the counts first. The model already followed this reading.
+     - test_rx_slip.py test_slip_tap_rule_model (p = 2, a slip in each symbol)
+   * - Z2
+     - p = 1, the slip in the symbol after the accumulation. After the owed hit at tap N − 1 the next lane, tap 0, opened a new visit of word 0, and acc_done came two cycles late.
+     - low
+     - OWE ends at the first lane after the closing visit, which is the visit that takes the last owed hit. The model was changed to match.
+     - test_rx_slip.py test_slip_tap_rule_model (p = 1, slip after the accumulation)
+   * - Z3
+     - p = 0. The slip moves the next start onto the lead sample, so the slip taps lie in the symbol before the lead sample, not in the one that holds it, and the text named the wrong symbol.
+     - low
+     - The placement sentence and the owed-tap paragraph of the CIR specification name the symbol for p = 0 and 1.
+     - test_rx_slip.py test_slip_tap_rule_model (p = 0)
+   * - Z4
+     - The receive interface, the start-of-frame and architecture chapters and the test plan still described the one owed tap.
+     - low
+     - Each now states the two slip taps.
+     - None needed

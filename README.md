@@ -88,7 +88,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 182.1 ps, mean +34.1 ps, worst +676.2 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
-| Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.56 against a noise of 0.159, 3.5 sigma) and 200 of 200 at L = 127. Measured on the model only. The RTL has the stepped carrier gain and the shortened run head, but no itc_top case runs a 1,024-symbol preamble (known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
+| Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window (N/2 − 1 taps), first path found through tap 0 | at most 600 cycles | 88.6 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 199.9 cycles at L = 127 (first path 506 taps, just under half a symbol, ahead of the peak), and 199.8 cycles at L = 127 and +40 ppm with an owed lane of tap p − 1 taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | In the state before the stepped carrier gain and the rate carry, worst 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm). In this state the 40 packets per offset of make test meet the 2 ppm, and the 200 were not run | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
@@ -152,11 +152,11 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 20. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
-23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model). The sidelobe rule of the configuration checks now refuses that code at that threshold whenever lag 1 lies inside the searchback window.
-24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model and were not measured again through the RTL, and no itc_top case runs a 1,024-symbol preamble or a packet that turns the reference over. Of the six packets that an earlier 400-packet probe lost, the three lost without a match have not been examined under the new rule. Acquisition, ranging and the abort soak were not measured again beyond the make-test sets of test_agreement.py, test_rx.py, test_rx_track.py, test_sfd_restart.py, test_clock_offset.py, test_abort_restart.py, test_sfd_screen.py and test_ranging_target.py.
+23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model). The sidelobe rule of the configuration checks now refuses that code at that threshold whenever lag 1 lies inside the searchback window. The rule is set for noiseless input: with the same code accepted at a peak fraction of 0x9F, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in 213 of 1,000 receives (design review, W3), and no noisy case runs on the model or the RTL.
+24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The first version of make sfd-long-preamble lost 8 of 400 on the model of its time: five to a reference that turned over after the carrier seed (L = 8 packets 12 and 161, L = 127 packets 58, 78 and 84), which all commit a right timestamp on the present model, and three without a match, which are still lost, each to one pattern symbol that noise takes past a threshold as the start-of-frame specification allows. These are packet 70 at L = 8 (a 0 decided −1 at −0.59 against a noise of 0.160, 3.7 sigma), packet 115 at L = 127 (a +1 decided 0 at +0.47 against 0.155, 3.4 sigma) and packet 179 at L = 127 (a −1 decided 0 at −0.49 against 0.157, 3.2 sigma), where the noise of those packets leads to about 1.3 such losses. The pattern check now refuses +1 +1 0 0, so packets 70 and 161 of that set ran on the model without the check. Acquisition, ranging and the abort soak were not measured again beyond the make-test sets of test_agreement.py, test_rx.py, test_rx_track.py, test_sfd_restart.py, test_clock_offset.py, test_abort_restart.py, test_sfd_screen.py and test_ranging_target.py.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
-26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, has no bound checker, and its area was not measured. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
+26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
 27. Target not met: at +40 ppm an accumulation of a few symbols that holds an early slip puts the timestamp up to 4.88 units late (L = 127, the recommended loop shifts, RX_ACC 8 from the first seeded symbol, lock 0). The slipped symbol has no lane for tap p − 1, which is taken from a symbol after the accumulation that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most of their chips at the next lag (tracking specification, Framing). Each of the two moves the first path by up to 2 units. The same symbols accumulated at their true lags, with the model's own records and marker reference, lie within 3 units (test_rx_slip.py test_short_accumulation_ideal_model), so the records are not at fault. test_rx_slip.py test_short_accumulation_invariant_model at +40 ppm the RTL runs short_early_acc8 and short_early_acc8_late and test_receive_faults.py early_slip_short_accumulation (RX_ACC 8 and 12, 6 of 16 instances up to 4.88 units late) are expected failures. On the model, taking the missing tap as the mean of tap p − 1 of the symbols on either side of the slip brings the same 40 receives within 2.41 units in a floating-point estimate of the reference, which the straddling lags still leave close to the target.
-28. The sequence floor keeps the flag on a noiseless consistent frame with a probability of 1 − 1e-6 per frame, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A floor up to 0xF0, which K·L of 28 to 37 chips takes, may move the sequence first path to a later path on a two-path channel whose first path lies more than 5 dB below it, which was not measured. No case of dv/unit/fpd exercises the floor, and the refusal below 28 block chips is tested on the model and through itc_top only.
-29. until_cycle of test_regs.py never returns in the falling edge of its own target cycle, so a caller that reaches it in that cycle fails and a caller that reaches it earlier may act one cycle later than its name says. test_receive_faults.py works around it, and the other callers were not examined.
-30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. The unstable DLL shifts stated in TRK_CFG0 come from a model sweep that was not committed and fit dll_prop_shift 1 to 3 at L ≥ 31 only. At L = 127 with dll_prop_shift 6 and dll_rate_shift 13 the model commits at +3.00 units, and at (4, 14), (6, 14) and (6, 15) it commits no timestamp. The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
+28. The sequence floor keeps the flag on a noiseless consistent frame with a probability of 1 − 1e-6 per frame, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A floor up to 0xF0, which K·L of 28 to 37 chips takes, moves the sequence first path to the later path of a two-path channel whose first path lies more than 5 dB below it (1 dB at 0xF0). A floating-point sketch of the rules gave a difference of 4, one more than the tolerance that the sequence specification gives for K = 1 without noise, in 27 of 400 noiseless frames at L = 127 and K = 1 and in 11% at L = 32, K = 1 (design review, W1). This was not run on the model, and make sts-tolerance has not been run since the floor. At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). No case of dv/unit/fpd exercises the floor, and the refusal below 28 block chips is tested on the model and through itc_top only.
+29. The searchback window of N/2 − 1 taps is counted from the peak tap, while the offset d is counted from the programmed tap p. When the peak tap lies ahead of p and a path lies about half a symbol ahead of the peak, d wraps to a positive value and the timestamp is one symbol late (L = 127, p = 600, FPD_CFG1 1023, paths at p − 4, p and p − 510 give d = +506, design review W4). The channel needs a path about half a symbol ahead of a near-equal pair, and no case runs it.
+30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The unstable DLL shifts stated in TRK_CFG0 come from a model sweep that was not committed and fit dll_prop_shift 1 to 3 at L ≥ 31 only. At L = 127 with dll_prop_shift 6 and dll_rate_shift 13 the model commits at +3.00 units, and at (4, 14), (6, 14) and (6, 15) it commits no timestamp. The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
