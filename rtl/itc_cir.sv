@@ -30,6 +30,9 @@ module itc_cir
   localparam int unsigned ACC_SHIFT_FREE = 1024;
   localparam logic BANK_ACC = 1'b0;
   localparam logic BANK_TL = 1'b1;
+  localparam int unsigned SLIPS = 2;
+  localparam int unsigned SLIP_S = 0;
+  localparam int unsigned SLIP_O = 1;
 
   typedef enum logic [1:0] {
     ACC_WAIT,
@@ -125,21 +128,37 @@ module itc_cir
   logic                                         acc_complete;
   logic                                         lock_set;
 
-  // owed lanes of tap p - 1
-  tap_t                                         owed_tap;
-  logic        [CIR_ADDR_W-1:0]                 owed_word;
-  logic        [ ACC_SYM_W-1:0]                 owed_count;
-  logic        [ ACC_SYM_W-1:0]                 owed_next;
-  logic                                         owed_seen;
-  logic                                         seen_next;
+  // slip taps p - 2 and p - 1
+  tap_t        [     SLIPS-1:0]                 slip_tap;
+  logic        [     SLIPS-1:0]                 slip_owed;
+  logic        [     SLIPS-1:0]                 owed_next;
+  logic        [     SLIPS-1:0]                 slip_seen;
+  logic        [     SLIPS-1:0]                 seen_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  logic                                         slip_overflow;
+  logic        [     LANES-1:0]                 mean_s1;
+  logic        [     LANES-1:0]                 drop_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
   sym_t                                         final_sym;
   sym_t                                         final_next;
   logic                                         owe_cut;
-  logic        [     LANES-1:0]                 lane_hit;
-  logic        [     LANES-1:0]                 lane_owed_word;
-  logic        [     LANES-1:0]                 owed_take;
-  logic        [     LANES-1:0]                 owed_quiet;
+  logic        [     LANES-1:0][     SLIPS-1:0] lane_hit;
+  logic        [     LANES-1:0]                 lane_straddle;
+  logic                                         lane_candidate;
+  logic        [     LANES-1:0]                 lane_slip_word;
+  logic        [     LANES-1:0]                 acc_quiet;
+  logic        [     LANES-1:0]                 slip_capture;
+  logic        [     LANES-1:0]                 slip_mean;
+  logic        [     LANES-1:0]                 slip_drop;
   sym_t        [     LANES-1:0]                 lane_sym;
+  corr_t       [     LANES-1:0]                 slip_y_s0;
+  corr_t       [     LANES-1:0]                 slip_y_s1;
+  logic                                         straddle_s1;
+  logic                                         resolved_s1;
+  logic        [     LANES-1:0]                 step_valid_s1;
+  logic        [     LANES-1:0][      CORR_W:0] step_i_s1;
+  logic        [     LANES-1:0][      CORR_W:0] step_q_s1;
 
   // sequence pass control
   seq_state_e                                   seq_state;
@@ -295,18 +314,46 @@ module itc_cir
 
   // accumulation state per cycle
   assign acc_count_inc = acc_count + 1'b1;
-  assign owed_tap = (ctl_rx_cfg.cir.peak_tap == '0) ? taps - 1'b1 : ctl_rx_cfg.cir.peak_tap - 1'b1;
-  assign owed_word = owed_tap[TAP_W-1:SLOT_W];
   assign owe_cut = running && acc_state == ACC_OWE && (!valid_s0 || seq_cycle);
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      lane_hit[l] = stream_s0.lane[l].use_lag && stream_s0.lane[l].tap == owed_tap;
-      lane_owed_word[l] = stream_s0.lane[l].tap[TAP_W-1:SLOT_W] == owed_word;
+      slip_y_s0[l].i = stream_s0.lane[l].y.i >>> acc_shift;
+      slip_y_s0[l].q = stream_s0.lane[l].y.q >>> acc_shift;
+      slip_y_s1[l].i = data_s1[l].raw_i[CORR_W-1:0];
+      slip_y_s1[l].q = data_s1[l].raw_q[CORR_W-1:0];
+      lane_slip_word[l] = stream_s0.lane[l].tap[TAP_W-1:SLOT_W] == slip_tap[SLIP_S][TAP_W-1:SLOT_W]
+          || stream_s0.lane[l].tap[TAP_W-1:SLOT_W] == slip_tap[SLIP_O][TAP_W-1:SLOT_W];
       lane_sym[l] = stream_s0.sym
           + sym_t'(sym_any_s0 && sym_lane_s0 != '0 && LANE_W'(l) >= sym_lane_s0);
     end
   end
+
+  itc_cir_slip u_slip (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .clear        (flush || acc_enter || acc_restart),
+      .taps         (taps),
+      .peak_tap     (ctl_rx_cfg.cir.peak_tap),
+      .slip_tap     (slip_tap),
+      .lane_s0      (stream_s0.lane),
+      .y_s0         (slip_y_s0),
+      .hit_s0       (lane_hit),
+      .straddle_s0  (lane_straddle),
+      .candidate_s0 (lane_candidate),
+      .capture_s0   (slip_capture),
+      .mean_s0      (slip_mean),
+      .drop_s0      (slip_drop),
+      .y_s1         (slip_y_s1),
+      .straddle_s1  (straddle_s1),
+      .resolved_s1  (resolved_s1),
+      .step_valid_s1(step_valid_s1),
+      .step_i_s1    (step_i_s1),
+      .step_q_s1    (step_q_s1),
+      .mean_s1      (mean_s1),
+      .drop_s1      (drop_s1)
+  );
 
   // lanes in stream order, because one cycle can end a symbol, enter OWE, take an owed lane and
   // enter DONE
@@ -317,71 +364,95 @@ module itc_cir
     acc_finish     = 1'b0;
     acc_complete   = 1'b0;
     acc_state_next = acc_state;
-    owed_next      = owed_count;
-    seen_next      = owed_seen;
+    owed_next      = slip_owed;
+    seen_next      = slip_seen;
+    slip_overflow  = 1'b0;
     final_next     = final_sym;
     for (int l = 0; l < LANES; l++) begin
-      tap_ok[l]     = stream_s0.lane[l].tap < taps;
-      trigg_lane[l] = running && valid_s0 && !stream_s0.framed && !seq_cycle && tap_ok[l];
-      acc_lane[l]   = 1'b0;
-      owed_take[l]  = 1'b0;
-      owed_quiet[l] = 1'b0;
+      tap_ok[l]       = stream_s0.lane[l].tap < taps;
+      trigg_lane[l]   = running && valid_s0 && !stream_s0.framed && !seq_cycle && tap_ok[l];
+      acc_lane[l]     = 1'b0;
+      acc_quiet[l]    = 1'b0;
+      slip_capture[l] = 1'b0;
+      slip_mean[l]    = 1'b0;
+      slip_drop[l]    = 1'b0;
+    end
+
+    // lane 2 of the cycle before, once the lane after it is known
+    if (resolved_s1) begin
+      owed_next[SLIP_S] = 1'b0;
+      seen_next[SLIP_S] = 1'b1;
     end
 
     if (owe_cut) begin
       acc_state_next = ACC_DONE;
     end else if (running && valid_s0 && !seq_cycle) begin
-      if (acc_state == ACC_WAIT) begin
-        if (stream_s0.framed && stream_s0.seeded && !stream_s0.hold && sym_any_s0) begin
-          acc_enter      = 1'b1;
-          acc_state_next = ACC_RUN;
-          owed_next      = '0;
-          seen_next      = 1'b0;
-          for (int l = 0; l < LANES; l++) begin
-            if (LANE_W'(l) >= sym_lane_s0) begin
-              acc_lane[l] = tap_ok[l];
-              seen_next   = seen_next || lane_hit[l];
-            end
-          end
-        end
-      end else if (acc_state != ACC_DONE && stream_s0.hold) begin
+      if (acc_state != ACC_WAIT && acc_state != ACC_DONE && stream_s0.hold) begin
         acc_restart    = 1'b1;
         acc_state_next = ACC_WAIT;
         owed_next      = '0;
-        seen_next      = 1'b0;
+        seen_next      = '0;
       end else begin
         for (int l = 0; l < LANES; l++) begin
-          if (acc_state_next == ACC_RUN) begin
-            if (sym_any_s0 && LANE_W'(l) == sym_lane_s0) begin
+          if (sym_any_s0 && LANE_W'(l) == sym_lane_s0) begin
+            if (acc_state_next == ACC_WAIT) begin
+              if (stream_s0.framed && stream_s0.seeded && !stream_s0.hold) begin
+                acc_enter      = 1'b1;
+                acc_state_next = ACC_RUN;
+                owed_next      = '0;
+                seen_next      = '0;
+              end
+            end else if (acc_state_next == ACC_RUN) begin
               acc_symbol_end = 1'b1;
               acc_finish     = acc_count_inc >= acc_target;
-              owed_next      = owed_next + ACC_SYM_W'(!seen_next);
+              slip_overflow  = |(owed_next & ~seen_next);
+              owed_next      = owed_next | ~seen_next;
+              seen_next      = '0;
               if (acc_finish && owed_next == '0) begin
                 acc_state_next = ACC_DONE;
                 acc_complete   = 1'b1;
                 final_next     = sym_next_s0 - 1'b1;
               end else if (acc_finish) begin
                 acc_state_next = ACC_OWE;
-              end else begin
-                acc_lane[l] = tap_ok[l];
-                seen_next   = lane_hit[l];
               end
-            end else begin
-              acc_lane[l] = tap_ok[l];
-              seen_next   = seen_next || lane_hit[l];
             end
           end
 
-          // owed lanes visit the whole word of tap p - 1 and update only the lane of that tap
-          if (acc_state_next == ACC_OWE) begin
-            if (lane_owed_word[l]) begin
-              owed_take[l]  = owed_next != '0 && lane_hit[l];
-              owed_quiet[l] = !owed_take[l];
-              acc_lane[l]   = tap_ok[l];
-              if (owed_take[l]) begin
-                owed_next  = owed_next - 1'b1;
-                final_next = lane_sym[l];
+          // a hit adds the mean of its neighbours for a symbol without one
+          if (acc_state_next == ACC_RUN) begin
+            acc_lane[l]  = tap_ok[l];
+            acc_quiet[l] = lane_straddle[l];
+            for (int t = 0; t < SLIPS; t++) begin
+              if (lane_hit[l][t]) begin
+                slip_capture[l] = 1'b1;
+                slip_mean[l]    = owed_next[t];
+                owed_next[t]    = 1'b0;
+                seen_next[t]    = 1'b1;
               end
+            end
+            if (l == LANES - 1 && lane_candidate) begin
+              slip_capture[l] = 1'b1;
+              slip_mean[l]    = owed_next[SLIP_S];
+            end
+          end
+
+          // owed lanes visit the whole words of both slip taps and update only the first hit
+          if (acc_state_next == ACC_OWE) begin
+            if (lane_slip_word[l]) begin
+              acc_lane[l] = tap_ok[l];
+              for (int t = 0; t < SLIPS; t++) begin
+                if (lane_hit[l][t] && owed_next[t]) begin
+                  slip_drop[l] = 1'b1;
+                  owed_next[t] = 1'b0;
+                  if (owed_next == '0) final_next = lane_sym[l];
+                end
+              end
+              if (l == LANES - 1 && lane_candidate && owed_next[SLIP_S]) begin
+                slip_drop[l] = 1'b1;
+                if (!owed_next[SLIP_O]) final_next = lane_sym[l];
+              end
+              slip_mean[l] = slip_drop[l];
+              acc_quiet[l] = !slip_drop[l];
             end else if (owed_next == '0) begin
               acc_state_next = ACC_DONE;
               acc_complete   = 1'b1;
@@ -397,26 +468,26 @@ module itc_cir
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_state  <= ACC_WAIT;
-      acc_count  <= '0;
-      last_sym   <= '0;
-      lock       <= 1'b0;
-      owed_count <= '0;
-      owed_seen  <= 1'b0;
-      final_sym  <= '0;
+      acc_state <= ACC_WAIT;
+      acc_count <= '0;
+      last_sym  <= '0;
+      lock      <= 1'b0;
+      slip_owed <= '0;
+      slip_seen <= '0;
+      final_sym <= '0;
     end else if (rx_start || rx_abort) begin
-      acc_state  <= ACC_WAIT;
-      acc_count  <= '0;
-      last_sym   <= '0;
-      lock       <= 1'b0;
-      owed_count <= '0;
-      owed_seen  <= 1'b0;
-      final_sym  <= '0;
+      acc_state <= ACC_WAIT;
+      acc_count <= '0;
+      last_sym  <= '0;
+      lock      <= 1'b0;
+      slip_owed <= '0;
+      slip_seen <= '0;
+      final_sym <= '0;
     end else if (running) begin
-      acc_state  <= acc_state_next;
-      owed_count <= owed_next;
-      owed_seen  <= seen_next;
-      final_sym  <= final_next;
+      acc_state <= acc_state_next;
+      slip_owed <= owed_next;
+      slip_seen <= seen_next;
+      final_sym <= final_next;
       if (acc_enter || acc_restart) begin
         acc_count <= '0;
       end else if (acc_symbol_end) begin
@@ -450,7 +521,7 @@ module itc_cir
       start[l] = engaged[l] && (!prev_engaged[l] || prev_word[l] != word[l]);
       first[l] = start[l] && !visited_view[word[l]];
       update[l] = engaged[l] && stream_s0.lane[l].use_lag && !(trigg_lane[l] && stream_s0.hold)
-          && !owed_quiet[l];
+          && !acc_quiet[l];
       if (start[l]) begin
         visited_set[word[l]] = 1'b1;
         buffer_base = buffer_base + 1'b1;
@@ -559,6 +630,11 @@ module itc_cir
         ctl_s2[l] <= flush ? '0 : ctl_s1[l];
         ctl_s3[l] <= flush ? '0 : ctl_s2[l];
       end
+
+      // the straddled lane of tap p - 2 is known once the lane after it has arrived
+      if (straddle_s1) begin
+        ctl_s2[LANES-1].update <= 1'b0;
+      end
     end
   end
 
@@ -570,6 +646,12 @@ module itc_cir
       tag_s2  <= tag_s1;
       sym_s2  <= sym_s1;
       data_s2 <= data_s1;
+      for (int l = 0; l < LANES; l++) begin
+        if (step_valid_s1[l]) begin
+          data_s2[l].raw_i <= (CIR_W + 1)'($signed(step_i_s1[l]));
+          data_s2[l].raw_q <= (CIR_W + 1)'($signed(step_q_s1[l]));
+        end
+      end
     end
     if (valid_s2) begin
       tag_s3  <= tag_s2;

@@ -40,6 +40,7 @@ itc_acq_seq.sv
 itc_acq.sv
 itc_cir_lane.sv
 itc_cir_bank.sv
+itc_cir_slip.sv
 itc_cir.sv
 itc_fpd_fir_pkg.sv
 itc_fpd_word.sv

@@ -22,12 +22,17 @@ module itc_cir_chk
     input logic           [ ACC_SYM_W-1:0]                 acc_target,
     input logic           [           1:0]                 acc_state,
     input logic           [ ACC_SYM_W-1:0]                 acc_count,
-    input logic           [ ACC_SYM_W-1:0]                 owed_count,
-    input tap_t                                            owed_tap,
+    input logic           [           1:0]                 slip_owed,
+    input logic                                            slip_overflow,
+    input tap_t           [           1:0]                 slip_tap,
     input tap_t                                            taps,
     input logic           [     LANES-1:0]                 acc_lane,
     input logic           [     LANES-1:0]                 acc_update,
     input tap_t           [     LANES-1:0]                 lane_tap,
+    input logic           [     LANES-1:0]                 tap_update_s1,
+    input logic           [     LANES-1:0]                 mean_s1,
+    input logic           [     LANES-1:0]                 drop_s1,
+    input tap_t           [     LANES-1:0]                 tap_s1,
     input logic           [ CIR_BANKS-1:0]                 bank_en,
     input logic           [ CIR_BANKS-1:0]                 bank_we,
     input logic           [ CIR_BANKS-1:0][CIR_ADDR_W-1:0] bank_addr,
@@ -66,6 +71,7 @@ module itc_cir_chk
   logic    [CIR_BANKS-1:0][          3:0] users;
   logic    [ACC_SYM_W-1:0]                tap_count     [CIR_TAPS];
   logic                                   tap_short;
+  logic    [    LANES-1:0][ACC_SYM_W-1:0] tap_weight;
   sym_t                                   final_lead;
 
   // every start and abort opens a new operation, and each stage carries the operation it entered in
@@ -143,7 +149,15 @@ module itc_cir_chk
 
   assign final_lead = cir_unit_status.final_sym - cir_unit_status.last_sym;
 
-  // bank-0 updates of every tap since the accumulation began, checked one cycle after acc_done
+  // symbols that each bank-0 update adds, D_t + 1 for a hit in RUN and D_t in OWE
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      tap_weight[l] = ACC_SYM_W'(!drop_s1[l]) + ACC_SYM_W'(mean_s1[l]);
+    end
+  end
+
+  // bank-0 updates of every tap since the accumulation began, taken in s1 where the straddled
+  // lane is known, and checked one cycle after acc_done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_short <= 1'b0;
@@ -152,12 +166,9 @@ module itc_cir_chk
       tap_short <= 1'b0;
       if (ctl_rx_cmd.start || acc_enter) begin
         for (int t = 0; t < CIR_TAPS; t++) tap_count[t] <= '0;
-        for (int l = 0; l < LANES; l++) begin
-          if (acc_update[l]) tap_count[lane_tap[l]] <= ACC_SYM_W'(1);
-        end
       end else begin
         for (int l = 0; l < LANES; l++) begin
-          if (acc_update[l]) tap_count[lane_tap[l]] <= tap_count[lane_tap[l]] + 1'b1;
+          if (tap_update_s1[l]) tap_count[tap_s1[l]] <= tap_count[tap_s1[l]] + tap_weight[l];
         end
       end
       if (cir_unit_status.acc_done) begin
@@ -238,16 +249,19 @@ module itc_cir_chk
   a_tap_count :
   assert property (!tap_short || seq_seen);
   a_done_owed :
-  assert property (cir_unit_status.acc_done |-> owed_count == '0);
+  assert property (cir_unit_status.acc_done |-> slip_owed == '0);
+  a_slip_single :
+  assert property (!slip_overflow);
   a_final_sym :
   assert property (cir_unit_status.acc_done |-> !final_lead[SYM_W-1]);
   a_owe_entry :
-  assert property (acc_state == ACC_OWE |-> acc_count == acc_target && owed_count <= acc_count);
+  assert property (acc_state == ACC_OWE |-> acc_count == acc_target);
   for (genvar l = 0; l < LANES; l++) begin : g_owed
     a_owe_lanes :
     assert property (acc_state == ACC_OWE && acc_lane[l]
-                     |-> lane_tap[l][TAP_W-1:SLOT_W] == owed_tap[TAP_W-1:SLOT_W]
-                     && (!acc_update[l] || lane_tap[l] == owed_tap));
+                     |-> (lane_tap[l][TAP_W-1:SLOT_W] == slip_tap[0][TAP_W-1:SLOT_W]
+                     || lane_tap[l][TAP_W-1:SLOT_W] == slip_tap[1][TAP_W-1:SLOT_W])
+                     && (!acc_update[l] || lane_tap[l] == slip_tap[0] || lane_tap[l] == slip_tap[1]));
   end
   a_sts_done_once :
   assert property (cir_unit_status.sts_done |-> !seq_done_seen && seq_seen && running);
@@ -295,41 +309,50 @@ module itc_cir_chk
 endmodule
 
 bind itc_cir itc_cir_chk u_cir_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctl_rx_cmd          (ctl_rx_cmd),
-    .acq_cir_stream      (acq_cir_stream),
-    .fpd_cir_rd          (fpd_cir_rd),
-    .cir_fpd_rd          (cir_fpd_rd),
-    .ctl_cir_rd          (ctl_cir_rd),
-    .cir_ctl_rd          (cir_ctl_rd),
-    .cir_unit_status     (cir_unit_status),
-    .cir_acq_tl          (cir_acq_tl),
-    .running             (running),
-    .lock                (lock),
-    .acc_enter           (acc_enter),
-    .seq_enter           (seq_enter),
-    .acc_target          (acc_target),
-    .acc_state           (acc_state),
-    .acc_count           (acc_count),
-    .owed_count          (owed_count),
-    .owed_tap            (owed_tap),
-    .taps                (taps),
-    .acc_lane            (acc_lane),
-    .acc_update          (acc_lane & update & ~{LANES{rx_abort}}),
-    .lane_tap            ({stream_s0.lane[2].tap, stream_s0.lane[1].tap, stream_s0.lane[0].tap}),
-    .bank_en             (bank_en),
-    .bank_we             (bank_we),
-    .bank_addr           (bank_addr),
-    .read_valid_s1       (read_valid_s1),
-    .read_bank_s1        (read_bank_s1),
-    .read_word_s1        (read_word_s1),
-    .apb_take            (apb_take),
-    .end_s1              (end_s1),
-    .capture_s2          (capture_s2),
-    .capture_buffer_s2   (capture_buffer_s2),
-    .lane_write_s4       (lane_write_s4),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctl_rx_cmd(ctl_rx_cmd),
+    .acq_cir_stream(acq_cir_stream),
+    .fpd_cir_rd(fpd_cir_rd),
+    .cir_fpd_rd(cir_fpd_rd),
+    .ctl_cir_rd(ctl_cir_rd),
+    .cir_ctl_rd(cir_ctl_rd),
+    .cir_unit_status(cir_unit_status),
+    .cir_acq_tl(cir_acq_tl),
+    .running(running),
+    .lock(lock),
+    .acc_enter(acc_enter),
+    .seq_enter(seq_enter),
+    .acc_target(acc_target),
+    .acc_state(acc_state),
+    .acc_count(acc_count),
+    .slip_owed(slip_owed),
+    .slip_overflow(slip_overflow),
+    .slip_tap(slip_tap),
+    .taps(taps),
+    .acc_lane(acc_lane),
+    .acc_update(acc_lane & update),
+    .lane_tap({stream_s0.lane[2].tap, stream_s0.lane[1].tap, stream_s0.lane[0].tap}),
+    .tap_update_s1       ({
+      ctl_s1[2].update && !straddle_s1,
+      ctl_s1[1].update,
+      ctl_s1[0].update
+    } & {LANES{bank_s1 == 1'b0 && !flush}}),
+    .mean_s1(mean_s1),
+    .drop_s1(drop_s1),
+    .tap_s1({data_s1[2].tap, data_s1[1].tap, data_s1[0].tap}),
+    .bank_en(bank_en),
+    .bank_we(bank_we),
+    .bank_addr(bank_addr),
+    .read_valid_s1(read_valid_s1),
+    .read_bank_s1(read_bank_s1),
+    .read_word_s1(read_word_s1),
+    .apb_take(apb_take),
+    .end_s1(end_s1),
+    .capture_s2(capture_s2),
+    .capture_buffer_s2(capture_buffer_s2),
+    .lane_write_s4(lane_write_s4),
     .lane_write_buffer_s4(lane_write_buffer_s4),
-    .write_pipe          (write_pipe),
-    .write_defer         (write_defer)
+    .write_pipe(write_pipe),
+    .write_defer(write_defer)
 );

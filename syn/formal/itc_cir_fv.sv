@@ -225,19 +225,22 @@ module itc_cir_fv
     end
   end
 
-  // owed lanes: OWE holds a completed count, engages only the word of tap p - 1 and updates only
-  // that tap, and acc_done comes with nothing owed
+  // owed lanes: OWE holds a completed count, engages only the words of the slip taps and updates
+  // only those taps, and acc_done comes with nothing owed
   if (STREAM_RULES) begin : g_owed
     always_comb begin
       if (rst_n && !init_q) begin
-        if (cir_unit_status.acc_done) assert (u_dut.owed_count == '0);
+        if (cir_unit_status.acc_done) assert (u_dut.slip_owed == '0);
         if (u_dut.acc_state == 2'd1) assert (u_dut.acc_count < u_dut.acc_target);
         if (u_dut.acc_state == 2'd3) begin
           assert (u_dut.acc_count == u_dut.acc_target);
           for (int l = 0; l < LANES; l++) begin
             if (u_dut.acc_lane[l]) begin
-              assert (u_dut.lane_owed_word[l]);
-              if (u_dut.update[l]) assert (u_dut.stream_s0.lane[l].tap == u_dut.owed_tap);
+              assert (u_dut.lane_slip_word[l]);
+              if (u_dut.update[l]) begin
+                assert (u_dut.stream_s0.lane[l].tap == u_dut.slip_tap[0]
+                    || u_dut.stream_s0.lane[l].tap == u_dut.slip_tap[1]);
+              end
             end
           end
         end

@@ -10,7 +10,7 @@ BENCH = UnitBench(
     here=Path(__file__).resolve().parent,
     name="cir",
     rtl=["itc_pkg.sv", "itc_fpd_fir_pkg.sv", "itc_ram_sp.sv", "itc_cir_bank.sv", "itc_cir_lane.sv",
-         "itc_cir.sv", "itc_fpd_word.sv", "itc_fpd_interp.sv", "itc_fpd.sv"],
+         "itc_cir_slip.sv", "itc_cir.sv", "itc_fpd_word.sv", "itc_fpd_interp.sv", "itc_fpd.sv"],
     checkers=["itc_cir_chk.sv", "itc_fpd_chk.sv"],
     toplevel="itc_cir_unit_tb",
     cases_module="cir_cases",
