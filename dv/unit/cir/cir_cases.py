@@ -64,7 +64,7 @@ class Plan:
     y_scale: int = Y_MAX
     y_constant: bool = False
     channel: tuple = ()          # (tap, i, q) added to every framed lag of that tap
-    early: tuple = ()            # symbols without tap (p - 1) mod N, as the framing's early slip leaves them
+    early: tuple = ()            # symbols without tap (p - 1) mod N, as the framing's early slip leaves them, never two in a row
     late: tuple = ()             # symbols that repeat tap p, the first lane without use_lag
 
 
@@ -102,7 +102,8 @@ def generate(rng, cfg: RxConfig, plan: Plan) -> Stream:
         lanes.append([1, 0, 1, 1, 0, tap, SYM_NONE])
         tap = (tap + 1) % n_taps
 
-    # framed symbols, N - 1, N or N + 1 lags
+    # framed symbols, N - 1, N or N + 1 lags, never two short ones in a row
+    early_before = False
     for symbol in range(plan.symbols):
         if plan.early or plan.late:
             owed = (cfg.peak_tap - 1) % n_taps
@@ -120,6 +121,9 @@ def generate(rng, cfg: RxConfig, plan: Plan) -> Stream:
         slip = 0
         if plan.slip_rate and rng.random() < plan.slip_rate:
             slip = int(rng.choice([-1, 1]))
+        if slip == -1 and early_before:
+            slip = 0
+        early_before = slip == -1
         tap = 0
         count = n_taps + slip
         first = True
@@ -907,56 +911,94 @@ async def sequence_bank(dut):
                       len(marked), done[0])
 
 
-def ideal_bank(cfg: RxConfig, stream: Stream) -> tuple[np.ndarray, np.ndarray, int]:
-    """Every tap as the sum of its first acc_symbols lanes with use_lag from the first framed, seeded symbol
-    start on, and the symbol of the last lane taken, from the generator's lane table alone."""
+def slip_rule_bank(cfg: RxConfig, stream: Stream, plan: Plan) -> tuple[np.ndarray, np.ndarray, int, int]:
+    """Bank 0 by the slip-tap rule, from the generator's lane table and its list of early slips: every tap sums its
+    lanes in the acc_symbols symbols from the first framed, seeded start, and taps p - 2 and p - 1 take the mean of
+    the clean lanes on either side, rounded down, for a symbol without one. Returns the bank, the symbol of the last
+    lane taken and the number of slip taps owed by the last accumulated symbol."""
     starts = stream.sym_start.astype(bool) & (stream.framed & stream.seeded & ~stream.hold)[:, None].astype(bool)
-    first = int(np.flatnonzero(starts.reshape(-1))[0])
+    first_lane = int(np.flatnonzero(starts.reshape(-1))[0])
     later = np.zeros(stream.sym_start.shape, dtype=np.int64)
     later[:, 1:] = np.cumsum(stream.sym_start[:, 1:], axis=1)
     sym = ((stream.sym[:, None] + later) & SYM_MASK).reshape(-1)
     taps = stream.tap.reshape(-1)
-    used = stream.use_lag.reshape(-1).astype(bool)
-    bank_i = np.zeros(cfg.period, dtype=np.int64)
-    bank_q = np.zeros(cfg.period, dtype=np.int64)
-    final = None
-    for tap in range(cfg.period):
-        lanes = np.flatnonzero(used & (taps == tap))
-        lanes = lanes[lanes >= first][:cfg.acc_symbols]
-        assert lanes.size == cfg.acc_symbols, f"tap {tap} has {lanes.size} lanes in the stream"
-        bank_i[tap] = stream.y_i.reshape(-1)[lanes].sum()
-        bank_q[tap] = stream.y_q.reshape(-1)[lanes].sum()
-        last = int(sym[lanes[-1]])
-        final = last if final is None or ((last - final) & SYM_MASK) < (1 << 15) else final
-    return bank_i, bank_q, final
+    used = stream.use_lag.reshape(-1).astype(bool) & (np.arange(taps.size) >= first_lane)
+    y_i = stream.y_i.reshape(-1)
+    y_q = stream.y_q.reshape(-1)
+    first = int(sym[first_lane])
+    accumulated = range(first, first + cfg.acc_symbols)
+    period = cfg.period
+    owed_tap = (cfg.peak_tap - 1) % period
+    straddle_tap = (cfg.peak_tap - 2) % period
+    # the lane of tap p - 2 ahead of the lead sample lies in the symbol before the short one when p = 1
+    straddled = {symbol - 1 if cfg.peak_tap == 1 else symbol for symbol in plan.early}
+
+    bank_i = np.zeros(period, dtype=np.int64)
+    bank_q = np.zeros(period, dtype=np.int64)
+    final = accumulated[-1]
+    owed = 0
+    for tap in range(period):
+        lanes = {int(sym[lane]): lane for lane in np.flatnonzero(used & (taps == tap))}
+        if tap not in (owed_tap, straddle_tap):
+            for symbol in accumulated:
+                bank_i[tap] += y_i[lanes[symbol]]
+                bank_q[tap] += y_q[lanes[symbol]]
+            continue
+
+        def clean(symbol):
+            if symbol not in lanes or (tap == straddle_tap and symbol in straddled):
+                return None
+            return int(y_i[lanes[symbol]]), int(y_q[lanes[symbol]])
+
+        values = [clean(symbol) for symbol in accumulated]
+        if values[-1] is None:
+            owed += 1
+            after = accumulated[-1] + 1
+            while clean(after) is None:
+                after += 1
+            final = max(final, after)
+            values.append(clean(after))
+        for index, value in enumerate(values[:cfg.acc_symbols]):
+            if value is None:
+                earlier = values[index - 1] if index else None
+                following = next(v for v in values[index + 1:] if v is not None)
+                value = following if earlier is None else tuple((e + f) >> 1 for e, f in zip(earlier, following))
+                values[index] = value
+            bank_i[tap] += value[0]
+            bank_q[tap] += value[1]
+    return bank_i, bank_q, final, owed
 
 
 async def owed_receive(bench: Bench, rng, cfg: RxConfig, plan: Plan, owed: int) -> Expected:
     stream = generate(rng, cfg, plan)
-    ideal_i, ideal_q, final = ideal_bank(cfg, stream)
+    rule_i, rule_q, final, rule_owed = slip_rule_bank(cfg, stream, plan)
+    assert rule_owed == owed, f"{rule_owed} slip taps owed, the case is built for {owed}"
     expected = await run_receive(bench, rng, cfg, plan, stream=stream)
     accumulation = expected.accumulation
     assert accumulation.done_cycle is not None, "the accumulation did not complete"
-    assert accumulation.owed == owed, f"{accumulation.owed} owed symbols, the case is built for {owed}"
+    assert accumulation.owed == owed, f"the model owes {accumulation.owed} slip taps, the case is built for {owed}"
     wrap = (1 << CIR_BITS) - 1
     for tap in range(cfg.period):
-        want = ((int(ideal_i[tap]) & wrap), (int(ideal_q[tap]) & wrap))
-        assert tap_fields(expected, 0, tap) == want, f"tap {tap}: the model differs from the first lanes of the tap"
+        want = ((int(rule_i[tap]) & wrap), (int(rule_q[tap]) & wrap))
+        assert tap_fields(expected, 0, tap) == want, f"tap {tap}: the model differs from the slip-tap rule"
     assert accumulation.final_sym == final, f"final_sym {accumulation.final_sym}, the last lane taken is in {final}"
     bench.dut._log.info("p = %d: %d owed, final_sym %d after last_sym %d, acc_done at %d", cfg.peak_tap, owed,
                         accumulation.final_sym, accumulation.last_sym, accumulation.done_cycle)
     return expected
 
 
-# symbols 3 to 14 are accumulated: early slips in the first, the last, and one owed symbol, a late slip in
-# another owed symbol
+# symbols 3 to 14 are accumulated: early slips in the first and the last symbol or in the one after, and late slips
+# after them; (p as a function of N, early, late, slip taps owed)
 OWED_SLIPS = [
-    ((3,), (15,)),
-    ((3, 14), (15,)),
-    ((3, 8, 14), (15,)),
-    ((3, 6, 10, 14, 16), (15,)),
-    ((3, 5, 7, 9, 14, 16), (15, 18)),
-    ((4, 14, 16), (15,)),
+    (lambda n: 0, (3,), (15,), 0),
+    (lambda n: 0, (3, 8, 14), (16,), 2),
+    (lambda n: 1, (3, 14), (15,), 1),
+    (lambda n: 1, (3, 8, 15), (17,), 1),
+    (lambda n: 2, (3, 8, 14), (15,), 2),
+    (lambda n: 9, (3, 6, 10, 14, 16), (15,), 2),
+    (lambda n: n // 2, (3, 5, 7, 9, 14, 16), (15, 18), 2),
+    (lambda n: n - 2, (4, 14, 16), (15,), 2),
+    (lambda n: n - 1, (3, 14), (15,), 2),
 ]
 
 
@@ -964,47 +1006,47 @@ async def owed_taps(dut, length: int) -> None:
     rng = np.random.default_rng(seed() + 20 + length)
     bench = await start_bench(dut)
     n_taps = 8 * length
-    for peak_tap, (early, late) in zip((0, 1, 2, n_taps // 2, n_taps - 2, n_taps - 1), OWED_SLIPS):
-        cfg = config(length, acc_symbols=12, lock_symbols=12, rho_shift=2, peak_tap=peak_tap)
+    for peak, early, late, owed in OWED_SLIPS:
+        cfg = config(length, acc_symbols=12, lock_symbols=12, rho_shift=2, peak_tap=peak(n_taps))
         plan = Plan(tl_cycles=40, symbols=26, early=early, late=late)
-        owed = sum(1 for symbol in early if 3 <= symbol <= 14)
         await owed_receive(bench, rng, cfg, plan, owed)
 
 
 @cocotb.test()
 async def owed_taps_l8(dut):
-    """N = 64: early slips at p = 0, 1, 2, N/2, N - 2 and N - 1 owe tap p - 1, which later symbols make up."""
+    """N = 64: early slips at p = 0, 1, 2, 9, N/2, N - 2 and N - 1 in the first, the last or the next symbol, whose
+    taps p - 2 and p - 1 the neighbouring symbols make up."""
     await owed_taps(dut, 8)
 
 
 @cocotb.test()
 async def owed_taps_l16(dut):
-    """N = 128: the same slips with the owed tap in other words."""
+    """N = 128: the same slips with the slip taps in other words."""
     await owed_taps(dut, 16)
 
 
 @cocotb.test()
 async def owed_single_symbol(dut):
-    """acc_symbols = 1 with an early slip in that symbol, at p = 1 and p = 0."""
+    """acc_symbols = 1 with an early slip in that symbol or the next, at p = 1, 0 and 9."""
     rng = np.random.default_rng(seed() + 30)
     bench = await start_bench(dut)
-    for peak_tap in (1, 0, 9):
+    for peak_tap, early, owed in ((1, (3,), 1), (1, (4,), 1), (0, (3,), 2), (9, (3,), 2)):
         cfg = config(8, acc_symbols=1, lock_symbols=1, rho_shift=2, peak_tap=peak_tap)
-        plan = Plan(tl_cycles=40, symbols=8, early=(3, 4), late=(6,))
-        await owed_receive(bench, rng, cfg, plan, 1)
+        plan = Plan(tl_cycles=40, symbols=8, early=early, late=(6,))
+        await owed_receive(bench, rng, cfg, plan, owed)
 
 
 @cocotb.test()
 async def owed_restart(dut):
-    """A held cycle while tap p - 1 is owed restarts the accumulation, which then completes exactly."""
+    """A held cycle while taps p - 2 and p - 1 are owed restarts the accumulation, which then completes exactly."""
     rng = np.random.default_rng(seed() + 31)
     bench = await start_bench(dut)
     cfg = config(8, acc_symbols=4, lock_symbols=2, rho_shift=2, peak_tap=40)
-    plan = Plan(tl_cycles=40, symbols=20, early=(3, 5, 8, 10, 11), late=())
+    plan = Plan(tl_cycles=40, symbols=20, early=(3, 6, 8, 10, 12), late=())
     stream = generate(rng, cfg, plan)
     starts = np.flatnonzero(stream.sym_start.any(axis=1))
     framed_starts = [c for c in starts if stream.framed[c]]
-    hold_at = int(framed_starts[8]) + 2
+    hold_at = int(framed_starts[7]) + 2
     plan.holds = ((hold_at, 1),)
     stream.hold[hold_at] = 1
     acq = model_stream(stream, 0)
@@ -1040,20 +1082,24 @@ def compare_words(dut, name: str, words, want_i, want_q) -> int:
     return errors
 
 
-# (p, early slips, first block symbol and switch tap or None, gap after the owed lane, owed lanes kept);
-# symbols 3 to 8 are accumulated, and a switch tap of None starts the block on a later lane of the cycle that
-# holds tap p + 2, inside the visit of word w_o
+# (p, early slips, first block symbol and switch tap, gap after the owed lane, owed lanes kept); symbols 3 to 8 are
+# accumulated. A switch tap of "split" starts the block on tap p - 1 with tap p - 2 in the cycle before, and "inside"
+# starts it on a later lane of the cycle that holds tap p + 2, inside the closing visit of word w_o
 OWE_CUTS = [
     (100, (8,), (9, 32), False, 0),
-    (100, (7, 8), (10, 32), False, 1),
-    (100, (7, 8), (9, None), False, 1),
-    (3, (5, 8), (10, 8), False, 2),
+    (100, (8,), (9, "split"), False, 1),
+    (100, (8,), (9, "inside"), False, 2),
+    (9, (5, 8), (9, "split"), False, 1),
     (100, (8,), None, True, 0),
 ]
 
 
+def lane_row(stream: Stream, tap: int, symbol: int) -> int:
+    return int(np.flatnonzero(((stream.tap == tap) & (stream.sym[:, None] == symbol)).any(axis=1))[0])
+
+
 def inside_visit_tap(stream: Stream, cfg: RxConfig, symbol: int) -> int:
-    row = int(np.flatnonzero(((stream.tap == cfg.peak_tap + 2) & (stream.sym[:, None] == symbol)).any(axis=1))[0])
+    row = lane_row(stream, cfg.peak_tap + 2, symbol)
     word = (cfg.peak_tap - 1) // TAPS_PER_WORD
     return max(int(tap) for tap in stream.tap[row] if tap // TAPS_PER_WORD == word)
 
@@ -1061,8 +1107,8 @@ def inside_visit_tap(stream: Stream, cfg: RxConfig, symbol: int) -> int:
 @cocotb.test()
 async def owed_cut(dut):
     """A sequence cycle or a gap in OWE ends it without acc_done or a first path. Bank 0 keeps the owed lanes
-    taken before a sequence cycle, also in the visit of word w_o that it cuts, and drops the visit that runs
-    into a gap; the sequence pass still fills bank 1."""
+    taken before a sequence cycle, also in the closing visit that it cuts, and drops the visit that runs into a
+    gap; the sequence pass still fills bank 1."""
     rng = np.random.default_rng(seed() + 32)
     bench = await start_bench(dut)
     for peak_tap, early, sequence, gap, kept in OWE_CUTS:
@@ -1072,9 +1118,13 @@ async def owed_cut(dut):
         marked, end_cycle = [], None
         if sequence is not None:
             symbol, switch_tap = sequence
-            inside = switch_tap is None
+            inside = switch_tap == "inside"
             if inside:
                 switch_tap = inside_visit_tap(stream, cfg, symbol)
+            elif switch_tap == "split":
+                switch_tap = peak_tap - 1
+                while lane_row(stream, switch_tap - 1, symbol) == lane_row(stream, switch_tap, symbol):
+                    stream = generate(rng, cfg, plan)
             marked, end_cycle = mark_sequence(stream, cfg.period, symbol, switch_tap, 1)
             assert not inside or marked[0][1] > 0, "the block starts on lane 0 of its cycle, outside the visit"
         if gap:
