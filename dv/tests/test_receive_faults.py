@@ -536,10 +536,6 @@ def test_rate_integrator_settling():
     run("test_receive_faults", testcase="rate_integrator_settling")
 
 
-@pytest.mark.xfail(
-    reason="an early slip in a short accumulation at +40 ppm puts the timestamp up to 4.88 units late (README known issue 27)",
-    strict=True,
-)
 def test_early_slip_short_accumulation():
     run("test_receive_faults", testcase="early_slip_short_accumulation")
 

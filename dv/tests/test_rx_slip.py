@@ -362,13 +362,6 @@ def test_offset_invariant_instances_model(name):
     report(failures)
 
 
-SHORT_EARLY_MISS = ("an early slip in a short accumulation puts the timestamp up to 4.9 units late, because tap p - 1 "
-                    "of the slipped symbol comes from a symbol after the accumulation that the loop samples at another "
-                    "delay while it still pulls in, and the lags ahead of the slip point hold mostly the next lag; "
-                    "each moves the first path by 1 to 2 units, and the same symbols accumulated at their true lags "
-                    "stay within 3 units")
-
-
 def ideal_accumulation(cfg, outcome) -> tuple[np.ndarray, np.ndarray]:
     """CIR0 with every tap of every accumulated symbol correlated on that symbol's own delay line, the delay of
     its record at tap p falling at the record's rate, so that no lag straddles a slip and none is taken from
@@ -680,7 +673,7 @@ async def owed_at_sequence_l127(dut):
 
 SHORT_TESTS = ["short_early_acc8", "short_early_acc8_late", "short_early_acc16", "short_early_acc27"]
 SLIP_TESTS = list(RTL_POSITIONS) + ["wrap_short_l127", "owed_at_sequence_l127"] + SHORT_TESTS
-EXPECTED_FAILURES: dict[str, str] = {"short_early_acc8": SHORT_EARLY_MISS, "short_early_acc8_late": SHORT_EARLY_MISS}
+EXPECTED_FAILURES: dict[str, str] = {}
 
 
 @pytest.mark.parametrize(
