@@ -31,6 +31,7 @@ module itc_cir_slip
     output logic  [LANES-1:0]           drop_s1
 );
 
+  localparam int unsigned SLIPS = 2;
   localparam int unsigned SLIP_S = 0;
   localparam int unsigned SLIP_O = 1;
 
@@ -59,10 +60,10 @@ module itc_cir_slip
   end
 
   // hits
-  // lane 2 of tap p - 2 waits for the next cycle, which holds the lane after it
+  // a straddled lane of tap p - 2 is followed by tap p, so lane 2 waits for the next cycle
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      for (int t = 0; t < 2; t++) begin
+      for (int t = 0; t < SLIPS; t++) begin
         hit_s0[l][t] = lane_s0[l].use_lag && lane_s0[l].tap == slip_tap[t];
       end
     end
