@@ -147,6 +147,8 @@ module itc_cir
   logic        [     LANES-1:0]                 lane_straddle;
   logic                                         lane_candidate;
   logic        [     LANES-1:0]                 lane_slip_word;
+  logic        [CIR_ADDR_W-1:0]                 closing_word;
+  logic        [CIR_ADDR_W-1:0]                 closing_next;
   logic        [     LANES-1:0]                 acc_quiet;
   logic        [     LANES-1:0]                 slip_capture;
   logic        [     LANES-1:0]                 slip_mean;
@@ -368,6 +370,7 @@ module itc_cir
     seen_next      = slip_seen;
     slip_overflow  = 1'b0;
     final_next     = final_sym;
+    closing_next   = closing_word;
     for (int l = 0; l < LANES; l++) begin
       tap_ok[l]       = stream_s0.lane[l].tap < taps;
       trigg_lane[l]   = running && valid_s0 && !stream_s0.framed && !seq_cycle && tap_ok[l];
@@ -436,9 +439,13 @@ module itc_cir
             end
           end
 
-          // owed lanes visit the whole words of both slip taps and update only the first hit
+          // owed lanes visit the whole words of both slip taps and update only the first hit,
+          // and once nothing is owed only the rest of the closing visit follows
           if (acc_state_next == ACC_OWE) begin
-            if (lane_slip_word[l]) begin
+            if (owed_next == '0 && stream_s0.lane[l].tap[TAP_W-1:SLOT_W] != closing_next) begin
+              acc_state_next = ACC_DONE;
+              acc_complete   = 1'b1;
+            end else if (lane_slip_word[l]) begin
               acc_lane[l] = tap_ok[l];
               for (int t = 0; t < SLIPS; t++) begin
                 if (lane_hit[l][t] && owed_next[t]) begin
@@ -451,11 +458,9 @@ module itc_cir
                 slip_drop[l] = 1'b1;
                 if (!owed_next[SLIP_O]) final_next = lane_sym[l];
               end
+              if (slip_drop[l]) closing_next = stream_s0.lane[l].tap[TAP_W-1:SLOT_W];
               slip_mean[l] = slip_drop[l];
               acc_quiet[l] = !slip_drop[l];
-            end else if (owed_next == '0) begin
-              acc_state_next = ACC_DONE;
-              acc_complete   = 1'b1;
             end
           end
         end
@@ -468,26 +473,29 @@ module itc_cir
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_state <= ACC_WAIT;
-      acc_count <= '0;
-      last_sym  <= '0;
-      lock      <= 1'b0;
-      slip_owed <= '0;
-      slip_seen <= '0;
-      final_sym <= '0;
+      acc_state    <= ACC_WAIT;
+      acc_count    <= '0;
+      last_sym     <= '0;
+      lock         <= 1'b0;
+      slip_owed    <= '0;
+      slip_seen    <= '0;
+      final_sym    <= '0;
+      closing_word <= '0;
     end else if (rx_start || rx_abort) begin
-      acc_state <= ACC_WAIT;
-      acc_count <= '0;
-      last_sym  <= '0;
-      lock      <= 1'b0;
-      slip_owed <= '0;
-      slip_seen <= '0;
-      final_sym <= '0;
+      acc_state    <= ACC_WAIT;
+      acc_count    <= '0;
+      last_sym     <= '0;
+      lock         <= 1'b0;
+      slip_owed    <= '0;
+      slip_seen    <= '0;
+      final_sym    <= '0;
+      closing_word <= '0;
     end else if (running) begin
-      acc_state <= acc_state_next;
-      slip_owed <= owed_next;
-      slip_seen <= seen_next;
-      final_sym <= final_next;
+      acc_state    <= acc_state_next;
+      closing_word <= closing_next;
+      slip_owed    <= owed_next;
+      slip_seen    <= seen_next;
+      final_sym    <= final_next;
       if (acc_enter || acc_restart) begin
         acc_count <= '0;
       end else if (acc_symbol_end) begin
