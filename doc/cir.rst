@@ -13,6 +13,8 @@ itc_cir holds the two CIR banks and the read-modify-write engine that updates th
      - Mode and accumulation control, lane decode, word schedule, read ports, status
    * - itc_cir_lane
      - Per-lane update pipeline (accumulation and Trigg-Leach operators)
+   * - itc_cir_slip
+     - Slip taps p − 2 and p − 1, their last hits and the mean term added for a symbol without a clean hit
    * - itc_cir_bank
      - One bank of six itc_ram_sp 128x64 instances
 

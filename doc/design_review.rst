@@ -942,8 +942,8 @@ The cases below were found at the ports of the block, each breaking a rule of th
    * - V5
      - L = 127, +40 ppm, RX_ACC 8 to 16 from the first seeded symbol, an early slip in the accumulation. The slipped symbol's tap p − 1 is taken from a later symbol that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most chips at the next lag. RX_TS is up to 4.88 units late.
      - medium
-     - None yet. The cause is shown on the model against an accumulation of the true lags (README known issue 27).
-     - test_rx_slip.py test_short_accumulation_ideal_model, and as expected failures test_short_accumulation_invariant_model, short_early_acc8, short_early_acc8_late and test_receive_faults.py early_slip_short_accumulation
+     - Bank 0 leaves out the lane of tap p − 2 ahead of the lead sample, which straddles the slip, and gives taps p − 2 and p − 1 of every symbol without a clean lane the mean of the clean lanes in the symbols on either side (itc_cir_slip), so OWE takes at most the symbol after the accumulation. The rule was reviewed before it was built (rows Z1 to Z4). The other straddling lags remain (README known issue 27).
+     - test_rx_slip.py test_short_accumulation_invariant_model, test_short_accumulation_ideal_model, test_slip_tap_rule_model, short_early_acc8 and short_early_acc8_late, test_receive_faults.py early_slip_short_accumulation, the owed-tap cases of dv/unit/cir
    * - V6
      - A gain step decided in the last cycle of a receive, or a receive that ends in its start cycle, changes agc_gain with a pulse after rf_rx_on has fallen.
      - medium

@@ -83,12 +83,13 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Noiseless L = 127 acquisition hand-off | peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | Listen hand-off into a receive at L = 127 (1,016 ns symbol), Ts of 508 and 254 ns on the arrivals, 508 ns with the phase 128 ns away, and 500 ns | the found phase lines up as the listen interface specifies (Listen then receive) | equal to the model in STATUS, the timestamp group and CIR0 in all four instances. The two aligned periods commit, the phase 128 ns away ends by the preamble timeout, and 500 ns acquires about 22 symbols later | make test (test_listen.py handoff_longer_symbol) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model −2.00 to +2.00 units over 192 positions. RTL bit-exact with the model and within 3 units, over four instances and three runs | make test (test_rx_track.py) |
-| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +1.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs. Accumulations of RX_ACC 8 to 27 from the first seeded symbol, the arrival moved across the symbol (40 receives at each offset): −1.12 to +4.88 units at +40 ppm, missed with an early slip inside the accumulation (known issue 27), −0.89 to +1.11 at −40 ppm and −1.00 to +2.00 at 0 ppm. RTL bit-exact with the model at RX_ACC 8, 16 and 27, four instances, +3.88 and +4.88 units on the two RX_ACC 8 runs | make test (test_rx_slip.py) |
+| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +0.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs. Accumulations of RX_ACC 8 to 27 from the first seeded symbol, the arrival moved across the symbol (40 receives at each offset): −1.12 to +1.88 units at +40 ppm, with taps p − 2 and p − 1 of a slipped symbol taken from its neighbours (CIR specification, Accumulation operator), −0.89 to +1.11 at −40 ppm and −1.00 to +2.00 at 0 ppm. RTL bit-exact with the model at RX_ACC 8, 16 and 27, four instances, −1.12 to +1.88 units on the two RX_ACC 8 runs | make test (test_rx_slip.py) |
 | Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 30.1 ps, mean +1.4 ps, worst −97.1 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 182.1 ps, mean +34.1 ps, worst +676.2 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
 | Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
+| Start-of-frame through itc_top with a 1,024-symbol preamble at the acquisition-target SNR, L = 127, RX_ACC 64, packet 84 of make sfd-long-preamble (pattern 'alternating', +27.45 ppm, carrier seed 14.97° per symbol off, reference turned by 173.8° between the seed and the pattern), the same samples into four instances | a right timestamp, bit-exact with the model | the true marker on 4 of 4 instances, +17.7 units (277 ps) from the arrival, bit-exact with the model in STATUS, the timestamp group, CIR0, the rf_rx_on and irq edges, the gain pulses, 1,029 symbol records and 1,018 changes each of the NCO word and CLOCK_OFFSET. On the model the same packet without the stepped carrier gain is refused on the negated pattern. 2.3 minutes and 2.3 CPU-minutes with the testbench built | make turnover-packet |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window (N/2 − 1 taps), first path found through tap 0 | at most 600 cycles | 88.6 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 199.9 cycles at L = 127 (first path 506 taps, just under half a symbol, ahead of the peak), and 199.8 cycles at L = 127 and +40 ppm with an owed lane of tap p − 1 taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | In the state before the stepped carrier gain and the rate carry, worst 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm). In this state the 40 packets per offset of make test meet the 2 ppm, and the 200 were not run | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
@@ -116,19 +117,21 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
 | itc_rxin | 21,012 of 21,012 | 0 | +538 ps | +45 ps | +1,008 ps | +11 ps | 21,900 | 2,725 µm² | make pnr UNIT=itc_rxin |
+| itc_sts | 20,673 of 20,673 | 0 | +705 ps | +14 ps | +1,403 ps | +19 ps | 21,041 | 2,456 µm² | make pnr UNIT=itc_sts |
 | itc_led | 9,847 of 9,847 | 0 | +1,075 ps | +25 ps | +1,625 ps | +3 ps | 10,269 | 1,708 µm² | make pnr UNIT=itc_led |
 | itc_tx | 8,431 of 8,431 | 0 | +565 ps | +14 ps | +1,379 ps | +5 ps | 8,258 | 955 µm² | make pnr UNIT=itc_tx |
 | itc_acq_stat_gated (sub-module with the clock gate) | 16,172 of 16,172 | 0 | +16 ps | +21 ps | +204 ps | +15 ps | 16,783 | 1,992 µm² | make pnr UNIT=itc_acq_stat_gated |
 | itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +122 ps | +19 ps | +260 ps | +8 ps | 17,524 | 1,901 µm² | make pnr UNIT=itc_acq_tree |
 | itc_acq_tl (sub-module) | 11,947 of 11,947 | 0 | +252 ps | +14 ps | +1,234 ps | +13 ps | 12,247 | 1,455 µm² | make pnr UNIT=itc_acq_tl |
 | itc_acq_seq (sub-module) | 5,834 of 5,834 | 0 | +80 ps | +10 ps | +250 ps | +8 ps | 6,062 | 807 µm² | make pnr UNIT=itc_acq_seq |
+| itc_trk_loops (sub-module with itc_trk_lags, itc_trk_dll and itc_trk_carrier) | 25,502 of 25,502 | 0 | +56 ps | +39 ps | +220 ps | +3 ps | 26,397 | 3,189 µm² | make pnr UNIT=itc_trk_loops |
 | itc_trk_farrow (sub-module, one of three) | 13,601 of 13,601 | 0 | +369 ps | +20 ps | +862 ps | +12 ps | 14,225 | 1,660 µm² | make pnr UNIT=itc_trk_farrow |
 | itc_trk_delay (sub-module) | 4,654 of 4,654 | 0 | +36 ps | +10 ps | +374 ps | +14 ps | 4,911 | 559 µm² | make pnr UNIT=itc_trk_delay |
 | itc_trk_frame (sub-module) | 2,012 of 2,012 | 0 | +95 ps | +14 ps | +262 ps | +0 ps | 2,083 | 243 µm² | make pnr UNIT=itc_trk_frame |
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), packets are lost to a carrier seed error at the acquisition SNR (known issue 24), an early slip in a short accumulation at +40 ppm misses the 3-unit invariant (known issue 27), and most units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), a channel with a path half a symbol ahead of a near-equal pair can give a timestamp one symbol late (known issue 29), and several units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The K = 1 rows of the tolerance table were measured with the preamble fraction 0x40, and make sts-tolerance has not been run since the sequence threshold took its floor of 0x90 at K·L = 127 (make test runs its quick subset, which passes).
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -156,7 +159,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The first version of make sfd-long-preamble lost 8 of 400 on the model of its time: five to a reference that turned over after the carrier seed (L = 8 packets 12 and 161, L = 127 packets 58, 78 and 84), which all commit a right timestamp on the present model, and three without a match, which are still lost, each to one pattern symbol that noise takes past a threshold as the start-of-frame specification allows. These are packet 70 at L = 8 (a 0 decided −1 at −0.59 against a noise of 0.160, 3.7 sigma), packet 115 at L = 127 (a +1 decided 0 at +0.47 against 0.155, 3.4 sigma) and packet 179 at L = 127 (a −1 decided 0 at −0.49 against 0.157, 3.2 sigma), where the noise of those packets leads to about 1.3 such losses. The pattern check now refuses +1 +1 0 0, so packets 70 and 161 of that set ran on the model without the check. Acquisition, ranging and the abort soak were not measured again beyond the make-test sets of test_agreement.py, test_rx.py, test_rx_track.py, test_sfd_restart.py, test_clock_offset.py, test_abort_restart.py, test_sfd_screen.py and test_ranging_target.py.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
-27. Target not met: at +40 ppm an accumulation of a few symbols that holds an early slip puts the timestamp up to 4.88 units late (L = 127, the recommended loop shifts, RX_ACC 8 from the first seeded symbol, lock 0). The slipped symbol has no lane for tap p − 1, which is taken from a symbol after the accumulation that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most of their chips at the next lag (tracking specification, Framing). Each of the two moves the first path by up to 2 units. The same symbols accumulated at their true lags, with the model's own records and marker reference, lie within 3 units (test_rx_slip.py test_short_accumulation_ideal_model), so the records are not at fault. test_rx_slip.py test_short_accumulation_invariant_model at +40 ppm the RTL runs short_early_acc8 and short_early_acc8_late and test_receive_faults.py early_slip_short_accumulation (RX_ACC 8 and 12, 6 of 16 instances up to 4.88 units late) are expected failures. On the model, taking the missing tap as the mean of tap p − 1 of the symbols on either side of the slip brings the same 40 receives within 2.41 units in a floating-point estimate of the reference, which the straddling lags still leave close to the target.
+27. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
 28. The sequence floor keeps the flag on a noiseless consistent frame with a probability of 1 − 1e-6 per frame, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A floor up to 0xF0, which K·L of 28 to 37 chips takes, moves the sequence first path to the later path of a two-path channel whose first path lies more than 5 dB below it (1 dB at 0xF0). A floating-point sketch of the rules gave a difference of 4, one more than the tolerance that the sequence specification gives for K = 1 without noise, in 27 of 400 noiseless frames at L = 127 and K = 1 and in 11% at L = 32, K = 1 (design review, W1). This was not run on the model, and make sts-tolerance has not been run since the floor. At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). No case of dv/unit/fpd exercises the floor, and the refusal below 28 block chips is tested on the model and through itc_top only.
 29. The searchback window of N/2 − 1 taps is counted from the peak tap, while the offset d is counted from the programmed tap p. When the peak tap lies ahead of p and a path lies about half a symbol ahead of the peak, d wraps to a positive value and the timestamp is one symbol late (L = 127, p = 600, FPD_CFG1 1023, paths at p − 4, p and p − 510 give d = +506, design review W4). The channel needs a path about half a symbol ahead of a near-equal pair, and no case runs it.
 30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The unstable DLL shifts stated in TRK_CFG0 come from a model sweep that was not committed and fit dll_prop_shift 1 to 3 at L ≥ 31 only. At L = 127 with dll_prop_shift 6 and dll_rate_shift 13 the model commits at +3.00 units, and at (4, 14), (6, 14) and (6, 15) it commits no timestamp. The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
