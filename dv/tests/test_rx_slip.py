@@ -96,10 +96,13 @@ WRAP_SHORT_PREAMBLE = 95
 WRAP_ACC_SYMBOLS = 81
 WRAP_PATTERN = (-1, 1, -1, 1, 1, -1, 1, -1)
 
-# +40 ppm at L = 127 with two sequence blocks: the 36 symbols from symbol 7 end two symbols before the marker and
-# owe tap p - 1 once or twice, so that the marker symbol would supply the last owed lane; in one instance the last
-# pattern symbol has an early slip of its own and supplies none
-OWED_SEQUENCE = dict(preamble=40, acc_symbols=36, peak_tap=762, blocks=2, counter=9, delay=1040.0)
+# +40 ppm at L = 127 with two sequence blocks and p = N - 1: the 35 symbols from symbol 8 end with the last pattern
+# symbol, and its early slip leaves taps p - 2 and p - 1 owed. Their lanes lie at the end of the marker symbol, past
+# its switch tap s0 = 504, so the first sequence cycle ends OWE before either is taken. The slip stays in that symbol
+# for arrivals from 21.5 to 23.5 units after the link delay, and whole samples between the instances put them on
+# all three lanes
+OWED_SEQUENCE = dict(preamble=40, acc_symbols=35, peak_tap=1015, blocks=2, counter=9, delay=1040.0,
+                     antenna_delays=(22.5, 86.5, 150.5, 214.5))
 
 
 # short accumulations from the first seeded symbol, while the delay-lock loop still pulls in, with the arrival
@@ -589,8 +592,17 @@ def owed_sequence_frame(player_time: int):
     cfg, sts_cfg = owed_sequence_config()
     config = tx.TxConfig(code=CODE_127, preamble_symbols=settings["preamble"], pattern=STS_PATTERN, sts=sts_cfg,
                          key=KEY, counter=settings["counter"])
-    link = link_of(delay=settings["delay"], clock_offset_ppm=OFFSET_PPM)
+    link = dataclasses.replace(link_of(delay=settings["delay"], clock_offset_ppm=OFFSET_PPM),
+                               antenna_delays=settings["antenna_delays"])
     return receive_frame_of(cfg, model_air(config, 0), link, player_time)
+
+
+def owed_sequence_expectations(frame):
+    cfg, sts_cfg = owed_sequence_config()
+    counter = OWED_SEQUENCE["counter"]
+    expectations = expect_sequence(frame, [sts_cfg] * ANTENNAS, [KEY] * ANTENNAS, [counter] * ANTENNAS)
+    frame.outcomes = [expected.outcome for expected in expectations]
+    return expectations
 
 
 def first_sequence_cycle(outcome) -> int:
@@ -614,6 +626,41 @@ def bank0_written(cfg, outcome) -> int:
             lane += 1
         last = max(last, acq.offset + lane // LANES)
     return last + DONE_DELAY - 1
+
+
+def require_owed_at_sequence(cfg, frame) -> None:
+    """The model preconditions of owed_at_sequence_l127.
+
+    Abort cancels every bank write still in flight, and the model forms bank 0 as if the receive ran on to the
+    first sequence cycle, so CIR0 can only be compared where the model's last bank 0 write lies at or before the
+    last receive cycle.
+    """
+    require(frame, lambda outcome: outcome.events == ["CIR_SHORT", "OP_END"], "the model frame is not CIR short")
+    require(frame, lambda outcome: outcome.units["accumulation"].cut == "sequence",
+            "the model's OWE does not end at the first sequence cycle")
+    require(frame, lambda outcome: first_sequence_cycle(outcome) > outcome.end + 1,
+            "the first sequence lane comes before the abort")
+    require(frame, lambda outcome: bank0_written(cfg, outcome) <= outcome.end,
+            "the model's last bank 0 write comes after the last receive cycle")
+
+    # both slip taps lie in the last word, past the switch tap, so no owed lane is taken before the cut
+    owed = {(outcome.units["accumulation"].owed, len(outcome.units["accumulation"].owed_lanes))
+            for outcome in frame.outcomes}
+    assert owed == {(2, 0)}, f"owed and taken lanes {owed}, the case is built for two owed and none taken"
+
+
+def test_owed_at_sequence_model():
+    """The frame of owed_at_sequence_l127 owes both slip taps in every instance until the first sequence cycle,
+    which comes after the receive has ended as CIR short with bank 0 written."""
+    cfg, _ = owed_sequence_config()
+    frame = owed_sequence_frame(BOOT_TIME)
+    owed_sequence_expectations(frame)
+    for index, outcome in enumerate(frame.outcomes):
+        accumulation = outcome.units["accumulation"]
+        print(f"\nantenna {index}: symbols {accumulation.first_sym} to {accumulation.last_sym}, marker "
+              f"{outcome.units['sfd'].marker_sym}, {accumulation.owed} owed, bank 0 written by "
+              f"{bank0_written(cfg, outcome)}, end {outcome.end}, first sequence cycle {first_sequence_cycle(outcome)}")
+    require_owed_at_sequence(cfg, frame)
 
 
 # through itc_top
@@ -743,26 +790,16 @@ async def wrap_short_l127(dut):
 
 @cocotb.test()
 async def owed_at_sequence_l127(dut):
-    """Tap p - 1 is still owed at the match, so the frame is CIR short and its receive ends before the first
-    sequence lane reaches the CIR engine. STATUS, the end, CIR0 with the owed lanes taken by then and CIR1 with the
+    """Taps p - 2 and p - 1 are still owed at the match, so the frame is CIR short and its receive ends before the
+    first sequence lane reaches the CIR engine. STATUS, the end, CIR0 without the owed lanes and CIR1 with the
     Trigg-Leach state equal the model's, whose OWE ends at the first sequence cycle."""
     tb = await boot(dut)
     cfg, sts_cfg = owed_sequence_config()
     counter = OWED_SEQUENCE["counter"]
     await each(tb.antennas, lambda antenna: configure_sequence(antenna, cfg, sts_cfg, KEY, 0, counter))
     frame = owed_sequence_frame(player_start(tb))
-    expectations = expect_sequence(frame, [sts_cfg] * ANTENNAS, [KEY] * ANTENNAS, [counter] * ANTENNAS)
-    frame.outcomes = [expected.outcome for expected in expectations]
-
-    require(frame, lambda outcome: outcome.events == ["CIR_SHORT", "OP_END"], "the model frame is not CIR short")
-    require(frame, lambda outcome: outcome.units["accumulation"].cut == "sequence",
-            "the model's OWE does not end at the first sequence cycle")
-    require(frame, lambda outcome: first_sequence_cycle(outcome) > outcome.end + 1,
-            "the first sequence lane comes before the abort")
-    require(frame, lambda outcome: bank0_written(cfg, outcome) <= outcome.end,
-            "a bank 0 write is still in flight at the abort")
-    kept = {len(outcome.units["accumulation"].owed_lanes) for outcome in frame.outcomes}
-    assert kept == {0, 1}, f"owed lanes kept {kept}, the case is built for none in one instance and one in others"
+    expectations = owed_sequence_expectations(frame)
+    require_owed_at_sequence(cfg, frame)
 
     await run_sequence_receive(tb, frame, expectations)
     failures = []
