@@ -123,6 +123,9 @@ Tests in place
    * - Long preamble at the acquisition SNR
      - model only: 200 packets at L = 8 and 200 at L = 127 with a 1,024-symbol preamble, an accumulation of 64 symbols, a random delay and clock offset within ±40 ppm, the receive patterns of the test plan that the pattern check accepts in turn, at the single-correlation SNR of the acquisition target; no committed marker other than the true one, every lost packet listed with its last 40 preamble decisions, its pattern decisions and their projections against the thresholds, and every loss expected to come from a pattern symbol that the noise alone takes past a threshold (an expected failure while a carrier seed error can invert the reference); and +1 +1 0 0 with SFD_MATCH 4, which commits a marker one symbol early when its second symbol is decided 0, refused by the pattern check. It runs outside make test, by make sfd-long-preamble
      - dv/tests/sfd_long_preamble.py
+   * - Long preamble through itc_top
+     - make turnover-packet, outside make test: packet 84 at L = 127 of the long-preamble run, whose carrier seed is 14.97° per symbol off so that the reference turns over before the pattern, into four instances, STATUS, the timestamp group, CIR0, every symbol record and every change of the NCO word and CLOCK_OFFSET against the model. On the model the packet is first checked to commit the true marker after a turn of more than 120°
+     - dv/tests/turnover_packet.py
    * - Back-to-back receives
      - a receive command refused in the last cycle of a receive and accepted in the cycle after it, with the next frame already in the pipeline and the next start two cycles after the abort, a turnaround receive after a receive and a transmit without an abort, a tap-p lane ahead of the first symbol start with the present tracking latency
      - dv/tests/test_rx_b2b.py
