@@ -84,14 +84,14 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Listen hand-off into a receive at L = 127 (1,016 ns symbol), Ts of 508 and 254 ns on the arrivals, 508 ns with the phase 128 ns away, and 500 ns | the found phase lines up as the listen interface specifies (Listen then receive) | equal to the model in STATUS, the timestamp group and CIR0 in all four instances. The two aligned periods commit, the phase 128 ns away ends by the preamble timeout, and 500 ns acquires about 22 symbols later | make test (test_listen.py handoff_longer_symbol) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model −2.00 to +2.00 units over 192 positions. RTL bit-exact with the model and within 3 units, over four instances and three runs | make test (test_rx_track.py) |
 | 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +0.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs. Accumulations of RX_ACC 8 to 27 from the first seeded symbol, the arrival moved across the symbol (40 receives at each offset): −1.12 to +1.88 units at +40 ppm, with taps p − 2 and p − 1 of a slipped symbol taken from its neighbours (CIR specification, Accumulation operator), −0.89 to +1.11 at −40 ppm and −1.00 to +2.00 at 0 ppm. RTL bit-exact with the model at RX_ACC 8, 16 and 27, four instances, −1.12 to +1.88 units on the two RX_ACC 8 runs | make test (test_rx_slip.py) |
-| Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 30.1 ps, mean +1.4 ps, worst −97.1 ps | make test (test_ranging_target.py, model) |
-| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 182.1 ps, mean +34.1 ps, worst +676.2 ps | make test (test_ranging_target.py, model) |
+| Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 29.9 ps, mean +1.0 ps, worst −97.1 ps | make test (test_ranging_target.py, model) |
+| Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 181.6 ps, mean +33.6 ps, worst +676.2 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
 | Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
 | Start-of-frame through itc_top with a 1,024-symbol preamble at the acquisition-target SNR, L = 127, RX_ACC 64, packet 84 of make sfd-long-preamble (pattern 'alternating', +27.45 ppm, carrier seed 14.97° per symbol off, reference turned by 173.8° between the seed and the pattern), the same samples into four instances | a right timestamp, bit-exact with the model | the true marker on 4 of 4 instances, +17.7 units (277 ps) from the arrival, bit-exact with the model in STATUS, the timestamp group, CIR0, the rf_rx_on and irq edges, the gain pulses, 1,029 symbol records and 1,018 changes each of the NCO word and CLOCK_OFFSET. On the model the same packet without the stepped carrier gain is refused on the negated pattern. 2.3 minutes and 2.3 CPU-minutes with the testbench built | make turnover-packet |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window (N/2 − 1 taps), first path found through tap 0 | at most 600 cycles | 88.6 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 199.9 cycles at L = 127 (first path 506 taps, just under half a symbol, ahead of the peak), and 199.8 cycles at L = 127 and +40 ppm with an owed lane of tap p − 1 taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
-| CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | In the state before the stepped carrier gain and the rate carry, worst 0.452 ppm. Worst per offset +0.402 ppm at 0, +0.348 at +10, +0.429 at −10, −0.452 at +40 and −0.397 at −40 ppm, RMS 0.139 to 0.149 ppm, mean within 0.013 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm). In this state the 40 packets per offset of make test meet the 2 ppm, and the 200 were not run | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
+| CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst 0.450 ppm. Worst per offset +0.400 ppm at 0, +0.335 at +10, +0.419 at −10, −0.450 at +40 and −0.385 at −40 ppm, RMS 0.138 to 0.147 ppm, mean within 0.012 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm, known issue 2) | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past the limit, after 92 word changes before the marker. Held on the model in the frame of the design review (no payload decision other than 0 past the limit) and in one with 156 such decisions | make test (dv/unit/trk, test_sequence_end.py) |
 | Loops past marker + 2^15 symbols through itc_top, L = 8, K = 0, 35 payload bytes at 3,968 ns per symbol after a gap of 1,048,512 ns, every burst on the prompt lag, instance 0 | as above, payload bit-exact with the model | held from the last loop update (symbol 63, marker at symbol 64) to the end at symbol 36,140, through 3,309 symbol records and 27 decisions other than 0 past the limit. The 56 changes of the NCO word and the 56 of CLOCK_OFFSET (last −360, −0.084 ppm) match the model in value and cycle, and every symbol record, the groups, CIR0 and RX_BUF are bit-exact. With the sequence end taken from the 16-bit distance alone, the model makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 (DLL rate shift 24). 6.3 minutes and 6.1 CPU-minutes on the shared machine, 5.8 minutes of it simulating 772,000 cycles | make long-receive |
@@ -100,7 +100,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an early ghost clears it | 99.9% point of \|diff\| 4 at K = 64 and 32 at K = 1 with noise, 2 to 3 without. With a tolerance of 4 at K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 8 of 100 at 4 ns and every frame with a timestamp from 6 ns on. At K = 1 a tolerance of 4 fails 67 to 81 of 1,000 consistent frames, and 32 flags at most 1 of 100 ghost frames from 2 to 12 ns (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
-| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, in the state before the receive-fault changes and the stepped carrier gain (make test runs its sequences in this state), and 71 of the 84 last receives with a timestamp in an earlier state. With ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
+| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 are ended by the abort at the end of the stimulus. One of the CIR-short receives is seeded in the preamble of a frame and was committed by the state before the start-of-frame run (known issue 24). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | Not run on this state (known issue 26). In the state before the searchback limit, the code sidelobe check, the sequence floor, the stepped carrier gain and the rate carry, make synth stopped in ABC, and with ABC_AREA=1 it gave +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of the state before the receive-fault changes (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_led and itc_rxin on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
@@ -134,7 +134,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), a channel with a path half a symbol ahead of a near-equal pair can give a timestamp one symbol late (known issue 29), and several units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The K = 1 rows of the tolerance table were measured with the preamble fraction 0x40, and make sts-tolerance has not been run since the sequence threshold took its floor of 0x90 at K·L = 127 (make test runs its quick subset, which passes).
-2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.5 to 4.0 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.497 of the mean prompt amplitude against a threshold of ±0.5, a probability of 3.9e-5 to 2.7e-4 per pattern symbol), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
+2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.7 and 4.1 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.479 of the mean prompt amplitude against a threshold of ±0.5), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
 3. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
 4. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
@@ -156,7 +156,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
 23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model). The sidelobe rule of the configuration checks now refuses that code at that threshold whenever lag 1 lies inside the searchback window. The rule is set for noiseless input: with the same code accepted at a peak fraction of 0x9F, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in 213 of 1,000 receives (design review, W3), and no noisy case runs on the model or the RTL.
-24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The first version of make sfd-long-preamble lost 8 of 400 on the model of its time: five to a reference that turned over after the carrier seed (L = 8 packets 12 and 161, L = 127 packets 58, 78 and 84), which all commit a right timestamp on the present model, and three without a match, which are still lost, each to one pattern symbol that noise takes past a threshold as the start-of-frame specification allows. These are packet 70 at L = 8 (a 0 decided −1 at −0.59 against a noise of 0.160, 3.7 sigma), packet 115 at L = 127 (a +1 decided 0 at +0.47 against 0.155, 3.4 sigma) and packet 179 at L = 127 (a −1 decided 0 at −0.49 against 0.157, 3.2 sigma), where the noise of those packets leads to about 1.3 such losses. The pattern check now refuses +1 +1 0 0, so packets 70 and 161 of that set ran on the model without the check. Acquisition, ranging and the abort soak were not measured again beyond the make-test sets of test_agreement.py, test_rx.py, test_rx_track.py, test_sfd_restart.py, test_clock_offset.py, test_abort_restart.py, test_sfd_screen.py and test_ranging_target.py.
+24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The first version of make sfd-long-preamble lost 8 of 400 on the model of its time: five to a reference that turned over after the carrier seed (L = 8 packets 12 and 161, L = 127 packets 58, 78 and 84), which all commit a right timestamp on the present model, and three without a match, which are still lost, each to one pattern symbol that noise takes past a threshold as the start-of-frame specification allows. These are packet 70 at L = 8 (a 0 decided −1 at −0.59 against a noise of 0.160, 3.7 sigma), packet 115 at L = 127 (a +1 decided 0 at +0.47 against 0.155, 3.4 sigma) and packet 179 at L = 127 (a −1 decided 0 at −0.49 against 0.157, 3.2 sigma), where the noise of those packets leads to about 1.3 such losses. The pattern check now refuses +1 +1 0 0, so packets 70 and 161 of that set ran on the model without the check. Ranging, acquisition, CLOCK_OFFSET at 200 packets per offset and the abort soak were measured again on this state with their figures unchanged or better, except that one receive of make abort-soak stops committing. It is restarted by an abort while waiting for the pattern, acquires on the end of the pattern of the frame before (3.4 symbols ahead of the next frame) and is seeded 6.0 symbols into the preamble of the next frame. Its first decisions after the seed are − − + + + 0 − − − − − 0 0 0 0 0 and the 33 after them +1, so the run (R 45, X 11, H 9) refuses it as CIR short, where the state before the run committed it. Whether the rule should accept such a run was not decided, and no case runs it.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
 27. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
