@@ -90,7 +90,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
 | Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
 | Start-of-frame through itc_top with a 1,024-symbol preamble at the acquisition-target SNR, L = 127, RX_ACC 64, packet 84 of make sfd-long-preamble (pattern 'alternating', +27.45 ppm, carrier seed 14.97° per symbol off, reference turned by 173.8° between the seed and the pattern), the same samples into four instances | a right timestamp, bit-exact with the model | the true marker on 4 of 4 instances, +17.7 units (277 ps) from the arrival, bit-exact with the model in STATUS, the timestamp group, CIR0, the rf_rx_on and irq edges, the gain pulses, 1,029 symbol records and 1,018 changes each of the NCO word and CLOCK_OFFSET. On the model the same packet without the stepped carrier gain is refused on the negated pattern. 2.3 minutes and 2.3 CPU-minutes with the testbench built | make turnover-packet |
-| Timestamp latency from the end of the start-of-frame pattern, widest first-path window (N/2 − 1 taps), first path found through tap 0 | at most 600 cycles | 88.6 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 199.9 cycles at L = 127 (first path 506 taps, just under half a symbol, ahead of the peak), and 199.8 cycles at L = 127 and +40 ppm with an owed lane of tap p − 1 taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
+| Timestamp latency from the end of the start-of-frame pattern, widest first-path window (N/2 − 1 taps), first path found through tap 0 | at most 600 cycles | 88.6 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 202.9 cycles at L = 127 (first path 506 taps, just under half a symbol, ahead of the peak), and 202.2 cycles at L = 127 and +40 ppm with the owed slip taps taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst 0.450 ppm. Worst per offset +0.400 ppm at 0, +0.335 at +10, +0.419 at −10, −0.450 at +40 and −0.385 at −40 ppm, RMS 0.138 to 0.147 ppm, mean within 0.012 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm, known issue 2) | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past the limit, after 92 word changes before the marker. Held on the model in the frame of the design review (no payload decision other than 0 past the limit) and in one with 156 such decisions | make test (dv/unit/trk, test_sequence_end.py) |
