@@ -151,11 +151,11 @@ Layouts
 
 Each unit or sub-module is laid out alone with ``make pnr UNIT=<unit>`` and read with ``make pnr-report PNR_UNITS=<unit>``. The slacks are the worst over every path group, reset recovery and removal included. Cells count every standard cell of the layout except the fill cells, so tap cells and inserted buffers are included, and the area includes the RAM macros. Only layouts on the present constraints are given, and their results are in the layout table of the README.
 
-itc_rxin, itc_led and itc_tx are laid out whole and meet every target. Each layout was run on two cores beside one other layout. Hold repair after clock-tree synthesis inserted 230, 529 and 273 hold buffers. The least hold slack at BC is +3 ps at a write data pin of the itc_led RAM macro, and +5 ps at the output tx_pulse_pos[2] of itc_tx.
+itc_rxin, itc_sts, itc_led and itc_tx are laid out whole and meet every target. itc_rxin and itc_sts were laid out from this state of the design on two cores each, beside two other layouts. The itc_rxin layout of this state gives the same figures as an earlier one whose source tree was not recorded. Hold repair after clock-tree synthesis inserted 230, 529 and 273 hold buffers in itc_rxin, itc_led and itc_tx. The least hold slack at BC is +3 ps at a write data pin of the itc_led RAM macro, and +5 ps at the output tx_pulse_pos[2] of itc_tx.
 
 itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out together with the correlator clock gate, as itc_acq_stat_gated, for the timing of the gated clock. itc_acq_corr (69,314 cells) is over the about 60,000 cells that the 24 GB of the layout machine can route. It contains only itc_acq_line, three itc_acq_tree and the wires that join the tree sums to the stream flags, so it is laid out as those sub-modules. itc_acq_stat_gated, itc_acq_tree, itc_acq_tl and itc_acq_seq meet every target. itc_acq_line has no layout on the present constraints. It missed its target in both attempts on the earlier constraints, because its 5,768 ports do not fit the die edge at 45%, and at 35% the tap outputs, which leave flops of the delay line, are spread along a die edge far from most of the flops, where in the correlator they feed the adjacent trees. Only a layout of itc_acq_corr, or port delays that follow the placement of its trees, would time these outputs as they are used.
 
-itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints itc_trk_farrow (one per lane), itc_trk_delay and itc_trk_frame are laid out, and they meet every target. itc_trk_delay and itc_trk_frame were run on one core each beside other layouts, and the least hold slack is +0 ps at BC in itc_trk_frame. itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic) has no layout on these constraints.
+itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints itc_trk_farrow (one per lane), itc_trk_delay, itc_trk_frame and itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic) are laid out, and they meet every target. itc_trk_delay and itc_trk_frame were run on one core each beside other layouts, and the least hold slack is +0 ps at BC in itc_trk_frame. itc_trk_loops was laid out from this state on two cores, and its least hold slack at BC is +3 ps.
 
 itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd and itc_sts have no layout on the present constraints. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
 
@@ -464,7 +464,16 @@ CI run time
      - Coverage
      - Formal
      - Mutants
-   * - Eight cores, nothing else running
+   * - Eight cores shared with two or three layouts in routing, this state of the design (632 cases, 38 mutant rows)
+     - 49.2 min
+     - 173 min
+     - 19 s
+     - 26.7 min
+     - 11 s
+     - 5 s
+     - 1.7 min
+     - 20.2 min
+   * - Eight cores, nothing else running, an earlier state
      - 30.2 min
      - 155 min
      - 17 s
@@ -519,6 +528,6 @@ CI run time
      - 3.1 min
      - 11.1 min
 
-An earlier state needed about 150 CPU-minutes and finished on two cores 41 minutes inside the two-hour limit, with lint, test and elab at 15.5 minutes on eight cores. The present state, with 501 cases, took 15.5 minutes on eight idle cores, with lint, test and elab inside the ten-minute aim at 8.3 minutes, and 29.0 minutes on four cores beside one layout, so two idle cores are expected near an hour, inside the two-hour limit. Its CPU time was not measured.
+An earlier state needed about 150 CPU-minutes and finished on two cores 41 minutes inside the two-hour limit, with lint, test and elab at 15.5 minutes on eight cores. A later state with 501 cases took 15.5 minutes on eight idle cores. The present state needs 173 CPU-minutes, so two idle cores are expected near 90 minutes, inside the two-hour limit with little margin. It was not timed on idle or on two cores.
 
 The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split. The two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it is not used.

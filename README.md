@@ -110,7 +110,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,489 of 1,504), 98.7% of branches (1,644 of 1,666), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 1.7 minutes beside layouts, most of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | Not met in this state: make test COVERAGE=1 alone took 20.2 minutes for 595 cases on eight cores, beside a model run of two cores, so lint, test and elab exceed ten minutes. The whole .ci/run of this state was not timed in one piece. An earlier state with 501 cases took 15.5 minutes on eight idle cores, and 79.3 minutes on two cores in a still earlier state | .ci/run |
+| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | Not met in this state: 49.2 minutes and 173 CPU-minutes on eight cores shared with two or three layouts, of which make test COVERAGE=1 26.7 minutes for 632 cases and make mutants 20.2 minutes. The same make test alone on four cores of a loaded machine used about 100 CPU-minutes. Not timed on idle cores or on two cores in this state. An earlier state with 501 cases took 15.5 minutes on eight idle cores, and 79.3 minutes on two cores in a still earlier state | .ci/run |
 
 The layouts below were made with `make pnr UNIT=<unit>` on the present constraints (one hold figure of 100 ps at every port) and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization. Units and sub-modules without a row have no layout on these constraints (known issue 8).
 
@@ -140,11 +140,11 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_led, itc_tx, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay and itc_trk_frame are laid out, and all of them meet every target. The itc_rxin layout was made from a tree in which the gain pulse change of itc_rxin_agc may not yet have been committed, which was not recorded, and a layout of this state of itc_rxin was started and stopped unfinished, as were itc_cir and itc_sts. itc_cir, itc_ctl, itc_dem, itc_fpd, itc_sfd, itc_sts and the sub-module itc_trk_loops have no layout on these constraints, so their hold at the ports is not checked. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_sts, itc_led, itc_tx, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. @LAYOUTS@ itc_dem and itc_sfd have no layout on these constraints, so the hold at their ports is not checked. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state (before the code sidelobe products were split by lag, a file with no row) killed the other 37 rows and left no survivor. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
-12. .ci/run on two cores was timed only in an earlier state (79.3 minutes, inside the two-hour limit). This state took 15.5 minutes on eight idle cores and 29.0 minutes on four cores beside a layout, and its CPU time was not measured (sign-off chapter, CI run time).
+12. .ci/run of this state needs 173 CPU-minutes and took 49.2 minutes on eight cores shared with layouts, over the half hour that the six targets aim at, and lint, test and elab took 27.2 minutes of it, over their ten minutes. On two cores it is expected near 90 minutes, inside the two-hour limit with little margin, and was not timed there. An earlier state took 79.3 minutes on two cores (sign-off chapter, CI run time).
 13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 15. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
