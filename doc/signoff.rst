@@ -47,7 +47,7 @@ The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every
 Synthesis
 ---------
 
-The whole block is mapped module by module, because ABC ran past an hour on the flattened block. In this state of the design ``make synth`` stops in ABC, whose speed script fails an internal assertion (Aig_ManDupDfs in aigDup.c) while it maps the module itc_ctl_check, and so does not complete. The unit netlists of itc_ctl map without it, flat and with SYNTH_HIERARCHICAL=1. With ABC_AREA=1, which maps with the flow's area script, the whole block completes in 38 minutes with +878 ps of setup slack on the data paths at the slow corner before placement, 636,161 cells (83,348 µm²), and the same two figures not counted as below (−1,737 ps recovery, −22 ps hold at the survivor macro). The fast corner was not read. Before placement, ``make synth`` on the state before the start-of-frame run and the new configuration checks gave the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
+The whole block is mapped module by module, because ABC ran past an hour on the flattened block. In the state before the receive-fault changes ``make synth`` stopped in ABC, whose speed script fails an internal assertion (Aig_ManDupDfs in aigDup.c) while it maps the module itc_ctl_check, and so did not complete. make synth was not run on the present state. The unit netlists of itc_ctl map without it, flat and with SYNTH_HIERARCHICAL=1. With ABC_AREA=1, which maps with the flow's area script, the whole block completes in 38 minutes with +878 ps of setup slack on the data paths at the slow corner before placement, 636,161 cells (83,348 µm²), and the same two figures not counted as below (−1,737 ps recovery, −22 ps hold at the survivor macro). The fast corner was not read. Before placement, ``make synth`` on the state before the start-of-frame run and the new configuration checks gave the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
 
 Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,702 ps of slack, because the reset net drives about 13,000 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair.
 
@@ -372,7 +372,7 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
 Top-level cases on a unit netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist, from ``make synth UNIT=<unit>`` of this state of the design, in all four instances of the top-level testbench. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB. No top-level case has been run on the whole block's netlist.
+``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist, from ``make synth UNIT=<unit>`` of the state before the receive-fault changes, in all four instances of the top-level testbench. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB. No top-level case has been run on the whole block's netlist.
 
 .. list-table::
    :header-rows: 1
@@ -500,7 +500,7 @@ CI run time
      - 7 s
      - 3.2 min
      - 6.9 min
-   * - Eight cores, nothing else running, this state of the design
+   * - Eight cores, nothing else running, a state with 501 cases
      - 15.5 min
      - —
      - 7 s
@@ -509,7 +509,7 @@ CI run time
      - 5 s
      - 1.8 min
      - 5.2 min
-   * - Four cores (taskset -c 0-3) of a machine running one layout in detailed routing on the other cores, this state of the design but for the documents and one mutant row
+   * - Four cores (taskset -c 0-3) of a machine running one layout in detailed routing on the other cores, the state with 501 cases
      - 29.0 min
      - —
      - 8 s
