@@ -161,5 +161,5 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
 27. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
 28. The sequence floor keeps the flag on a noiseless consistent frame with a probability of 1 − 1e-6 per frame, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A floor up to 0xF0, which K·L of 28 to 37 chips takes, moves the sequence first path to the later path of a two-path channel whose first path lies more than 5 dB below it (1 dB at 0xF0). A floating-point sketch of the rules gave a difference of 4, one more than the tolerance that the sequence specification gives for K = 1 without noise, in 27 of 400 noiseless frames at L = 127 and K = 1 and in 11% at L = 32, K = 1 (design review, W1). This was not run on the model, and make sts-tolerance has not been run since the floor. At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). No case of dv/unit/fpd exercises the floor, and the refusal below 28 block chips is tested on the model and through itc_top only.
-29. The searchback window of N/2 − 1 taps is counted from the peak tap, while the offset d is counted from the programmed tap p. When the peak tap lies ahead of p and a path lies about half a symbol ahead of the peak, d wraps to a positive value and the timestamp is one symbol late (L = 127, p = 600, FPD_CFG1 1023, paths at p − 4, p and p − 510 give d = +506, design review W4). The channel needs a path about half a symbol ahead of a near-equal pair, and no case runs it.
+29. Data corruption: the searchback window of N/2 − 1 taps is counted from the peak tap, while the offset d is counted from the programmed tap p. When the peak tap lies ahead of p and a path lies about half a symbol ahead of the peak, d wraps to a positive value and the timestamp is one symbol late (L = 127, p = 600, FPD_CFG1 1023, paths at p − 4, p and p − 510 give d = +506, design review W4). The channel needs a path about half a symbol ahead of a near-equal pair, and no case runs it.
 30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The unstable DLL shifts stated in TRK_CFG0 come from a model sweep that was not committed and fit dll_prop_shift 1 to 3 at L ≥ 31 only. At L = 127 with dll_prop_shift 6 and dll_rate_shift 13 the model commits at +3.00 units, and at (4, 14), (6, 14) and (6, 15) it commits no timestamp. The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
