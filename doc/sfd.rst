@@ -146,6 +146,8 @@ The configuration check (interface specification, Configuration checks) refuses 
 
 The run starts again at every held clear, because the new reference is taken from whichever symbol follows the gain step. The accumulation also restarts at a held cycle, so a frame whose accumulation ends in the preamble has at least RX_ACC[10:0] − 1 decisions of run after its last held clear. With RX_ACC[10:0] of 17 or more a gain step therefore never shortens a committing frame below the run. With fewer, a frame whose last gain step lies fewer than 17 symbols before the pattern is refused.
 
+A receive opened late in the preamble of one frame can acquire on its pattern and frame the symbols that follow, so that a frame sent after a short gap is seeded and accumulated in its own preamble. The run judges the decisions from the seeded restart on, which is also the first accumulated symbol, and not the symbols where acquisition or the seed of the carrier loop took place. The four seed products of the carrier loop come from the first prompts after framing (tracking specification, Carrier loop), and here they can pair two pattern symbols of the frame before, or a pattern symbol with the gap. A product of a +1 and a −1 pattern symbol lies near half a turn, so the seeded word is off by about a quarter of that per symbol (44° per symbol at L = 8), and the gear products turn it back during the accumulation. The accumulated preamble symbols are then summed at a phase that moves from symbol to symbol, and the decisions after the restart turn to 0 and −1 until the word has settled. The head of the run fails, the window of the true pattern is refused, and firmware sees CIR_SHORT and no timestamp group for that frame. Such a CIR can still place the first path correctly, but the run cannot tell it from one that does not, and a frame is received only when its own preamble holds the acquisition and the seed of the loops (interface specification, Receive, CIR short). Without noise the prompt of a silent gap symbol is 0 and a seed product with both components 0 is skipped, so a receive whose first product pairs the last pattern symbol with the gap takes its seed in the next preamble and commits. With noise that product takes a random angle, and whether such a frame commits depends on the noise of the gap.
+
 The rule cannot tell a payload from a preamble when the payload repeats the code at the symbol period. A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol is decided +1 in every framing symbol. It can then give a head, with at most one other decision, to a restart on one of the last five pattern symbols before a gap of up to four symbols, because decisions 1 to 4 of the run may hold the tail of the pattern and the gap, or to a restart inside the payload, and the data that follows decides whether a window matches. A sequence block or a payload of changing data does not hold such a projection for 16 symbols.
 
 The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the pattern checks needs neither.
