@@ -269,7 +269,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [7:0] warm-up W in symbols; [11:8] dwell V in symbols; [25:16] listen window half-width in ns; [31] listen window enable
    * - 0x011C
      - FPD_CFG0
-     - [7:0] noise multiplier a (u4.4); [15:8] peak fraction b (u0.8); [19:16] log2 of the noise block length; [29:24] channel window length for the payload
+     - [7:0] noise multiplier a (u4.4); [15:8] peak fraction b (u0.8), which a receive checks against a floor and the code sidelobes (Configuration checks); [19:16] log2 of the noise block length; [29:24] channel window length for the payload
    * - 0x0120
      - FPD_CFG1
      - [9:0] searchback window Wsb in taps, limited to N/2 − 1 by the search

@@ -233,7 +233,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; a code sidelobe reaches the peak fraction inside the searchback window (below); the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak fraction FPD_CFG0[15:8] is below 0x30; a code sidelobe comes within 8/256 of the peak fraction inside the searchback window (below); the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
@@ -248,9 +248,11 @@ The pattern rule keeps the start-of-frame search from taking a window of the pre
 
 W_0 is the preamble alone and V_M is silence alone. The agreement of a window is the number of m with window(m) = s(m), and a window is one step off at m when window(m) and s(m) differ by one (a 0 against +1 or −1). The receive is refused when some W_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with at least one position one step off, or when some V_j agrees in SFD_MATCH or more symbols, or in SFD_MATCH − 1 with a position m < M − j one step off. One small decision error must not bring a window ahead of the true pattern to SFD_MATCH, nor one just after it, where an error in a pattern symbol also makes the true window miss. For example, +1 +1 0 0 with SFD_MATCH 4 is refused, because W_3 = +1 +1 +1 0 agrees in 3 and is one step off at m = 2, while eight −1 with SFD_MATCH 8 starts, because W_7 agrees in 7 but differs only in sign at m = 0, and V_1 agrees in 7 and differs only at m = 7, which is silence.
 
-The chip rule keeps the preamble CIR large enough for the first-path interpolation. A CIR built from fewer than 8 accumulated chips is so small that the rounding and the bias of the interpolation move the timestamp more than 3 units from the arrival. The input level that the 3-unit bound also needs is given in the receive interface, under Timestamp accuracy.
+The chip rule refuses a receive whose preamble CIR is built from fewer than 8 accumulated chips. The first-path interpolation does not need it. Without noise the ADC rounds every accumulated chip alike, so the interpolation error is the same at any accumulation down to a single chip (first-path specification, Accuracy). The input level that the 3-unit bound needs is given in the receive interface, under Timestamp accuracy.
 
-The sidelobe rule keeps the searchback from taking a code sidelobe as the first path. R(k) is the periodic autocorrelation of chips 0 to L − 1 at a lag of k chips, b is the peak fraction FPD_CFG0[15:8] and W is the searchback window FPD_CFG1[9:0] limited to 4·L − 1. A receive is refused when, for some lag k from 1 to ⌈W/8⌉, R(k) is nonzero and 264·|R(k)| ≥ b·R(0). The factor 264 = 256·(1 + 1/32) leaves a margin for the pulse shape and the interpolation, which lift a sidelobe tap up to 1.5 % above R(k)/R(0) at the input levels of Timestamp accuracy. For example, the code 1 0 −1 1 0 0 1 −1 has R(0) = 5 and R(1) = −3, so with W = 16 it is refused up to b = 0x9E and accepted from 0x9F on.
+The peak fraction rule keeps the searchback off the leading sidelobe of the pulse itself. That sidelobe lies 2 to 3 ns ahead of the pulse peak, and once the ADC has rounded it, it can reach about a sixth of the peak. With b below the floor and a noise part that does not raise the threshold, the searchback can take it and report a noiseless pulse about 3 ns early.
+
+The sidelobe rule keeps the searchback from taking a code sidelobe as the first path. R(k) is the periodic autocorrelation of chips 0 to L − 1 at a lag of k chips, b is the peak fraction and W is the searchback window FPD_CFG1[9:0] limited to 4·L − 1. A receive is refused when, for some lag k from 1 to ⌈W/8⌉, 256·|R(k)| + 8·R(0) > b·R(0). The margin of 8/256 of the peak covers the ADC rounding, which lifts a sidelobe tap by up to 2.1 % of the peak at the input levels of Timestamp accuracy. For example, the code 1 0 −1 1 0 0 1 −1 has R(0) = 5 and R(1) = −3, so with W = 16 it is refused up to b = 0xA1 and accepted from 0xA2 on.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

@@ -114,13 +114,23 @@ module itc_ctl_check
       .pat_chk_ok     (rx_pattern_ok)
   );
 
-  // code sidelobes against the peak fraction, two stages
+  // pulse and code sidelobes against the peak fraction
+  localparam int unsigned PEAK_FRAC_MIN = 'h30;
+
+  logic rx_code_sidelobe_ok;
+  logic rx_pulse_sidelobe_ok;
+
+  // code sidelobes take two stages
   itc_ctl_code_check u_code_check (
       .clk            (clk),
       .rst_n          (rst_n),
       .reg_code_rx_cfg(reg_chk_rx_cfg),
-      .code_chk_ok    (rx_sidelobe_ok)
+      .code_chk_ok    (rx_code_sidelobe_ok)
   );
+
+  // the rounded leading sidelobe of the pulse reaches about a sixth of its peak
+  assign rx_pulse_sidelobe_ok = reg_chk_rx_cfg.fpd.peak_frac >= 8'(PEAK_FRAC_MIN);
+  assign rx_sidelobe_ok = rx_code_sidelobe_ok && rx_pulse_sidelobe_ok;
 
   // sequence blocks and payload layout
   assign rx_block_chips = STS_CHIPS_W'(reg_chk_rx_cfg.sts.blocks) * STS_CHIPS_W'(reg_chk_rx_cfg.code.len);

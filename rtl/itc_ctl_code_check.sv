@@ -20,22 +20,26 @@ module itc_ctl_code_check
   localparam int unsigned LEVEL_W = CHIP_COUNT_W + 9;
   localparam int unsigned WRAP_W = 2 * CODE_LEN_MAX;
   localparam int unsigned WINDOW_W = TAP_W + 1;
+  localparam int unsigned FRACTION_W = 8;
+  localparam int unsigned SIDELOBE_MARGIN = 8;
 
-  logic [CODE_LEN_MAX-1:0]                                     code_pos;
-  logic [CODE_LEN_MAX-1:0]                                     code_neg;
-  logic [      WRAP_W-1:0]                                     wrap_pos;
-  logic [      WRAP_W-1:0]                                     wrap_neg;
-  logic [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum;
-  logic [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips;
-  logic [        LAGS-1:0]                                     lag_used;
+  logic        [CODE_LEN_MAX-1:0]                                     code_pos;
+  logic        [CODE_LEN_MAX-1:0]                                     code_neg;
+  logic        [      WRAP_W-1:0]                                     wrap_pos;
+  logic        [      WRAP_W-1:0]                                     wrap_neg;
+  logic        [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum;
+  logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips;
+  logic        [        LAGS-1:0]                                     lag_used;
+  logic signed [    FRACTION_W:0]                                     fraction_margin;
 
-  logic [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum_s1;
-  logic [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips_s1;
-  logic [        LAGS-1:0]                                     lag_used_s1;
+  logic        [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum_s1;
+  logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips_s1;
+  logic        [        LAGS-1:0]                                     lag_used_s1;
+  logic signed [    FRACTION_W:0]                                     fraction_margin_s1;
 
-  logic [CHIP_COUNT_W-1:0]                                     code_chips;
-  logic [     LEVEL_W-1:0]                                     peak_level;
-  logic [        LAGS-1:0]                                     lag_reaches;
+  logic        [CHIP_COUNT_W-1:0]                                     code_chips;
+  logic signed [       LEVEL_W:0]                                     peak_level;
+  logic        [        LAGS-1:0]                                     lag_reaches;
 
   assign code_pos = reg_code_rx_cfg.code.pos;
   assign code_neg = reg_code_rx_cfg.code.neg;
@@ -92,19 +96,25 @@ module itc_ctl_code_check
     end
   end
 
+  // the 8·R(0) margin is taken off b here to keep one product in the second stage
+  assign fraction_margin = signed'({1'b0, reg_code_rx_cfg.fpd.peak_frac})
+                         - signed'((FRACTION_W + 1)'(SIDELOBE_MARGIN));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lag_group_sum_s1 <= '0;
-      group_chips_s1   <= '0;
-      lag_used_s1      <= '0;
+      lag_group_sum_s1   <= '0;
+      group_chips_s1     <= '0;
+      lag_used_s1        <= '0;
+      fraction_margin_s1 <= '0;
     end else begin
-      lag_group_sum_s1 <= lag_group_sum;
-      group_chips_s1   <= group_chips;
-      lag_used_s1      <= lag_used;
+      lag_group_sum_s1   <= lag_group_sum;
+      group_chips_s1     <= group_chips;
+      lag_used_s1        <= lag_used;
+      fraction_margin_s1 <= fraction_margin;
     end
   end
 
-  // peak level b·R(0)
+  // peak level (b - 8)·R(0)
   always_comb begin
     code_chips = '0;
     for (int g = 0; g < CHIP_GROUPS; g++) begin
@@ -112,9 +122,9 @@ module itc_ctl_code_check
     end
   end
 
-  assign peak_level = LEVEL_W'(reg_code_rx_cfg.fpd.peak_frac) * LEVEL_W'(code_chips);
+  assign peak_level = (LEVEL_W + 1)'(fraction_margin_s1) * signed'((LEVEL_W + 1)'(code_chips));
 
-  // a nonzero sidelobe counts when 264·|R(k)| reaches b·R(0)
+  // a sidelobe counts when 256·|R(k)| + 8·R(0) exceeds b·R(0)
   always_comb begin
     logic signed [SUM_W-1:0] sum;
     logic [CHIP_COUNT_W-1:0] size;
@@ -124,8 +134,7 @@ module itc_ctl_code_check
         sum = sum + SUM_W'(signed'(lag_group_sum_s1[lag][g]));
       end
       size = sum < 0 ? CHIP_COUNT_W'(-sum) : CHIP_COUNT_W'(sum);
-      lag_reaches[lag] = lag_used_s1[lag] && size != '0
-                      && LEVEL_W'({size, 8'd0}) + LEVEL_W'({size, 3'd0}) >= peak_level;
+      lag_reaches[lag] = lag_used_s1[lag] && signed'((LEVEL_W + 1)'({size, 8'd0})) > peak_level;
     end
   end
 

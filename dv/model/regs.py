@@ -402,8 +402,10 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
     chips = nonzero_chips(code_words, length)
     if chips and 1 <= field(values, "ACC") and field(values, "ACC") * chips < CIR_CHIPS_MIN:
         errors.append("fewer than 8 accumulated chips")
+    if field(values, "FRACTION") < PEAK_FRACTION_MIN:
+        errors.append("peak fraction below 0x30")
     if sidelobe_lag(values, code_words) is not None:
-        errors.append("code sidelobe at or above the peak fraction in the searchback window")
+        errors.append("code sidelobe within 8/256 of the peak fraction in the searchback window")
     if field(values, "K") > MAX_BLOCKS:
         errors.append("more than 64 sequence blocks")
     if field(values, "K") > 0 and length < 16:
@@ -414,15 +416,16 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
     return errors
 
 
+PEAK_FRACTION_MIN = 0x30
+
+
 def chip_value(code_words, index: int) -> int:
     return {0b01: 1, 0b11: -1}.get(chip_field(code_words, index), 0)
 
 
 def sidelobe_lag(values: dict[str, int], code_words) -> int | None:
-    """First chip lag k whose periodic sidelobe R(k) is nonzero and reaches the peak fraction of R(0),
-    taking 264·|R(k)| against b·R(0), for k up to ceil(W/8) with W the searchback window clamped to
-    4·L - 1. The 1/32 above 256 covers the pulse and interpolation, which lift a sidelobe tap up
-    to 1.5 % above R(k)/R(0)."""
+    """First chip lag k, up to ceil(W/8) with W the searchback window clamped to 4·L - 1, at which
+    256·|R(k)| + 8·R(0) > b·R(0) for the periodic autocorrelation R of the code."""
     length = field(values, "L")
     if length < 8:
         return None
@@ -432,7 +435,7 @@ def sidelobe_lag(values: dict[str, int], code_words) -> int | None:
     window = min(field(values, "SEARCHBACK"), 4 * length - 1)
     for lag in range(1, (window + 7) // 8 + 1):
         sidelobe = abs(sum(chips[index] * chips[(index + lag) % length] for index in range(length)))
-        if sidelobe and 264 * sidelobe >= fraction * peak:
+        if 256 * sidelobe + 8 * peak > fraction * peak:
             return lag
     return None
 

@@ -12,7 +12,8 @@ module itc_ctl_code_check_chk
     input logic    code_chk_ok
 );
 
-  localparam int unsigned SIDELOBE_SCALE = 264;
+  localparam int unsigned SIDELOBE_SCALE = 256;
+  localparam int unsigned SIDELOBE_MARGIN = 8;
   localparam int unsigned FRACTION_MAX = 255;
   localparam int unsigned CHIP_COUNT_W = $clog2(CODE_LEN_MAX + 1);
 
@@ -25,6 +26,8 @@ module itc_ctl_code_check_chk
   tap_t                         window_q;
   logic      [CHIP_COUNT_W-1:0] peak_q;
   logic      [CHIP_COUNT_W-1:0] sidelobe_q;
+  logic                         lag_examined_q;
+  int                           fraction_q;
 
   int                           peak_level;
   int                           sidelobe_level;
@@ -78,22 +81,32 @@ module itc_ctl_code_check_chk
   // code and window figures, recomputed only when they change
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_q     <= '0;
-      window_q   <= '0;
-      peak_q     <= '0;
-      sidelobe_q <= '0;
+      code_q         <= '0;
+      window_q       <= '0;
+      peak_q         <= '0;
+      sidelobe_q     <= '0;
+      lag_examined_q <= 1'b0;
     end else if (code != code_q || window != window_q) begin
-      code_q     <= code;
-      window_q   <= window;
-      peak_q     <= CHIP_COUNT_W'(peak_chips(code));
-      sidelobe_q <= CHIP_COUNT_W'(largest_sidelobe(code, window));
+      code_q         <= code;
+      window_q       <= window;
+      peak_q         <= CHIP_COUNT_W'(peak_chips(code));
+      sidelobe_q     <= CHIP_COUNT_W'(largest_sidelobe(code, window));
+      lag_examined_q <= window != '0 && code.len != '0;
     end
   end
 
-  // the peak fraction is read in the second stage
-  assign peak_level     = fraction * int'(peak_q);
-  assign sidelobe_level = int'(SIDELOBE_SCALE) * int'(sidelobe_q);
-  assign refused        = sidelobe_q != '0 && sidelobe_level >= peak_level;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fraction_q <= 0;
+    end else begin
+      fraction_q <= fraction;
+    end
+  end
+
+  // rule figures one sample back
+  assign peak_level = fraction_q * int'(peak_q);
+  assign sidelobe_level = int'(SIDELOBE_SCALE) * int'(sidelobe_q) + int'(SIDELOBE_MARGIN) * int'(peak_q);
+  assign refused = lag_examined_q && sidelobe_level > peak_level;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -111,15 +124,15 @@ module itc_ctl_code_check_chk
   a_accept_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> code_chk_ok);
 
-  // sidelobe rule, code and window one sample back
+  // sidelobe rule
   a_rule :
   assert property (code_chk_ok == !refused);
 
   c_refused_at_limit :
-  cover property (refused && fraction < int'(FRACTION_MAX) && sidelobe_level < peak_level + int'(peak_q));
+  cover property (refused && fraction_q < int'(FRACTION_MAX) && sidelobe_level <= peak_level + int'(peak_q));
 
   c_accepted_at_limit :
-  cover property (!refused && sidelobe_q != '0 && sidelobe_level >= peak_level - int'(peak_q));
+  cover property (!refused && lag_examined_q && sidelobe_q != '0 && sidelobe_level > peak_level - int'(peak_q));
 
 endmodule
 

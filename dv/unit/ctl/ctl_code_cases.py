@@ -18,6 +18,8 @@ RANDOM_CASES = 400
 
 # the code sidelobe example: R(0) = 5, R(1) = -3
 SIDELOBE_CODE = (1, 0, -1, 1, 0, 0, 1, -1)
+# R(0) = 8, R(1) = 0
+ZERO_SIDELOBE_CODE = (1, 1, 1, 1, 1, -1, 1, -1)
 
 
 def seed() -> int:
@@ -36,13 +38,13 @@ def correlation(code, lag: int) -> int:
 
 
 def accepted(code, fraction: int, window: int) -> bool:
-    """No lag up to ceil(W/8), W = min(window, 4L - 1), with a nonzero R(k) and 264·|R(k)| >= b·R(0)."""
+    """No lag up to ceil(W/8), W = min(window, 4L - 1), with 256·|R(k)| + 8·R(0) > b·R(0)."""
     length = len(code)
     clamped = min(window, 4 * length - 1)
     peak = correlation(code, 0)
     for lag in range(1, -(-clamped // 8) + 1):
         side = abs(correlation(code, lag))
-        if side and 264 * side >= fraction * peak:
+        if 256 * side + 8 * peak > fraction * peak:
             return False
     return True
 
@@ -92,20 +94,27 @@ def report(failures: list[str], count: int) -> None:
 
 @cocotb.test()
 async def sidelobe_example(dut):
-    """The example code with a 16-tap window: refused at 0x40 and 0x9E, accepted at 0x9F and 0xA0, and accepted
-    at 0x40 when the window ends short of lag 1 (W = 0) or is 0."""
+    """The example code with a 16-tap window: refused at 0x40, 0x9F and 0xA1, accepted at 0xA2 and 0xA3.
+    A window of 1 reaches lag 1 and a window of 0 examines no lag. A code with R(1) = 0 is refused below b = 8 and
+    accepted from 8, and the all-ones code, whose sidelobe equals its peak, is refused at every b."""
     await reset(dut)
     cases = [
-        (0x40, 16, False),
-        (0x9E, 16, False),
-        (0x9F, 16, True),
-        (0xA0, 16, True),
-        (0x40, 1, False),
-        (0x40, 0, True),
-        (0x00, 16, False),
+        (SIDELOBE_CODE, 0x40, 16, False),
+        (SIDELOBE_CODE, 0x9F, 16, False),
+        (SIDELOBE_CODE, 0xA1, 16, False),
+        (SIDELOBE_CODE, 0xA2, 16, True),
+        (SIDELOBE_CODE, 0xA3, 16, True),
+        (SIDELOBE_CODE, 0xA1, 1, False),
+        (SIDELOBE_CODE, 0xA2, 1, True),
+        (SIDELOBE_CODE, 0x40, 0, True),
+        (SIDELOBE_CODE, 0x00, 0, True),
+        (SIDELOBE_CODE, 0x00, 16, False),
+        (ZERO_SIDELOBE_CODE, 0x07, 1, False),
+        (ZERO_SIDELOBE_CODE, 0x08, 1, True),
+        ((1,) * 8, 0xFF, 16, False),
     ]
-    for fraction, window, want in cases:
-        seen = await judge(dut, SIDELOBE_CODE, fraction, window)
+    for code, fraction, window, want in cases:
+        seen = await judge(dut, code, fraction, window)
         assert seen == want, (f"fraction {fraction:#04x} window {window}: "
                               f"{'accepted' if seen else 'refused'}, expected {'accepted' if want else 'refused'}")
 
@@ -158,7 +167,7 @@ async def boundary_window(dut):
             code[lag] = 1
             code = tuple(code)
             for window in (8 * lag - 8, 8 * lag - 7, 8 * lag, 4 * length - 1, 4 * length, WINDOW_MAX):
-                for fraction in (0x40, 0x80, 0x84, 0x85):
+                for fraction in (0x40, 0x80, 0x87, 0x88):
                     await expect(dut, failures, code, fraction, min(window, WINDOW_MAX))
                     count += 1
     report(failures, count)
