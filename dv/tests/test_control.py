@@ -687,8 +687,7 @@ async def sync_marks_running_operations(dut):
 
 def base_values() -> tuple[dict[str, int], list[int]]:
     cfg = tx_config()
-    values = {**rx_values(cfg), **tx_values(cfg), **led_values(), "PAY_CFG1": 0, "FPD_CFG0": 0,
-              "FPD_CFG1": 0}
+    values = {**rx_values(cfg), **tx_values(cfg), **led_values(), "PAY_CFG1": 0, "FPD_CFG1": 0}
     return values, cfg.code_words()
 
 
@@ -763,18 +762,26 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("1 chip accumulate 8", receive, False, {"ACC": 8}, code_with({3: 0b11})),
         ("2 chips accumulate 3", receive, False, {"ACC": 3}, code_with({0: 0b01, 5: 0b11})),
         ("2 chips accumulate 4", receive, False, {"ACC": 4}, code_with({0: 0b01, 5: 0b11})),
+        # peak fraction floor
+        ("fraction 0x2F", receive, False, sidelobe(0x2F, 0), None),
+        ("fraction 0x30", receive, False, sidelobe(0x30, 0), None),
+        ("transmit ignores the fraction", transmit, False, sidelobe(0x2F, 0), None),
+        ("turnaround fraction 0x2F", transmit, True, sidelobe(0x2F, 0), None),
+        ("turnaround fraction 0x30", transmit, True, sidelobe(0x30, 0), None),
         # code sidelobe against the peak fraction, R(1)/R(0) = -3/5 for the base code
         ("sidelobe 0.6 at fraction 0x40", receive, False, sidelobe(0x40, 16), None),
-        ("sidelobe 0.6 at fraction 0x9E", receive, False, sidelobe(0x9E, 16), None),
         ("sidelobe 0.6 at fraction 0x9F", receive, False, sidelobe(0x9F, 16), None),
-        ("sidelobe 0.6 at fraction 0xA0", receive, False, sidelobe(0xA0, 16), None),
-        ("sidelobe 0.6 at fraction 0 in a window of 1", receive, False, sidelobe(0, 1), None),
+        ("sidelobe 0.6 at fraction 0xA1", receive, False, sidelobe(0xA1, 16), None),
+        ("sidelobe 0.6 at fraction 0xA2", receive, False, sidelobe(0xA2, 16), None),
+        ("sidelobe 0.6 at fraction 0xA1 in a window of 1", receive, False, sidelobe(0xA1, 1), None),
         ("sidelobe outside a window of 0", receive, False, sidelobe(0x40, 0), None),
         ("lag 16 sidelobe at window 121", receive, False, sidelobe(0x84, 121, L=127, ACC=4, PEAK=0),
          code_with({0: 0b01, 16: 0b01})),
         ("lag 16 sidelobe at window 120", receive, False, sidelobe(0x84, 120, L=127, ACC=4, PEAK=0),
          code_with({0: 0b01, 16: 0b01})),
-        ("lag 16 sidelobe at fraction 0x85", receive, False, sidelobe(0x85, 1023, L=127, ACC=4, PEAK=0),
+        ("lag 16 sidelobe at fraction 0x87", receive, False, sidelobe(0x87, 1023, L=127, ACC=4, PEAK=0),
+         code_with({0: 0b01, 16: 0b01})),
+        ("lag 16 sidelobe at fraction 0x88", receive, False, sidelobe(0x88, 1023, L=127, ACC=4, PEAK=0),
          code_with({0: 0b01, 16: 0b01})),
         ("3 chips accumulate 2", receive, False, {"ACC": 2}, code_with({0: 0b01, 1: 0b01, 7: 0b11})),
         ("3 chips accumulate 3", receive, False, {"ACC": 3}, code_with({0: 0b01, 1: 0b01, 7: 0b11})),
@@ -870,6 +877,35 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("turnaround payload valid", transmit, True, payload(64, 1, 8, 1200), None),
     ]
     return cases
+
+
+# last refused and first accepted setting of the two peak fraction rules, judged on the model
+FRACTION_BOUNDARIES = {
+    "fraction 0x2F": False,
+    "fraction 0x30": True,
+    "turnaround fraction 0x2F": False,
+    "turnaround fraction 0x30": True,
+    "sidelobe 0.6 at fraction 0xA1": False,
+    "sidelobe 0.6 at fraction 0xA2": True,
+    "sidelobe 0.6 at fraction 0xA1 in a window of 1": False,
+    "lag 16 sidelobe at fraction 0x87": False,
+    "lag 16 sidelobe at fraction 0x88": True,
+}
+
+
+def test_fraction_boundaries_model():
+    base, base_code = base_values()
+    cases = {label: (op, turn, changes, code) for label, op, turn, changes, code in directed_cases()}
+    failures = []
+    for label, accepted in FRACTION_BOUNDARIES.items():
+        op, turn, changes, code = cases[label]
+        values = dict(base)
+        for name, value in changes.items():
+            regs.put_field(values, name, value)
+        errors = regs.config_errors(op, values, code if code is not None else base_code, turn)
+        if accepted == bool(errors):
+            failures.append(f"{label}: {'refused' if errors else 'accepted'} {errors}")
+    assert not failures, "; ".join(failures)
 
 
 def random_cases(rng: random.Random, count: int) -> list[tuple[str, int, bool, dict, list[int] | None]]:

@@ -142,13 +142,34 @@ async def code_sidelobe_quarter(dut):
 
 @cocotb.test()
 async def code_sidelobe_at_limit(dut):
-    """b = 0x9E is refused, and b = 0x9F, the least accepted, holds the invariant."""
+    """b = 0xA1 is refused (256·3 + 8·5 > 5b), and b = 0xA2, the least accepted, holds the invariant."""
     tb = await boot(dut)
-    refused = sidelobe_config(0x9E)
-    failures = [] if judge(refused).kind != "accepted" else ["the model accepts b = 0x9E"]
+    refused = sidelobe_config(0xA1)
+    failures = [] if judge(refused).kind != "accepted" else ["the model accepts b = 0xA1"]
     failures += await refused_everywhere(tb, refused)
     report(failures)
-    await first_path_case(dut, sidelobe_config(0x9F), NEAR_HALF[1], tb)
+    await first_path_case(dut, sidelobe_config(0xA2), NEAR_HALF[1], tb)
+
+
+# peak fraction against the leading sidelobe of the pulse
+
+def fraction_floor_config(peak_frac: int) -> RxConfig:
+    return rx_config(code=CODE_16, peak_tap=64, acc_symbols=8, lock_symbols=0, noise_mult=0, peak_frac=peak_frac,
+                     sb_window=16)
+
+
+@cocotb.test()
+async def peak_fraction_floor(dut):
+    """b = 0x28 and 0x2F are refused without noise weight, and b = 0x30, the least accepted, holds the invariant."""
+    tb = await boot(dut)
+    failures = []
+    for fraction in (0x28, 0x2F):
+        refused = fraction_floor_config(fraction)
+        if judge(refused).kind == "accepted":
+            failures.append(f"the model accepts b = {fraction:#04x}")
+        failures += await refused_everywhere(tb, refused)
+    report(failures)
+    await first_path_case(dut, fraction_floor_config(0x30), NEAR_HALF[0], tb)
 
 
 # one sequence block of a short code
@@ -481,6 +502,7 @@ CASES = [
     "searchback_window_1023",
     "code_sidelobe_quarter",
     "code_sidelobe_at_limit",
+    "peak_fraction_floor",
     "one_block_at_l16",
     "one_block_at_l24",
     "sequence_chips_at_limit",
@@ -506,6 +528,10 @@ def test_code_sidelobe_quarter():
 
 def test_code_sidelobe_at_limit():
     run("test_receive_faults", testcase="code_sidelobe_at_limit")
+
+
+def test_peak_fraction_floor():
+    run("test_receive_faults", testcase="peak_fraction_floor")
 
 
 def test_one_block_at_l16():

@@ -19,6 +19,8 @@ ALL_LANES = 0xF
 
 TX_CODE = (1, 0, -1, 1, 0, 0, 1, -1)
 TX_PATTERN = (1, -1, 0, 1)
+# FPD_CFG1 keeps its reset value of 0, so the search reads the peak tap alone at any fraction
+RX_PEAK_FRACTION = 0x40
 
 
 @dataclass
@@ -297,7 +299,8 @@ def tx_values(cfg: TxConfig) -> dict[str, int]:
 def rx_values(cfg: TxConfig | None = None, accumulate: int = 64, peak: int = 10, **timeouts) -> dict[str, int]:
     cfg = cfg or tx_config()
     values = {"CODE_CFG": cfg.code_cfg(), "SFD_PATTERN": cfg.sfd_pattern(), "SFD_MATCH": len(cfg.pattern),
-              "RX_ACC": accumulate, "RX_PEAK": peak, "AGC_CFG": 0, "STS_CFG": 0, "PAY_CFG0": 0}
+              "RX_ACC": accumulate, "RX_PEAK": peak, "AGC_CFG": 0, "STS_CFG": 0, "PAY_CFG0": 0,
+              "FPD_CFG0": RX_PEAK_FRACTION << 8}
     for name in ("PRE", "SFD", "FRAME"):
         values[f"RX_{name}_TIMEOUT"] = timeouts.get(name.lower(), 0)
     return values

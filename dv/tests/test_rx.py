@@ -471,7 +471,7 @@ async def searchback_wrap(dut):
     tb = await boot(dut)
     # whole-nanosecond antenna delays keep every instance at the same sample phase
     link = single_link(delays=(0.0, 64.0, 128.0, 192.0), paths=channel.two_path(4.0, 10.0), snr_db=0.0, seed=31)
-    cfg = rx_config(peak_tap=0, peak_frac=0x28, sb_window=12)
+    cfg = rx_config(peak_tap=0, peak_frac=0x30, sb_window=12)
     await each(tb.antennas, configure, cfg)
     frame = make_frame(cfg, link, player_start(tb))
     model_receive(frame)
