@@ -39,7 +39,7 @@ The timestamp and first-path group commits as one. The CIR taps and magnitudes b
    * - RX_TS
      - Marker reference + 64·(p + d) + fraction, modulo 2^40. The marker reference is the mean start time (start of tap 0 plus μ) of the accumulated symbols, carried to the marker symbol at the tracked symbol period
    * - FP_INDEX
-     - d, the first-path tap relative to p, from −N/2 to N/2 − 1, and the fraction from −32 to 31 in 1/64 ns. The first path lies at p + d + fraction/64 taps
+     - d, the first-path tap relative to p, from −N to N/2 + 2, and the fraction from −32 to 31 in 1/64 ns. The first path lies at p + d + fraction/64 taps
    * - FP_TAP
      - The first-path tap (the tap nearest the interpolated first path) and the peak tap, 0 to N − 1
    * - FP_VALUE
@@ -55,7 +55,14 @@ The timestamp and first-path group commits as one. The CIR taps and magnitudes b
    * - NCO_PHASE, NCO_FREQ_RX, NCO_TIME
      - Unwrapped NCO phase and frequency word averaged over the accumulated symbols, and the mean start time of those symbols to which they refer
 
-The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], limited to N/2 − 1) whose magnitude is strictly above THRESHOLD. An 8x upsampling FIR around that tap and a parabola through the peak of the first-path lobe then place the first path to 1/64 ns. The window wraps through tap 0, and d always refers to the symbol period of the peak, so a first path just before tap 0 gives a negative d close to −p rather than a value near N. The peak tap is the first tap of largest magnitude. The exact arithmetic is given in the first-path section.
+The searchback finds the oldest tap in the window [peak − Wsb, peak] (modulo N, Wsb = FPD_CFG1[9:0], limited to N/2 − 1) whose magnitude is strictly above THRESHOLD. An 8x upsampling FIR around that tap and a parabola through the peak of the first-path lobe then place the first path to 1/64 ns. The peak tap is the first tap of largest magnitude. d is counted in two parts, the offset of the peak from p and the distance of the first path from the peak:
+
+.. code-block:: text
+
+   d    = D(peak − p) + D(fp − peak)
+   D(x) = ((x + N/2) mod N) − N/2
+
+The peak is placed within half a symbol of p, and the first path lies between Wsb + 1 taps ahead of the peak and three taps behind it, so the second part is its true distance from the peak. Every first path that the window can take is therefore reported in the symbol period of the peak, also when it wraps through tap 0 (a negative d close to −p rather than a value near N) and when it lies more than N/2 taps ahead of p (d below −N/2). The exact arithmetic is given in the first-path section.
 
 Timestamp accuracy
 ~~~~~~~~~~~~~~~~~~

@@ -118,14 +118,14 @@ fpd_unit_result.valid during a receive captures the preamble offset d0 = fpd_uni
    clear      = 256 · peak_mag > pn_floor · noise       exact, 41 bits
    consistent = seen0 and agree and clear
 
-where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor is an unsigned u8.8 value (256 is 1.0), peak_mag and noise are the fields of fpd_sts_result, and seen0 says that a preamble result has been captured since the receive start. The offsets are not reduced modulo N, because both are already taken relative to the same peak tap within ±N/2. Note that tap p − 1 of the sequence CIR holds one block fewer for every block with an early slip, while the preamble CIR holds its full count, so diff can reach ±2 or more on a channel whose first paths agree.
+where tolerance = ctl_rx_cfg.sts.tolerance, pn_floor = ctl_rx_cfg.sts.pn_floor is an unsigned u8.8 value (256 is 1.0), peak_mag and noise are the fields of fpd_sts_result, and seen0 says that a preamble result has been captured since the receive start. The offsets are not reduced modulo N. Both are formed by the same rule of the first-path specification (Result) and lie between −N and N/2 + 2, so diff fits its 12 bits. Note that tap p − 1 of the sequence CIR holds one block fewer for every block with an early slip, while the preamble CIR holds its full count, so diff can reach ±2 or more on a channel whose first paths agree.
 
 sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset = d1, peak_mag and noise of fpd_sts_result. A receive start clears seen0. A receive start or abort in cycles c to c + 2 cancels the result, and a result is never produced outside a receive. An inconsistent result does not end the frame. The control unit commits it as the sequence group and sets STS_FAIL.
 
 Sequence threshold
 ------------------
 
-The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f), where f is the floor for the number of block chips K·L in the table below (u0.8, 256 is 1.0). The noise part a·NOISE is unchanged.
+The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f) at every searchback tap more than four taps ahead of the sequence peak, where f is the floor for the number of block chips K·L in the table below (u0.8, 256 is 1.0). The five near taps, from four taps ahead of the peak up to the peak, keep b. The noise part a·NOISE is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +164,11 @@ The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with
    * - 2,136 and more
      - 0x20
 
-A floor is needed because the block codes are random. On a noiseless single path the sequence CIR at m chips from the peak holds S(m) times the pulse, where S(m) is the sum of the products of every block chip with the chip m places away in the received stream. These are at most K·L independent terms of ±1 (a term is 0 where that chip is a zero chip of the pattern), while the peak is K·L times the pulse. The searchback takes a sidelobe when \|S(m)\| > bs·K·L, which puts d1 at least one chip (8 taps) ahead of d0, so a consistent frame fails the check. f is the smallest multiple of 1/16 for which the binomial tail P(\|S(m)\| > f·K·L), summed over the 126 nonzero chip lags of a code of at most 127 chips, stays at or below 1e-6 at this K·L and at every larger one. A noiseless consistent frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6, whatever the key, the searchback window and the tolerance. Below 28 block chips no fraction up to 0xF0 meets that bound, so the control unit refuses a receive with 0 < K·L < 28 (interface specification, Configuration checks). A sequence at L = 16 to 27 therefore needs K ≥ 2, and from L = 28 on K = 1 is accepted.
+A floor is needed because the block codes are random. On a noiseless single path the sequence CIR at m chips from the peak holds S(m) times the pulse, where S(m) is the sum of the products of every block chip with the chip m places away in the received stream. These are at most K·L independent terms of ±1 (a term is 0 where that chip is a zero chip of the pattern), while the peak is K·L times the pulse. The searchback takes a sidelobe when \|S(m)\| > bs·K·L, which puts d1 at least one chip (8 taps) ahead of d0, so a consistent frame fails the check. f is the smallest multiple of 1/16 for which the binomial tail P(\|S(m)\| > f·K·L), summed over the 126 nonzero chip lags of a code of at most 127 chips, stays at or below 1e-6 at this K·L and at every larger one. Below 28 block chips no fraction up to 0xF0 meets that bound, so the control unit refuses a receive with 0 < K·L < 28 (interface specification, Configuration checks). A sequence at L = 16 to 27 therefore needs K ≥ 2, and from L = 28 on K = 1 is accepted.
 
-With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. The K = 1 rows below were measured with b = 0x40 before the floor of 0x90 at K·L = 127 was set, and have not been measured again. A first path weaker than bs times the sequence peak is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches bs times the sequence peak, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
+The near taps keep b because a first path up to 4 ns ahead of a stronger later path lies there, and the preamble search takes it with b. The sidelobes do not need the floor there. The peak tap lies within half a tap of the pulse centre, so the sidelobe at m chips is centred at least 7.5 taps from the peak tap and reaches a near tap at least 3.5 ns from its centre. There the raised-cosine pulse (2 ns period, roll-off 0.5), summed over every lag, stays below 0.06 of its peak, and a near tap between 2 and 4.5 ns ahead of the centre holds at most the pulse ripple of 0.134 plus 0.06 times the largest \|S(m)\|/(K·L). With every \|S(m)\| within f·K·L this stays below 0.17 of the peak tap, and the taps of a single path are real multiples of one complex value, so the magnitude rule keeps their ratio. For b ≥ 0x30 a near tap is therefore taken only on the rising side of the peak lobe, as in the preamble CIR, and a block sidelobe can be taken only at a tap more than four taps ahead, where bs applies. A noiseless consistent single-path frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6 whenever b ≥ 0x30, whatever the key, the searchback window and the tolerance. A later path 3 to 8 ns behind a peak of similar strength places its own sidelobe at one chip among the near taps, so on such a channel a sidelobe can move d1 up to 5 taps ahead of d0 where bs would have held it.
+
+With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. A first path weaker than bs times the sequence peak and more than four taps ahead of it is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches the threshold of its tap, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
 
 Setting the tolerance
 ---------------------
@@ -198,15 +200,15 @@ The table gives the 99.9 % point of \|diff\| on the model over two-path channels
    * - 1
      - +40 ppm
      - 3
-     - 32
+     - 21
    * - 1
      - −40 ppm
-     - 2
-     - 32
+     - 3
+     - 24
    * - 1
      - 0
      - 3
-     - 32
+     - 21
 
 Each entry comes from 1,000 frames. Up to 7 of them end without a timestamp or a sequence result at the lower SNR, and those frames are not counted. At 0 ppm no slip occurs, yet \|diff\| reaches 3, so noise and the code sidelobes set the tolerance more than the early slip does. The first-path threshold lies at a quarter of the peak, and a first path 10 dB below the later path is only about 2 dB above it, so a small change in either CIR can move the searchback tap onto the later path.
 
@@ -221,7 +223,7 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - K = 1, tolerance 32
    * - 2 ns
      - 0
-     - 1
+     - 0
    * - 3 ns
      - 0
      - 0
@@ -230,7 +232,7 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - 0
    * - 6 ns
      - 99 (of the 99 with a timestamp)
-     - 1
+     - 0
    * - 8 ns
      - 100
      - 0
@@ -238,7 +240,7 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - 100
      - 0
 
-At K = 1 and the SNR of the ranging target no tolerance separates consistent frames from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 32 taps, the window length, ahead of d0. A tolerance of 4 fails 67 to 81 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags at most one ghost frame in 100 at any advance. Without noise a tolerance of 3 is enough at K = 1. The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
+At K = 1 and the SNR of the ranging target no tolerance that passes 99.9 % of the consistent frames separates them from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 24 taps ahead of d0. A tolerance of 4 fails 4 to 7 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags none of the ghost frames at any advance. Without noise a tolerance of 3 is enough at K = 1 on the two-path channels of the table. The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
 
 Reset
 -----
