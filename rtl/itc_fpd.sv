@@ -27,6 +27,10 @@ module itc_fpd
   localparam int unsigned NOISE_W = MAG_W + 8;
   localparam int unsigned FLIGHT = CIR_RD_LATENCY + 4;
   localparam int unsigned WINDOW_LEAD = 4;
+  // sequence taps this close ahead of the peak keep the preamble fraction, because the block sidelobes
+  // lie a whole chip away
+  localparam int unsigned NEAR_TAPS = 4;
+  localparam int unsigned DIST_W = TAP_W + 2;
   // interpolator start to done: an I and a Q cycle per position, the product pipeline, the divide
   // steps, and one cycle each to leave idle, flag the search, set up and finish
   localparam int unsigned INTERP_POSITIONS = 26;
@@ -110,6 +114,8 @@ module itc_fpd
   logic        [     NOISE_W-1:0]                 noise_sum;
   logic        [       MAG_W-1:0]                 noise;
   logic        [       MAG_W-1:0]                 threshold;
+  logic        [       MAG_W-1:0]                 threshold_near;
+  tap_t                                           near_first;
   logic                                           found;
   tap_t                                           sb_tap;
   cir_val_t    [  FIR_WINDOW-1:0]                 around;
@@ -122,7 +128,11 @@ module itc_fpd
   tap_t                                           fp_tap;
   logic signed [      FRAC_W-1:0]                 fp_frac;
   logic        [ FIR_CARRY_W-1:0]                 fp_base;
-  logic signed [    OFFSET_W-1:0]                 offset_raw;
+  logic signed [      DIST_W-1:0]                 peak_distance;
+  logic signed [      DIST_W-1:0]                 peak_offset;
+  logic signed [      DIST_W-1:0]                 search_distance;
+  logic signed [      DIST_W-1:0]                 search_offset;
+  logic signed [    OFFSET_W-1:0]                 fp_offset;
   fpd_result_t                                    result_next;
   fpd_result_t                                    unit_result;
   fpd_result_t                                    sts_result;
@@ -154,6 +164,7 @@ module itc_fpd
   logic        [     MAG_W+8-1:0]                 scaled;
   logic        [     MAG_W+8-1:0]                 noise_scaled;
   logic        [       MAG_W-1:0]                 peak_part;
+  logic        [       MAG_W-1:0]                 near_part;
 
   assign rx_start     = ctl_rx_cmd.start && !ctl_rx_cmd.abort;
   assign rx_abort     = ctl_rx_cmd.abort;
@@ -391,23 +402,25 @@ module itc_fpd
   itc_fpd_word #(
       .SUM_W(SUM_W)
   ) u_word (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (rx_flush),
-      .valid_m0     (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY] && state != FPD_VALUE),
-      .data_m0      (cir_fpd_rd.data),
-      .addr_m0      (tag_addr[CIR_RD_LATENCY]),
-      .index_m0     (tag_index[CIR_RD_LATENCY]),
-      .offset       (offset),
-      .window_last  (window_last),
-      .threshold    (threshold),
-      .valid_m4     (word_valid),
-      .addr_m4      (word_addr),
-      .max_mag_m4   (word_max_mag),
-      .max_slot_m4  (word_max_slot),
-      .sum_m4       (word_sum),
-      .above_m4     (word_above),
-      .above_slot_m4(word_above_slot)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (rx_flush),
+      .valid_m0      (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY] && state != FPD_VALUE),
+      .data_m0       (cir_fpd_rd.data),
+      .addr_m0       (tag_addr[CIR_RD_LATENCY]),
+      .index_m0      (tag_index[CIR_RD_LATENCY]),
+      .offset        (offset),
+      .window_last   (window_last),
+      .near_first    (near_first),
+      .threshold     (threshold),
+      .threshold_near(threshold_near),
+      .valid_m4      (word_valid),
+      .addr_m4       (word_addr),
+      .max_mag_m4    (word_max_mag),
+      .max_slot_m4   (word_max_slot),
+      .sum_m4        (word_sum),
+      .above_m4      (word_above),
+      .above_slot_m4 (word_above_slot)
   );
 
   assign half_mag  = (word_max_mag[1] > word_max_mag[0]) ? word_max_mag[1] : word_max_mag[0];
@@ -460,9 +473,18 @@ module itc_fpd
 
   assign sequence_floor = sts_fraction_floor(sequence_chips);
 
-  // threshold, one multiplier for the peak part before the noise pass and the noise part after it
-  assign scale_value = state == FPD_THRESHOLD ? noise : peak_mag;
-  assign scale_factor = state == FPD_THRESHOLD ? ctl_rx_cfg.fpd.noise_mult : peak_factor;
+  // threshold, one multiplier for the two peak parts and then the noise part
+  always_comb begin
+    scale_value  = peak_mag;
+    scale_factor = peak_factor;
+    if (state == FPD_THRESHOLD) begin
+      scale_value  = noise;
+      scale_factor = ctl_rx_cfg.fpd.noise_mult;
+    end else if (state == FPD_NOISE) begin
+      scale_factor = ctl_rx_cfg.fpd.peak_frac;
+    end
+  end
+
   assign scaled = scale_value * scale_factor;
   assign noise_scaled = scaled >> 4;
 
@@ -470,17 +492,21 @@ module itc_fpd
     if (state == FPD_NOISE_SETUP) begin
       peak_part <= MAG_W'(scaled >> 8);
     end
+    if (state == FPD_NOISE) begin
+      near_part <= MAG_W'(scaled >> 8);
+    end
     if (state == FPD_NOISE && pass_drained) begin
       noise <= MAG_W'(noise_sum >> noise_shift);
     end
     if (state == FPD_THRESHOLD) begin
       if (noise_scaled > (MAG_W + 8)'(MAG_MAX)) begin
-        threshold <= MAG_MAX;
-      end else if (noise_scaled > (MAG_W + 8)'(peak_part)) begin
-        threshold <= MAG_W'(noise_scaled);
+        threshold      <= MAG_MAX;
+        threshold_near <= MAG_MAX;
       end else begin
-        threshold <= peak_part;
+        threshold <= noise_scaled > (MAG_W + 8)'(peak_part) ? MAG_W'(noise_scaled) : peak_part;
+        threshold_near <= noise_scaled > (MAG_W + 8)'(near_part) ? MAG_W'(noise_scaled) : near_part;
       end
+      near_first <= sb_window > TAP_W'(NEAR_TAPS) ? sb_window - TAP_W'(NEAR_TAPS) : '0;
     end
   end
 
@@ -528,17 +554,31 @@ module itc_fpd
     end
   end
 
-  // signed offset from peak tap
+  // offset of the peak from p within half a symbol, and the searchback tap from the peak, which
+  // lies at most N/2 - 1 taps ahead of it
   always_comb begin
-    logic signed [TAP_W+1:0] wrapped;
-    wrapped = $signed((TAP_W + 2)'(fp_tap)) - $signed((TAP_W + 2)'(peak_tap_cfg)) +
-        $signed((TAP_W + 2)'(taps_half));
-    if (wrapped < 0) begin
-      wrapped = wrapped + $signed((TAP_W + 2)'(taps));
-    end else if (wrapped >= $signed((TAP_W + 2)'(taps))) begin
-      wrapped = wrapped - $signed((TAP_W + 2)'(taps));
+    peak_distance = $signed(DIST_W'(peak_tap)) - $signed(DIST_W'(peak_tap_cfg));
+    if (peak_distance >= $signed(DIST_W'(taps_half))) begin
+      peak_distance = peak_distance - $signed(DIST_W'(taps));
+    end else if (peak_distance < -$signed(DIST_W'(taps_half))) begin
+      peak_distance = peak_distance + $signed(DIST_W'(taps));
     end
-    offset_raw = OFFSET_W'(wrapped - $signed((TAP_W + 2)'(taps_half)));
+    search_distance = $signed(DIST_W'(sb_tap)) - $signed(DIST_W'(peak_tap));
+    if (sb_tap > peak_tap) begin
+      search_distance = search_distance - $signed(DIST_W'(taps));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == FPD_NOISE_SETUP) begin
+      peak_offset <= peak_distance;
+    end
+    if (state == FPD_VALUE_SETUP) begin
+      search_offset <= peak_offset + search_distance;
+    end
+    if (interp_done) begin
+      fp_offset <= OFFSET_W'(search_offset + DIST_W'(interp_carry));
+    end
   end
 
   always_comb begin
@@ -548,7 +588,7 @@ module itc_fpd
     result_next.noise     = noise;
     result_next.threshold = threshold;
     result_next.fp_tap    = fp_tap;
-    result_next.fp_offset = offset_raw;
+    result_next.fp_offset = fp_offset;
     result_next.fp_frac   = fp_frac;
     for (int k = 0; k < 3; k++) begin
       result_next.fp_val[k] = around[32'(fp_base)+k];

@@ -14,7 +14,9 @@ module itc_fpd_word
     input logic      [CODE_LEN_W-1:0] index_m0,
     input logic      [    SLOT_W-1:0] offset,
     input tap_t                       window_last,
+    input tap_t                       near_first,
     input logic      [     MAG_W-1:0] threshold,
+    input logic      [     MAG_W-1:0] threshold_near,
 
     output logic                              valid_m4,
     output logic [CIR_ADDR_W-1:0]             addr_m4,
@@ -38,15 +40,19 @@ module itc_fpd_word
   logic [      TAPS-1:0][ CIR_W-1:0] abs_i_m1;
   logic [      TAPS-1:0][ CIR_W-1:0] abs_q_m1;
   logic [      TAPS-1:0]             window_m1;
+  logic [      TAPS-1:0]             near_m1;
   logic [      TAPS-1:0][ CIR_W-1:0] high_m2;
   logic [      TAPS-1:0][ CIR_W-3:0] low_m2;
   logic [      TAPS-1:0]             window_m2;
+  logic [      TAPS-1:0]             near_m2;
   logic [      TAPS-1:0][ MAG_W-1:0] mag_m3;
   logic [      TAPS-1:0]             window_m3;
+  logic [      TAPS-1:0]             near_m3;
 
   logic [      TAPS-1:0][ CIR_W-1:0] abs_i;
   logic [      TAPS-1:0][ CIR_W-1:0] abs_q;
   logic [      TAPS-1:0]             window;
+  logic [      TAPS-1:0]             near;
   logic [           3:0][ MAG_W-1:0] pair_mag;
   logic [           3:0][SLOT_W-1:0] pair_slot;
   logic [           1:0][ MAG_W-1:0] quad_mag;
@@ -71,7 +77,7 @@ module itc_fpd_word
     end
   end
 
-  // m1: absolute values and window membership
+  // m1: absolute values, window and near membership
   always_comb begin
     for (int k = 0; k < TAPS; k++) begin
       logic signed [POS_W-1:0] position;
@@ -79,6 +85,7 @@ module itc_fpd_word
       abs_q[k]  = data_m0[k].q[CIR_W-1] ? CIR_W'(-data_m0[k].q) : CIR_W'(data_m0[k].q);
       position  = POS_W'({index_m0, SLOT_W'(k)}) - POS_W'(offset);
       window[k] = !position[POS_W-1] && position <= $signed({2'b00, window_last});
+      near[k]   = position >= $signed({2'b00, near_first});
     end
   end
 
@@ -88,6 +95,7 @@ module itc_fpd_word
       abs_i_m1  <= abs_i;
       abs_q_m1  <= abs_q;
       window_m1 <= window;
+      near_m1   <= near;
     end
   end
 
@@ -96,6 +104,7 @@ module itc_fpd_word
     if (valid_m1) begin
       addr_m2   <= addr_m1;
       window_m2 <= window_m1;
+      near_m2   <= near_m1;
       for (int k = 0; k < TAPS; k++) begin
         if (abs_i_m1[k] >= abs_q_m1[k]) begin
           high_m2[k] <= abs_i_m1[k];
@@ -113,6 +122,7 @@ module itc_fpd_word
     if (valid_m2) begin
       addr_m3   <= addr_m2;
       window_m3 <= window_m2;
+      near_m3   <= near_m2;
       for (int k = 0; k < TAPS; k++) begin
         mag_m3[k] <= MAG_W'(high_m2[k]) + MAG_W'(low_m2[k]);
       end
@@ -142,7 +152,7 @@ module itc_fpd_word
     end
     for (int k = 0; k < TAPS; k++) begin
       masked[k] = window_m3[k] ? mag_m3[k] : '0;
-      above[k]  = window_m3[k] && mag_m3[k] > threshold;
+      above[k]  = window_m3[k] && mag_m3[k] > (near_m3[k] ? threshold_near : threshold);
     end
     for (int h = 0; h < 2; h++) begin
       quad_sum[h] = (SUM_W'(masked[4*h]) + SUM_W'(masked[4*h+1]))

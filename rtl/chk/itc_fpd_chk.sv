@@ -21,6 +21,8 @@ module itc_fpd_chk
     input tap_t        taps,
     input tap_t        sb_tap,
     input tap_t        fp_tap,
+    input logic        sequence_bank,
+    input logic [MAG_W-1:0] threshold_near,
     input logic        read_take,
     input logic        word_valid,
     input logic        peak_write,
@@ -195,6 +197,17 @@ module itc_fpd_chk
   assign ahead  = (fp_tap >= sb_tap) ? fp_tap - sb_tap : fp_tap + taps_run - sb_tap;
   assign result = fpd_unit_result.valid ? fpd_unit_result : fpd_sts_result;
 
+  // offset from p: the peak within half a symbol of p, then the first path from the peak
+  function automatic int half_wrap(input int distance, input int period);
+    if (period == 0) return 0;
+    return ((distance + period / 2) % period + period) % period - period / 2;
+  endfunction
+
+  int offset_peak;
+  int offset_path;
+  assign offset_peak = half_wrap(int'(result.peak_tap) - int'(peak_tap_run), int'(taps_run));
+  assign offset_path = half_wrap(int'(result.fp_tap) - int'(result.peak_tap), int'(taps_run));
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -218,15 +231,15 @@ module itc_fpd_chk
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
                    |-> result.fp_tap < taps_run && result.peak_tap < taps_run);
   a_offset_range :
-  assert property (fpd_unit_result.valid || fpd_sts_result.valid |-> $signed(
-      result.fp_offset
-  ) >= -$signed(
-      {1'b0, taps_run >> 1}
-  ) && $signed(
-      result.fp_offset
-  ) < $signed(
-      {1'b0, taps_run >> 1}
-  ));
+  assert property (fpd_unit_result.valid || fpd_sts_result.valid
+                   |-> int'(result.fp_offset) >= -int'(taps_run)
+                   && int'(result.fp_offset) <= int'(taps_run) / 2 + 2);
+  a_offset_rule :
+  assert property (fpd_unit_result.valid || fpd_sts_result.valid
+                   |-> int'(result.fp_offset) == offset_peak + offset_path);
+  a_path_near_peak :
+  assert property (fpd_unit_result.valid || fpd_sts_result.valid
+                   |-> offset_path >= -int'(taps_run) / 2 && offset_path <= 3);
   a_offset_tap :
   assert property (fpd_unit_result.valid || fpd_sts_result.valid
                    |-> (int'(result.fp_offset) + int'(peak_tap_run) + int'(taps_run))
@@ -242,6 +255,12 @@ module itc_fpd_chk
                    |-> ((MAG_W + 8)'(result.threshold) << 8) + (MAG_W + 8)'(8'hff)
                    >= (MAG_W + 8)'(result.peak_mag)
                    * (MAG_W + 8)'(fpd_sts_result.valid ? sequence_frac_run : peak_frac_run));
+  a_threshold_near :
+  assert property (fpd_unit_result.valid || fpd_sts_result.valid
+                   |-> ((MAG_W + 8)'(threshold_near) << 8) + (MAG_W + 8)'(8'hff)
+                   >= (MAG_W + 8)'(result.peak_mag) * (MAG_W + 8)'(peak_frac_run)
+                   && threshold_near <= result.threshold
+                   && (sequence_bank || threshold_near == result.threshold));
   a_chan_count :
   assert property (fpd_dem_chan.valid |-> chan_sent < (CHAN_LEN_W + 1)'(chan_window_run));
   a_chan_last :
@@ -286,6 +305,8 @@ bind itc_fpd itc_fpd_chk u_fpd_chk (
     .taps           (taps),
     .sb_tap         (sb_tap),
     .fp_tap         (fp_tap),
+    .sequence_bank  (bank),
+    .threshold_near (threshold_near),
     .read_take      (cir_fpd_rd.valid && tag_valid[CIR_RD_LATENCY]),
     .word_valid     (word_valid),
     .peak_write     (word_valid && state == FPD_PEAK),

@@ -22,7 +22,7 @@ CIR_BITS = 24
 BIAS_LIMIT = 3
 FPD_LIMIT = 400
 CONFIG = dict(code_len=31, peak_tap=40, noise_mult=0x30, peak_frac=0x40, sb_window=32, noise_log2=6,
-              chan_window=0)
+              chan_window=0, sts_blocks=0)
 
 
 def seed() -> int:
@@ -362,7 +362,7 @@ async def sequence_bank(dut):
         bank1 = pulse_cir(rng, period, 4.3, 1e5, 100.0, paths=((ghost, 0.6),))
         done, sts_at = await bench.receive(cfg, bank0, bank1, delay)
         expected = reference.run(cfg, *bank0)
-        expected_sts = reference.run(cfg, *bank1)
+        expected_sts = reference.run(cfg, *bank1, sequence=True)
         if len(bench.unit) != 1 or len(bench.sts) != 1:
             failures.append(f"run {run}: {len(bench.unit)} preamble and {len(bench.sts)} sequence results")
             continue

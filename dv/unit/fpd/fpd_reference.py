@@ -10,6 +10,11 @@ import numpy as np
 MAG_MAX = (1 << 25) - 1
 RESULT_CYCLES = 106
 WINDOW_LEAD = 4
+NEAR_TAPS = 4
+
+# sequence peak fraction floor by least block chips K*L, from the table of the sequence specification
+FLOORS = [(2136, 0x20), (949, 0x30), (532, 0x40), (339, 0x50), (235, 0x60), (172, 0x70), (130, 0x80),
+          (102, 0x90), (82, 0xA0), (66, 0xB0), (53, 0xC0), (46, 0xD0), (38, 0xE0), (28, 0xF0)]
 WINDOW_TAPS = 11
 POSITIONS = range(-5, 21)
 
@@ -51,6 +56,14 @@ class Result:
     cycles: int
 
 
+def floor_of(chips: int) -> int:
+    return next((floor for least, floor in FLOORS if chips >= least), 0)
+
+
+def half_wrap(distance: int, period: int) -> int:
+    return (distance + period // 2) % period - period // 2
+
+
 def upsample(taps_i, taps_q):
     """Values v(j), j = -5 .. 20, and their magnitudes."""
     values = []
@@ -79,7 +92,7 @@ def lobe(mags) -> tuple[int, int]:
     return peak, delta
 
 
-def run(cfg: dict, bank_i, bank_q) -> Result:
+def run(cfg: dict, bank_i, bank_q, sequence: bool = False) -> Result:
     length = cfg["code_len"]
     period = 8 * length
     taps_i = np.asarray(bank_i[:period], dtype=np.int64)
@@ -93,11 +106,17 @@ def run(cfg: dict, bank_i, bank_q) -> Result:
     block = 1 << k
     noise_start = (peak_tap + period // 2 - block // 2) % period
     noise = int(mags[(noise_start + np.arange(block)) % period].sum()) >> k
-    threshold = max(min((noise * cfg["noise_mult"]) >> 4, MAG_MAX), (peak_mag * cfg["peak_frac"]) >> 8)
+    noise_part = min((noise * cfg["noise_mult"]) >> 4, MAG_MAX)
+    near = max(noise_part, (peak_mag * cfg["peak_frac"]) >> 8)
+    fraction = cfg["peak_frac"]
+    if sequence:
+        fraction = max(fraction, floor_of(cfg.get("sts_blocks", 0) * length))
+    threshold = max(noise_part, (peak_mag * fraction) >> 8)
     window = min(cfg["sb_window"], period // 2 - 1)
     sb_start = (peak_tap - window) % period
     sb_taps = (sb_start + np.arange(window + 1)) % period
-    above = np.flatnonzero(mags[sb_taps] > threshold)
+    limits = np.where(np.arange(window + 1) >= window - NEAR_TAPS, near, threshold)
+    above = np.flatnonzero(mags[sb_taps] > limits)
     searchback = int(sb_taps[above[0]]) if above.size else peak_tap
 
     # interpolation
@@ -107,7 +126,7 @@ def run(cfg: dict, bank_i, bank_q) -> Result:
     position = 8 * peak + delta
     carry = (position + 32) >> 6
     fp_tap = (searchback + carry) % period
-    offset = (fp_tap - cfg["peak_tap"] + period // 2) % period - period // 2
+    offset = half_wrap(peak_tap - cfg["peak_tap"], period) + half_wrap(fp_tap - peak_tap, period)
     fp_val = [(int(taps_i[(fp_tap + m) % period]), int(taps_q[(fp_tap + m) % period])) for m in (-1, 0, 1)]
     cycles = (length + words(noise_start, block) + words(sb_start, window + 1)
               + words((searchback - WINDOW_LEAD) % period, WINDOW_TAPS) + RESULT_CYCLES)

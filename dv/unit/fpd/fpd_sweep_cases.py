@@ -82,7 +82,7 @@ async def start_in_every_cycle(dut):
     bank = pulse_cir(rng, 64, 30.3, 2e5, 100.0, paths=((6.0, 1.8),))
     bank1 = pulse_cir(rng, 64, 29.1, 2e5, 100.0)
     expected = reference.run(cfg_new, *bank)
-    expected_sts = reference.run(cfg_new, *bank1)
+    expected_sts = reference.run(cfg_new, *bank1, sequence=True)
     old = reference.run(cfg_old, *bank)
     assert (old.fp_tap, old.fp_frac) != (expected.fp_tap, expected.fp_frac), "both receives give one first path"
     for offset in range(2 * old.cycles + 40):

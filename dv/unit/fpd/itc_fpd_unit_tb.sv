@@ -11,6 +11,7 @@ module itc_fpd_unit_tb
     input tap_t                  sb_window,
     input logic [           3:0] noise_log2,
     input logic [CHAN_LEN_W-1:0] chan_window,
+    input logic [STS_BLOCKS_W-1:0] sts_blocks,
 
     input logic start,
     input logic abort,
@@ -73,6 +74,7 @@ module itc_fpd_unit_tb
     rx_cfg.fpd.sb_window   = sb_window;
     rx_cfg.fpd.noise_log2  = noise_log2;
     rx_cfg.fpd.chan_window = chan_window;
+    rx_cfg.sts.blocks      = sts_blocks;
     rx_cmd                 = '0;
     rx_cmd.start           = start;
     rx_cmd.abort           = abort;
