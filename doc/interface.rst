@@ -296,7 +296,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [15:0] transmit antenna delay in 1/64 ns, added to the TX timestamp
    * - 0x0140
      - STS_CFG
-     - [6:0] sequence blocks K (0 to 64), 0 for a frame without sequence; [15:8] first-path tolerance in taps; [31:16] sequence peak-to-noise floor. K·L must be 0 or at least 28. The sequence first-path search takes the peak fraction of FPD_CFG0 or the floor for K·L, whichever is larger, at taps more than four taps ahead of the sequence peak, and the peak fraction alone nearer the peak (sequence specification, Sequence threshold). The tolerance that firmware needs depends on K and the SNR (sequence specification, Setting the tolerance)
+     - [6:0] sequence blocks K (0 to 64), 0 for a frame without sequence; [15:8] first-path tolerance in taps; [31:16] sequence peak-to-noise floor. K·L must be 0 or at least 28. The sequence first-path search takes the peak fraction of FPD_CFG0 or the floor for K·L, whichever is larger, at taps more than five taps ahead of the sequence peak, and the peak fraction alone nearer the peak (sequence specification, Sequence threshold). The tolerance that firmware needs depends on K and the SNR (sequence specification, Setting the tolerance)
    * - 0x0144
      - PAY_CFG0
      - [11:0] payload symbol length in ns, 0 for a frame without payload; [16:12] burst length B (1 to 16); [23:17] payload bytes (0 to 127); [27:24] bits 19:16 of the payload gap
@@ -378,7 +378,7 @@ Results are committed in groups. A group's registers change only when the next g
      - [15:0] frame number; [16] group valid; [17] consistent
    * - 0x0254
      - STS_FP
-     - [10:0] sequence first-path offset d1 from tap p (signed), formed from the sequence CIR by the rule of FP_INDEX
+     - [10:0] sequence first-path offset d1 from tap p (signed), formed from the sequence CIR by the rule of FP_INDEX with the threshold of the sequence specification (Sequence threshold) in place of THRESHOLD
    * - 0x0258
      - STS_PEAK
      - [24:0] sequence peak magnitude

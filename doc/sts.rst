@@ -125,7 +125,7 @@ sts_ctl_result is valid for one cycle in cycle c + 3 with consistent, fp_offset 
 Sequence threshold
 ------------------
 
-The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f) at every searchback tap more than four taps ahead of the sequence peak, where f is the floor for the number of block chips K·L in the table below (u0.8, 256 is 1.0). The five near taps, from four taps ahead of the peak up to the peak, keep b. The noise part a·NOISE is unchanged.
+The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with the peak fraction b replaced by bs = max(b, f) at every searchback tap more than five taps ahead of the sequence peak, where f is the floor for the number of block chips K·L in the table below (u0.8, 256 is 1.0). The six near taps, from five taps ahead of the peak up to the peak, keep b. The noise part a·NOISE is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -166,9 +166,11 @@ The bank-1 passes of itc_fpd take the threshold rule of the preamble passes with
 
 A floor is needed because the block codes are random. On a noiseless single path the sequence CIR at m chips from the peak holds S(m) times the pulse, where S(m) is the sum of the products of every block chip with the chip m places away in the received stream. These are at most K·L independent terms of ±1 (a term is 0 where that chip is a zero chip of the pattern), while the peak is K·L times the pulse. The searchback takes a sidelobe when \|S(m)\| > bs·K·L, which puts d1 at least one chip (8 taps) ahead of d0, so a consistent frame fails the check. f is the smallest multiple of 1/16 for which the binomial tail P(\|S(m)\| > f·K·L), summed over the 126 nonzero chip lags of a code of at most 127 chips, stays at or below 1e-6 at this K·L and at every larger one. Below 28 block chips no fraction up to 0xF0 meets that bound, so the control unit refuses a receive with 0 < K·L < 28 (interface specification, Configuration checks). A sequence at L = 16 to 27 therefore needs K ≥ 2, and from L = 28 on K = 1 is accepted.
 
-The near taps keep b because a first path up to 4 ns ahead of a stronger later path lies there, and the preamble search takes it with b. The sidelobes do not need the floor there. The peak tap lies within half a tap of the pulse centre, so the sidelobe at m chips is centred at least 7.5 taps from the peak tap and reaches a near tap at least 3.5 ns from its centre. There the raised-cosine pulse (2 ns period, roll-off 0.5), summed over every lag, stays below 0.06 of its peak, and a near tap between 2 and 4.5 ns ahead of the centre holds at most the pulse ripple of 0.134 plus 0.06 times the largest \|S(m)\|/(K·L). With every \|S(m)\| within f·K·L this stays below 0.17 of the peak tap, and the taps of a single path are real multiples of one complex value, so the magnitude rule keeps their ratio. For b ≥ 0x30 a near tap is therefore taken only on the rising side of the peak lobe, as in the preamble CIR, and a block sidelobe can be taken only at a tap more than four taps ahead, where bs applies. A noiseless consistent single-path frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6 whenever b ≥ 0x30, whatever the key, the searchback window and the tolerance. A later path 3 to 8 ns behind a peak of similar strength places its own sidelobe at one chip among the near taps, so on such a channel a sidelobe can move d1 up to 5 taps ahead of d0 where bs would have held it.
+The near taps keep b because a first path up to 4 ns ahead of a stronger later path lies there, and the preamble search takes it with b. Its centre lies up to 4.5 taps ahead of the peak tap, so its oldest tap above b can lie five taps ahead. The sidelobes of the peak path do not need the floor there. The peak tap lies within half a tap of the pulse centre, so the sidelobe at m chips is centred at least 7.5 taps from the peak tap and at least 2 ns from every near tap. With every \|S(m)\| within f·K·L and f up to 0xF0, the pulse ripple and the sidelobes of all lags together hold every near tap that lies 2 ns or more ahead of the pulse centre below 0.152 of the peak tap (raised-cosine pulse of 2 ns period and roll-off 0.5). The taps of a single path are real multiples of one complex value, so the magnitude rule keeps their ratio. For b ≥ 0x30 a near tap is therefore taken only on the rising side of the peak lobe, as in the preamble CIR, and a block sidelobe can be taken only at a tap more than five taps ahead, where bs applies. A noiseless consistent single-path frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6 whenever b ≥ 0x30, whatever the key, the searchback window and the tolerance.
 
-With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. A first path weaker than bs times the sequence peak and more than four taps ahead of it is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches the threshold of its tap, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
+A later path behind the peak has sidelobes of its own. When it lies 8m − 5.5 to 8m + 0.5 ns behind the peak, its sidelobe at m chips falls on the near taps and is taken when a·\|S(m)\| > b·K·L, with a its amplitude relative to the peak, where the floor would have held it. This moves d1 at most six taps ahead of d0. It is most frequent at short sequences and with a later path close to the peak in strength. The rules of itc_fpd applied to noiseless CIRs with random block codes at K·L = 28 give \|diff\| > 3 in 5 of 1,000 frames with a later path 3 dB below the peak and 5 ns behind it, and in 2 of 1,000 at 6 dB below. At K·L = 127 none of 1,000 frames of either kind exceeds 3.
+
+With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. A first path weaker than bs times the sequence peak and more than five taps ahead of it is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches the threshold of its tap, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
 
 Setting the tolerance
 ---------------------
@@ -240,7 +242,7 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - 100
      - 0
 
-At K = 1 and the SNR of the ranging target no tolerance that passes 99.9 % of the consistent frames separates them from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 24 taps ahead of d0. A tolerance of 4 fails 4 to 7 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags none of the ghost frames at any advance. Without noise a tolerance of 3 is enough at K = 1 on the two-path channels of the table. The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
+At K = 1 and the SNR of the ranging target no tolerance that passes 99.9 % of the consistent frames separates them from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 24 taps ahead of d0. A tolerance of 4 fails 4 to 8 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags none of the ghost frames at any advance. Without noise a tolerance of 3 is enough at K = 1 and L = 127 on the two-path channels of the table. At fewer block chips a later path can move d1 further (Sequence threshold). The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
 
 Reset
 -----

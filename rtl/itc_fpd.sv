@@ -29,7 +29,7 @@ module itc_fpd
   localparam int unsigned WINDOW_LEAD = 4;
   // sequence taps this close ahead of the peak keep the preamble fraction, because the block sidelobes
   // lie a whole chip away
-  localparam int unsigned NEAR_TAPS = 4;
+  localparam int unsigned NEAR_TAPS = 5;
   localparam int unsigned DIST_W = TAP_W + 2;
   // interpolator start to done: an I and a Q cycle per position, the product pipeline, the divide
   // steps, and one cycle each to leave idle, flag the search, set up and finish

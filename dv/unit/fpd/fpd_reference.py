@@ -10,7 +10,7 @@ import numpy as np
 MAG_MAX = (1 << 25) - 1
 RESULT_CYCLES = 106
 WINDOW_LEAD = 4
-NEAR_TAPS = 4
+NEAR_TAPS = 5
 
 # sequence peak fraction floor by least block chips K*L, from the table of the sequence specification
 FLOORS = [(2136, 0x20), (949, 0x30), (532, 0x40), (339, 0x50), (235, 0x60), (172, 0x70), (130, 0x80),

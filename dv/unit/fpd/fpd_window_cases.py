@@ -61,49 +61,52 @@ async def both_banks(bench: Bench, failures: list, label: str, cfg: dict, bank0,
 @cocotb.test()
 async def sequence_near_first_path(dut):
     """L = 127, K = 1, noiseless: a first path 3 or 4 ns ahead of a later path 6 to 10 dB stronger, where the
-    preamble search takes it, is taken in the sequence CIR too, and d1 stays within the tolerance of 3 of d0."""
+    preamble search takes it, is taken in the sequence CIR too, and d1 stays within the tolerance of 3 of d0. The
+    last four receives put the later path 10 dB up, 4 ns behind, half a tap after the peak tap and in phase with
+    the first path, where the first path's oldest tap above b lies five taps ahead of the peak."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 31)
     failures = []
     period = 8 * SEQUENCE["code_len"]
     on_first = 0
-    for power_db in (6.0, 8.0, 10.0):
-        for delay in (3.0, 4.0):
-            for key in range(3):
-                later = 40.0 + float(rng.uniform(-0.5, 0.5))
-                paths = ((later - delay, 1.0), (later, 10 ** (power_db / 20) * np.exp(1j * rng.uniform(0, 6.3))))
-                bank0 = paths_cir(rng, period, paths, PREAMBLE_SCALE)
-                bank1 = paths_cir(rng, period, paths, BLOCK_SCALE, SEQUENCE["code_len"])
-                label = f"later path {power_db:.0f} dB, {delay:.0f} ns, key {key}"
-                seen = await both_banks(bench, failures, label, SEQUENCE, bank0, bank1)
-                if seen is None:
-                    continue
-                unit, sts = seen
-                on_first += abs(timestamp_error(SEQUENCE, unit, later - delay)) < 64
-                if abs(sts.fp_offset - unit.fp_offset) > TOLERANCE:
-                    failures.append(f"{label}: d0 {unit.fp_offset}, d1 {sts.fp_offset}")
-    dut._log.info(f"the preamble search took the first path in {on_first} of 18 receives")
-    if on_first < 12:
-        failures.append(f"the preamble search took the first path in {on_first} of 18 receives only")
+    runs = [(power_db, delay, 40.0 + float(rng.uniform(-0.5, 0.5)), float(rng.uniform(0, 6.3)))
+            for power_db in (6.0, 8.0, 10.0) for delay in (3.0, 4.0) for _ in range(3)]
+    runs += [(10.0, 4.0, 40.45 + float(rng.uniform(0, 0.05)), float(rng.uniform(-0.1, 0.1))) for _ in range(4)]
+    for run, (power_db, delay, later, phase) in enumerate(runs):
+        paths = ((later - delay, 1.0), (later, 10 ** (power_db / 20) * np.exp(1j * phase)))
+        bank0 = paths_cir(rng, period, paths, PREAMBLE_SCALE)
+        bank1 = paths_cir(rng, period, paths, BLOCK_SCALE, SEQUENCE["code_len"])
+        label = f"later path {power_db:.0f} dB, {delay:.0f} ns, run {run}"
+        seen = await both_banks(bench, failures, label, SEQUENCE, bank0, bank1)
+        if seen is None:
+            continue
+        unit, sts = seen
+        on_first += abs(timestamp_error(SEQUENCE, unit, later - delay)) < 64
+        if abs(sts.fp_offset - unit.fp_offset) > TOLERANCE:
+            failures.append(f"{label}: d0 {unit.fp_offset}, d1 {sts.fp_offset}")
+    dut._log.info(f"the preamble search took the first path in {on_first} of {len(runs)} receives")
+    if on_first < 16:
+        failures.append(f"the preamble search took the first path in {on_first} of {len(runs)} receives only")
     report(failures)
 
 
 @cocotb.test()
 async def sequence_near_taps(dut):
-    """A weak path four taps ahead of the sequence peak is taken with b, a chip sidelobe eight or sixteen taps
-    ahead with bs only, the whole window is near at W <= 4, and at K*L >= 532 the floor no longer rises above b."""
+    """A weak path five taps ahead of the sequence peak is taken with b, one six taps ahead and a chip sidelobe
+    eight or sixteen taps ahead with bs only, the whole window is near at W <= 5, and at K*L >= 532 the floor no
+    longer rises above b."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 32)
     failures = []
     period = 8 * SEQUENCE["code_len"]
     # (label, blocks, window, ahead, gain, taken): a single path at p and a second one `ahead` taps before it
-    runs = [("path 4 ahead", 1, 32, 4.0, 0.3, True),
-            ("path 5 ahead", 1, 32, 5.0, 0.35, False),
+    runs = [("path 5 ahead", 1, 32, 5.0, 0.3, True),
+            ("path 6 ahead", 1, 32, 6.0, 0.35, False),
             ("sidelobe 8 ahead", 1, 32, 8.0, 0.4, False),
             ("sidelobe 16 ahead", 1, 32, 16.0, 0.5, False),
-            ("path 3 ahead, W 3", 1, 3, 3.0, 0.45, True),
+            ("path 3 ahead, W 5", 1, 5, 3.0, 0.45, True),
             ("sidelobe 8 ahead, K 5", 5, 32, 8.0, 0.4, True)]
     for label, blocks, window, ahead, gain, taken in runs:
         cfg = dict(SEQUENCE, sts_blocks=blocks, sb_window=window)
