@@ -4,20 +4,20 @@ package itc_fpd_fir_pkg;
   localparam int unsigned FIR_PHASES = 8;
   localparam int unsigned FIR_TAPS = 8;
   localparam int unsigned FIR_COEF_W = 13;
-  localparam int unsigned FIR_SHIFT = 11;
+  localparam int unsigned FIR_SHIFT = 12;
   localparam int unsigned FIR_WINDOW = 11;
   localparam int unsigned FIR_CARRY_W = 3;
 
   // entry [phase][k] weights input tap n + k - 3
   localparam logic signed [FIR_PHASES-1:0][FIR_TAPS-1:0][FIR_COEF_W-1:0] FIR_COEF = '{
-      '{-13'sd5, 13'sd38, -13'sd164, 13'sd1988, 13'sd238, -13'sd56, 13'sd9, 13'sd0},
-      '{-13'sd7, 13'sd57, -13'sd254, 13'sd1817, 13'sd538, -13'sd124, 13'sd22, -13'sd1},
-      '{-13'sd6, 13'sd59, -13'sd278, 13'sd1554, 13'sd879, -13'sd195, 13'sd37, -13'sd3},
-      '{-13'sd4, 13'sd51, -13'sd252, 13'sd1229, 13'sd1229, -13'sd252, 13'sd51, -13'sd4},
-      '{-13'sd3, 13'sd37, -13'sd195, 13'sd879, 13'sd1554, -13'sd278, 13'sd59, -13'sd6},
-      '{-13'sd1, 13'sd22, -13'sd124, 13'sd538, 13'sd1817, -13'sd254, 13'sd57, -13'sd7},
-      '{13'sd0, 13'sd9, -13'sd56, 13'sd238, 13'sd1988, -13'sd164, 13'sd38, -13'sd5},
-      '{13'sd0, 13'sd0, 13'sd0, 13'sd0, 13'sd2048, 13'sd0, 13'sd0, 13'sd0}
+      '{-13'sd14, -13'sd30, 13'sd810, 13'sd2102, 13'sd1210, 13'sd48, -13'sd29, 13'sd0},
+      '{-13'sd9, -13'sd47, 13'sd627, 13'sd2034, 13'sd1412, 13'sd116, -13'sd37, -13'sd1},
+      '{-13'sd5, -13'sd53, 13'sd464, 13'sd1924, 13'sd1605, 13'sd208, -13'sd45, -13'sd1},
+      '{-13'sd3, -13'sd51, 13'sd324, 13'sd1778, 13'sd1778, 13'sd324, -13'sd51, -13'sd3},
+      '{-13'sd1, -13'sd45, 13'sd208, 13'sd1605, 13'sd1924, 13'sd464, -13'sd53, -13'sd5},
+      '{-13'sd1, -13'sd37, 13'sd116, 13'sd1412, 13'sd2034, 13'sd627, -13'sd47, -13'sd9},
+      '{13'sd0, -13'sd29, 13'sd48, 13'sd1210, 13'sd2102, 13'sd810, -13'sd30, -13'sd14},
+      '{13'sd0, -13'sd21, 13'sd0, 13'sd1006, 13'sd2126, 13'sd1006, 13'sd0, -13'sd21}
   };
 
 endpackage

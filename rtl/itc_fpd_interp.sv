@@ -23,6 +23,7 @@ module itc_fpd_interp
   localparam int unsigned DIFF_W = UP_MAG_W + 2;
   localparam int unsigned POS_W = 9;
   localparam int unsigned STEPS = 4;
+  localparam int unsigned SHIFT_W = $clog2(CIR_W);
 
   typedef struct packed {
     logic signed [UP_W-1:0] i;
@@ -41,6 +42,11 @@ module itc_fpd_interp
   logic          [   INDEX_W-1:0] issue_index;
   logic                           issue_q;
   logic                           issue;
+
+  // tap scaling
+  logic          [     CIR_W-1:0] tap_spread;
+  logic          [   SHIFT_W-1:0] tap_bits;
+  logic          [   SHIFT_W-1:0] tap_shift;
 
   // s1: operand select
   logic                           valid_s1;
@@ -184,7 +190,30 @@ module itc_fpd_interp
     end
   end
 
-  // s1: eight input taps and the phase coefficients of position j = issue_index - 5
+  // tap scaling
+  // The window is shifted up until its widest component fills CIR_W bits, because a CIR of a few
+  // accumulated chips otherwise loses the vertex to the rounding of v and of the magnitude.
+  always_comb begin
+    tap_spread = '0;
+    for (int k = 0; k < FIR_WINDOW; k++) begin
+      tap_spread |= taps[k].i ^ {CIR_W{taps[k].i[CIR_W-1]}};
+      tap_spread |= taps[k].q ^ {CIR_W{taps[k].q[CIR_W-1]}};
+    end
+    tap_bits = '0;
+    for (int b = 0; b < CIR_W - 1; b++) begin
+      if (tap_spread[b]) begin
+        tap_bits = SHIFT_W'(b + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == INTERP_IDLE && start) begin
+      tap_shift <= SHIFT_W'(CIR_W - 1) - tap_bits;
+    end
+  end
+
+  // s1: eight scaled input taps and the phase coefficients of position j = issue_index - 5
   always_ff @(posedge clk) begin
     if (issue) begin
       logic [INDEX_W-1:0] shifted;
@@ -193,8 +222,8 @@ module itc_fpd_interp
       q_s1    <= issue_q;
       for (int k = 0; k < FIR_TAPS; k++) begin
         coef_s1[k] <= $signed(FIR_COEF[shifted[2:0]][k]);
-        window_s1[k] <= issue_q ? taps[32'(shifted[INDEX_W-1:3])+k].q
-            : taps[32'(shifted[INDEX_W-1:3])+k].i;
+        window_s1[k] <= (issue_q ? taps[32'(shifted[INDEX_W-1:3])+k].q
+            : taps[32'(shifted[INDEX_W-1:3])+k].i) <<< tap_shift;
       end
     end
   end

@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Write rtl/itc_fpd_fir_pkg.sv, the polyphase coefficients of the 8x upsampling FIR of itc_fpd.
 
-Each phase is a Kaiser-windowed sinc over eight input taps, normalised to unit DC gain and rounded
-to FIR_COEF_W-bit signed integers with FIR_SHIFT fraction bits. Phase 0 is the identity.
+Each phase is the transmit pulse (raised cosine, 2 ns period, roll-off 0.5) under a Kaiser window
+over eight input taps, normalised to unit DC gain and rounded to FIR_COEF_W-bit signed integers with
+FIR_SHIFT fraction bits. The filter is matched to the pulse, so it passes the pulse band and drops
+the part of the ADC rounding that lies outside it.
 """
 
 from __future__ import annotations
@@ -16,8 +18,18 @@ PHASES = 8
 TAPS = 8
 FIRST_TAP = -3
 COEF_W = 13
-SHIFT = 11
+SHIFT = 12
 KAISER_BETA = 8.0
+PULSE_PERIOD = 2.0
+PULSE_ROLLOFF = 0.5
+
+
+def pulse(t: np.ndarray) -> np.ndarray:
+    x = t / PULSE_PERIOD
+    denominator = 1.0 - (2.0 * PULSE_ROLLOFF * x) ** 2
+    singular = np.abs(denominator) < 1e-9
+    value = np.sinc(x) * np.cos(np.pi * PULSE_ROLLOFF * x) / np.where(singular, 1.0, denominator)
+    return np.where(singular, np.pi / 4.0 * np.sinc(1.0 / (2.0 * PULSE_ROLLOFF)), value)
 
 
 def coefficients() -> np.ndarray:
@@ -26,7 +38,7 @@ def coefficients() -> np.ndarray:
     for phase in range(PHASES):
         t = phase / PHASES - offsets
         window = np.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (t / (TAPS / 2)) ** 2, 0.0, 1.0))) / np.i0(KAISER_BETA)
-        ideal = np.sinc(t) * window
+        ideal = pulse(t) * window
         ideal /= ideal.sum()
         table[phase] = np.round(ideal * (1 << SHIFT)).astype(np.int64)
     return table

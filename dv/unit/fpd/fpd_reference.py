@@ -13,17 +13,19 @@ WINDOW_LEAD = 4
 WINDOW_TAPS = 11
 POSITIONS = range(-5, 21)
 
-# h[phase][k] weights tap s + n - 3 + k
+# h[phase][k] weights tap s + n - 3 + k, 12 fraction bits
 FIR = np.array([
-    [0, 0, 0, 2048, 0, 0, 0, 0],
-    [-5, 38, -164, 1988, 238, -56, 9, 0],
-    [-7, 57, -254, 1817, 538, -124, 22, -1],
-    [-6, 59, -278, 1554, 879, -195, 37, -3],
-    [-4, 51, -252, 1229, 1229, -252, 51, -4],
-    [-3, 37, -195, 879, 1554, -278, 59, -6],
-    [-1, 22, -124, 538, 1817, -254, 57, -7],
-    [0, 9, -56, 238, 1988, -164, 38, -5],
+    [-21, 0, 1006, 2126, 1006, 0, -21, 0],
+    [-14, -30, 810, 2102, 1210, 48, -29, 0],
+    [-9, -47, 627, 2034, 1412, 116, -37, -1],
+    [-5, -53, 464, 1924, 1605, 208, -45, -1],
+    [-3, -51, 324, 1778, 1778, 324, -51, -3],
+    [-1, -45, 208, 1605, 1924, 464, -53, -5],
+    [-1, -37, 116, 1412, 2034, 627, -47, -9],
+    [0, -29, 48, 1210, 2102, 810, -30, -14],
 ], dtype=np.int64)
+FIR_SHIFT = 12
+CIR_BITS = 24
 
 
 def magnitude(i, q):
@@ -51,15 +53,25 @@ class Result:
     cycles: int
 
 
+def scale(taps_i, taps_q) -> int:
+    """Left shift that makes the largest component of the eleven taps fill 24 bits."""
+    widest = max(int(value) if value >= 0 else -int(value) - 1 for value in list(taps_i) + list(taps_q))
+    return CIR_BITS - 1 - widest.bit_length()
+
+
 def upsample(taps_i, taps_q):
     """Values v(j), j = -5 .. 20, and their magnitudes."""
+    shift = scale(taps_i, taps_q)
+    taps_i = np.asarray(taps_i, dtype=np.int64) << shift
+    taps_q = np.asarray(taps_q, dtype=np.int64) << shift
+    rounding = 1 << (FIR_SHIFT - 1)
     values = []
     for j in POSITIONS:
         n, phase = j >> 3, j & 7
         window = slice(n + 1, n + 9)
         acc_i = int(np.dot(FIR[phase], taps_i[window]))
         acc_q = int(np.dot(FIR[phase], taps_q[window]))
-        values.append(((acc_i + 1024) >> 11, (acc_q + 1024) >> 11))
+        values.append(((acc_i + rounding) >> FIR_SHIFT, (acc_q + rounding) >> FIR_SHIFT))
     values = np.array(values, dtype=np.int64)
     return values, magnitude(values[:, 0], values[:, 1])
 
