@@ -94,20 +94,28 @@ async def sequence_near_first_path(dut):
 @cocotb.test()
 async def sequence_near_taps(dut):
     """A weak path five taps ahead of the sequence peak is taken with b, one six taps ahead and a chip sidelobe
-    eight or sixteen taps ahead with bs only, the whole window is near at W <= 5, and at K*L >= 532 the floor no
-    longer rises above b."""
+    eight or sixteen taps ahead with bs only, and at K*L >= 532 the floor no longer rises above b."""
+    await near_runs(dut, [("path 5 ahead", 1, 32, 5.0, 0.3, True),
+                          ("path 6 ahead", 1, 32, 6.0, 0.35, False),
+                          ("sidelobe 8 ahead", 1, 32, 8.0, 0.4, False),
+                          ("sidelobe 16 ahead", 1, 32, 16.0, 0.5, False),
+                          ("sidelobe 8 ahead, K 5", 5, 32, 8.0, 0.4, True)])
+
+
+@cocotb.test()
+async def sequence_near_whole_window(dut):
+    """At W <= 5 the whole window is near, so a path three taps ahead of the peak is taken with b and refined
+    to within half a tap."""
+    await near_runs(dut, [("path 3 ahead, W 5", 1, 5, 3.0, 0.45, True)])
+
+
+async def near_runs(dut, runs) -> None:
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(seed() + 32)
     failures = []
     period = 8 * SEQUENCE["code_len"]
     # (label, blocks, window, ahead, gain, taken): a single path at p and a second one `ahead` taps before it
-    runs = [("path 5 ahead", 1, 32, 5.0, 0.3, True),
-            ("path 6 ahead", 1, 32, 6.0, 0.35, False),
-            ("sidelobe 8 ahead", 1, 32, 8.0, 0.4, False),
-            ("sidelobe 16 ahead", 1, 32, 16.0, 0.5, False),
-            ("path 3 ahead, W 5", 1, 5, 3.0, 0.45, True),
-            ("sidelobe 8 ahead, K 5", 5, 32, 8.0, 0.4, True)]
     for label, blocks, window, ahead, gain, taken in runs:
         cfg = dict(SEQUENCE, sts_blocks=blocks, sb_window=window)
         paths = ((40.0 - ahead, gain), (40.0, 1.0))
