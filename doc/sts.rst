@@ -168,7 +168,7 @@ A floor is needed because the block codes are random. On a noiseless single path
 
 The near taps keep b because a first path up to 4 ns ahead of a stronger later path lies there, and the preamble search takes it with b. Its centre lies up to 4.5 taps ahead of the peak tap, so its oldest tap above b can lie five taps ahead. The sidelobes of the peak path do not need the floor there. The peak tap lies within half a tap of the pulse centre, so the sidelobe at m chips is centred at least 7.5 taps from the peak tap and at least 2 ns from every near tap. With every \|S(m)\| within f·K·L and f up to 0xF0, the pulse ripple and the sidelobes of all lags together hold every near tap that lies 2 ns or more ahead of the pulse centre below 0.152 of the peak tap (raised-cosine pulse of 2 ns period and roll-off 0.5). The taps of a single path are real multiples of one complex value, so the magnitude rule keeps their ratio. For b ≥ 0x30 a near tap is therefore taken only on the rising side of the peak lobe, as in the preamble CIR, and a block sidelobe can be taken only at a tap more than five taps ahead, where bs applies. A noiseless consistent single-path frame therefore loses its flag to a block sidelobe with a probability of at most 1e-6 whenever b ≥ 0x30, whatever the key, the searchback window and the tolerance.
 
-A later path behind the peak has sidelobes of its own. When it lies 8m − 5.5 to 8m + 0.5 ns behind the peak, its sidelobe at m chips falls on the near taps and is taken when a·\|S(m)\| > b·K·L, with a its amplitude relative to the peak, where the floor would have held it. This moves d1 at most six taps ahead of d0. It is most frequent at short sequences and with a later path close to the peak in strength. The rules of itc_fpd applied to noiseless CIRs with random block codes at K·L = 28 give \|diff\| > 3 in 5 of 1,000 frames with a later path 3 dB below the peak and 5 ns behind it, and in 2 of 1,000 at 6 dB below. At K·L = 127 none of 1,000 frames of either kind exceeds 3.
+A later path behind the peak has sidelobes of its own. When it lies 8m − 5.5 to 8m + 0.5 ns behind the peak, its sidelobe at m chips falls on the near taps and is taken when a·\|S(m)\| > b·K·L, with a its amplitude relative to the peak, where the floor would have held it. This moves d1 at most six taps ahead of d0. It is most frequent at short sequences and with a later path close to the peak in strength. A floating-point sketch of the rules of itc_fpd on noiseless CIRs with random block codes at K·L = 28 and a later path 3 dB below the peak gives \|diff\| > 3 in 66, 58, 74, 30 and 10 of 1,000 frames with the later path 3, 3.5, 4, 4.5 and 5 ns behind it, against none with the floor on every tap. At K·L = 127 it gives at most 2 of 1,000. These rates were not measured on the model.
 
 With b = 0x40 the floor raises the threshold for K·L below 532 only, so the results below at K = 64 are those of the preamble fraction. A first path weaker than bs times the sequence peak and more than five taps ahead of it is found in the preamble CIR only, so on a two-path channel with such a first path diff reaches the spacing of the two paths in taps. An early ghost in the sequence is seen by the check when it reaches the threshold of its tap, which a noiseless ghost as strong as the genuine signal does at every K·L that the check accepts.
 
