@@ -1,0 +1,166 @@
+from __future__ import annotations
+
+import cocotb
+import numpy as np
+import pytest
+
+from itc_env import run, status_mask, time_add, time_difference
+from model import channel, sts, tx
+from model.receive import FP_INDEX, ListenPhase, ReceiveChain, RxConfig, port_stream_from_reception
+from model.timebase import UNITS_PER_NS
+from test_listen import HANDOFF_OFFSET, Preamble, all_of, cfg as listen_config, compare_receive, hand_phases
+from test_listen import handoff_model, receive_after_listen, setup
+import test_sts
+from test_sts_short_codes import quiet_code
+
+ANTENNAS = 4
+CONSISTENT = 1 << 17
+ARRIVAL_UNITS = 3.0
+
+# sequence CIR of one block on a two-path channel
+TWO_PATH_CONFIG = test_sts.rx_config(code=test_sts.CODE_127, preamble=64, acc_symbols=32, lock_symbols=0,
+                                     peak_tap=40, noise_mult=0x30, peak_frac=0x40, noise_log2=6, sb_window=32)
+TWO_PATH_STS = sts.StsConfig(1, 3, 0x100)
+TWO_PATH_KEY = int.from_bytes(np.random.default_rng(40).bytes(16), "big")
+TWO_PATH_COUNTER = 5
+FIRST_PATH_STEPS = 12.0
+LATER_DELAY_NS = 4.0
+LATER_POWER_DB = 8.0
+
+# first path more than half a symbol ahead of the handed-off path
+CODE_8 = (1, 0, 0, 1, -1, 0, 0, 1)
+WINDOW_HALF_NS = 4
+LISTEN_PERIOD_NS = 64
+LISTEN_STEP_NS = 2
+LISTEN_FOUND = 3
+PATH_DELAYS_NS = (0.0, 16.0, 40.0)
+PATH_STEPS = (15.0, 30.0, 16.5)
+HELD_PATH = 2
+ANTENNA_DELAYS = (0.0, 17.0, 34.0, 51.0)
+
+
+def log_sequence(dut, index, expected) -> None:
+    sequence = expected.sequence
+    dut._log.info(f"antenna {index}: model d0 {expected.outcome.units['fpd'].fp_offset}, d1 {sequence.fp_offset}, "
+                  f"consistent {sequence.consistent}")
+
+
+def two_path_link(**options) -> channel.Channel:
+    return test_sts.link_of(paths=channel.two_path(LATER_DELAY_NS, LATER_POWER_DB), adc_gain=FIRST_PATH_STEPS,
+                            **options)
+
+
+def two_path_expectations(frame):
+    return test_sts.expect(frame, [TWO_PATH_STS] * ANTENNAS, [TWO_PATH_KEY] * ANTENNAS,
+                           [TWO_PATH_COUNTER] * ANTENNAS)
+
+
+@cocotb.test()
+async def weak_first_path_in_sequence(dut):
+    """L = 127, K = 1, a first path of 12 steps and a later path 8 dB stronger 4 ns behind it, noiseless. Both CIRs
+    must take the first path, so the flag is set, bit-exact with the model in the groups and both CIRs."""
+    tb = await test_sts.boot(dut)
+    cfg = TWO_PATH_CONFIG
+    config = tx.TxConfig(code=cfg.code, preamble_symbols=cfg.preamble, pattern=test_sts.PATTERN, sts=TWO_PATH_STS,
+                         key=TWO_PATH_KEY, counter=TWO_PATH_COUNTER)
+    await all_of(*[test_sts.configure(antenna, cfg, TWO_PATH_STS, TWO_PATH_KEY, 0, TWO_PATH_COUNTER)
+                   for antenna in tb.antennas])
+    frame = test_sts.receive_frame_of(cfg, test_sts.model_air(config, 0), two_path_link(),
+                                      test_sts.player_start(tb))
+    expectations = two_path_expectations(frame)
+    frame.outcomes = [item.outcome for item in expectations]
+    for index, item in enumerate(expectations):
+        log_sequence(dut, index, item)
+    failures = [f"antenna {index}: the model clears the flag on a noiseless consistent frame"
+                for index, consistent in enumerate(test_sts.flags(expectations)) if not consistent]
+
+    await test_sts.run_receive(tb, frame, expectations)
+    failures += await test_sts.check_all(tb, frame, expectations, full=True)
+    for antenna in tb.antennas:
+        status = await antenna.read("STATUS")
+        info = await antenna.read("STS_INFO")
+        d0 = await antenna.read_address(FP_INDEX) & 0x7FF
+        d1 = await antenna.read("STS_FP") & 0x7FF
+        d0 -= (d0 >> 10) << 11
+        d1 -= (d1 >> 10) << 11
+        dut._log.info(f"antenna {antenna.index}: FP_INDEX d0 {d0}, STS_FP d1 {d1}, STS_INFO 0x{info:08x}, "
+                      f"STATUS 0x{status:08x}")
+        if not info & CONSISTENT or status & status_mask("STS_FAIL"):
+            failures.append(f"antenna {antenna.index}: d0 {d0}, d1 {d1}, STS_INFO[17] {info >> 17 & 1}, STS_FAIL "
+                            f"{int(bool(status & status_mask('STS_FAIL')))} on a noiseless consistent frame")
+    test_sts.report(failures)
+
+
+def window_receive_config() -> RxConfig:
+    return RxConfig(code=CODE_8, preamble=48, pattern=test_sts.PATTERN, match_min=len(test_sts.PATTERN),
+                    acc_symbols=4, lock_symbols=0, peak_tap=40, noise_mult=0x10, peak_frac=0x40, noise_log2=2,
+                    sb_window=31, agc_enable=False, gain_init=12, window_ns=WINDOW_HALF_NS, window_enable=True)
+
+
+def three_path_link() -> channel.Channel:
+    gains = np.asarray(PATH_STEPS) / PATH_STEPS[0]
+    return channel.Channel(paths=channel.PathSet(np.asarray(PATH_DELAYS_NS), gains), delay=1000.0,
+                           antenna_delays=ANTENNA_DELAYS, adc_gain=PATH_STEPS[0])
+
+
+def held_preamble(tb, phase: int, link: channel.Channel) -> Preamble:
+    """The preamble with path B of antenna 0 on the handed-off phase."""
+    lead = UNITS_PER_NS * int(PATH_DELAYS_NS[HELD_PATH]) + HANDOFF_OFFSET
+    return Preamble(tb, time_add(phase, -lead), link, code=CODE_8)
+
+
+def marker_arrival(preamble: Preamble, link: channel.Channel, index: int) -> float:
+    """First-path arrival of the marker, the symbol after the pattern, at one antenna."""
+    chips = len(CODE_8) * (48 + len(test_sts.PATTERN))
+    marker = time_add(preamble.arrival, -int(link.delay) + 512 * chips)
+    return preamble.reception.arrival_time(marker, index)
+
+
+@cocotb.test()
+async def first_path_beyond_half_symbol(dut):
+    """L = 8 with acquisition held on path B by the listen window, so the CIR peak A lies 24 taps before p and the
+    first path C 40 taps before p. RX_TS must lie within 3 units of C's arrival, bit-exact with the model."""
+    tb, listeners = await setup(dut)
+    configs = [listen_config(LISTEN_PERIOD_NS, LISTEN_STEP_NS, 30, 2, window=0, handoff=True)] * ANTENNAS
+    phases = await hand_phases(tb, listeners, [LISTEN_FOUND] * ANTENNAS, [True] * ANTENNAS, configs)
+
+    link = three_path_link()
+    preamble = held_preamble(tb, phases[0], link)
+    cfg = window_receive_config()
+    models = [handoff_model(cfg, preamble, index, phase, True, period_ns=LISTEN_PERIOD_NS)
+              for index, phase in enumerate(phases)]
+    await receive_after_listen(tb, listeners, [cfg] * ANTENNAS, preamble)
+
+    failures = []
+    for listener, model in zip(listeners, models):
+        index = listener.antenna.index
+        failures += await compare_receive(listener, model, full=True, taps=cfg.period)
+        status = await listener.read("STATUS")
+        if not status & status_mask("RX_TS"):
+            failures.append(f"{listener.name}: no timestamp, STATUS 0x{status:08x}")
+            continue
+        truth = marker_arrival(preamble, link, index)
+        timestamp = await listener.antenna.read_time("RX_TS_LO")
+        error = time_difference(timestamp, int(np.floor(truth))) - (truth - np.floor(truth))
+        value = await listener.antenna.read_address(FP_INDEX)
+        offset = value & 0x7FF
+        offset -= (offset >> 10) << 11
+        modelled = time_difference(model.timestamp, int(np.floor(truth))) - (truth - np.floor(truth))
+        dut._log.info(f"{listener.name}: FP_INDEX d {offset}, RX_TS {error:+.2f} units from the first path "
+                      f"(model {modelled:+.2f})")
+        if abs(error) > ARRIVAL_UNITS:
+            failures.append(f"{listener.name}: RX_TS {error:+.2f} units from the first-path arrival, d {offset}")
+    test_sts.report(failures)
+
+
+CASES = ["weak_first_path_in_sequence", "first_path_beyond_half_symbol"]
+EXPECTED_FAILURES: dict[str, str] = {}
+
+
+@pytest.mark.parametrize(
+    "case",
+    [pytest.param(case, marks=pytest.mark.xfail(reason=EXPECTED_FAILURES[case], strict=True))
+     if case in EXPECTED_FAILURES else case for case in CASES],
+)
+def test_first_path_window(case):
+    run("test_first_path_window", testcase=case)
