@@ -38,6 +38,15 @@ PATH_STEPS = (15.0, 30.0, 16.5)
 HELD_PATH = 2
 ANTENNA_DELAYS = (0.0, 17.0, 34.0, 51.0)
 
+# model-only frames
+PLAYER_TIME = 0x10_0000
+MODEL_PHASE = 0x12_3456
+SCREEN_KEYS = 3
+SCREEN_DELAYS_NS = (1.0, 2.0, 3.0, 4.0)
+SCREEN_POWERS_DB = (0.0, 4.0, 8.0, 10.0)
+SCREEN_RMS = 4.0
+SCREEN_SEED = 4142
+
 
 def log_sequence(dut, index, expected) -> None:
     sequence = expected.sequence
@@ -48,6 +57,12 @@ def log_sequence(dut, index, expected) -> None:
 def two_path_link(**options) -> channel.Channel:
     return test_sts.link_of(paths=channel.two_path(LATER_DELAY_NS, LATER_POWER_DB), adc_gain=FIRST_PATH_STEPS,
                             **options)
+
+
+def two_path_air() -> test_sts.Air:
+    config = tx.TxConfig(code=TWO_PATH_CONFIG.code, preamble_symbols=TWO_PATH_CONFIG.preamble,
+                         pattern=test_sts.PATTERN, sts=TWO_PATH_STS, key=TWO_PATH_KEY, counter=TWO_PATH_COUNTER)
+    return test_sts.model_air(config, 0)
 
 
 def two_path_expectations(frame):
@@ -61,12 +76,9 @@ async def weak_first_path_in_sequence(dut):
     must take the first path, so the flag is set, bit-exact with the model in the groups and both CIRs."""
     tb = await test_sts.boot(dut)
     cfg = TWO_PATH_CONFIG
-    config = tx.TxConfig(code=cfg.code, preamble_symbols=cfg.preamble, pattern=test_sts.PATTERN, sts=TWO_PATH_STS,
-                         key=TWO_PATH_KEY, counter=TWO_PATH_COUNTER)
     await all_of(*[test_sts.configure(antenna, cfg, TWO_PATH_STS, TWO_PATH_KEY, 0, TWO_PATH_COUNTER)
                    for antenna in tb.antennas])
-    frame = test_sts.receive_frame_of(cfg, test_sts.model_air(config, 0), two_path_link(),
-                                      test_sts.player_start(tb))
+    frame = test_sts.receive_frame_of(cfg, two_path_air(), two_path_link(), test_sts.player_start(tb))
     expectations = two_path_expectations(frame)
     frame.outcomes = [item.outcome for item in expectations]
     for index, item in enumerate(expectations):
@@ -103,10 +115,10 @@ def three_path_link() -> channel.Channel:
                            antenna_delays=ANTENNA_DELAYS, adc_gain=PATH_STEPS[0])
 
 
-def held_preamble(tb, phase: int, link: channel.Channel) -> Preamble:
+def held_preamble(tb, phase: int, link: channel.Channel, player_time: int | None = None) -> Preamble:
     """The preamble with path B of antenna 0 on the handed-off phase."""
     lead = UNITS_PER_NS * int(PATH_DELAYS_NS[HELD_PATH]) + HANDOFF_OFFSET
-    return Preamble(tb, time_add(phase, -lead), link, code=CODE_8)
+    return Preamble(tb, time_add(phase, -lead), link, player_time=player_time, code=CODE_8)
 
 
 def marker_arrival(preamble: Preamble, link: channel.Channel, index: int) -> float:
@@ -114,6 +126,11 @@ def marker_arrival(preamble: Preamble, link: channel.Channel, index: int) -> flo
     chips = len(CODE_8) * (48 + len(test_sts.PATTERN))
     marker = time_add(preamble.arrival, -int(link.delay) + 512 * chips)
     return preamble.reception.arrival_time(marker, index)
+
+
+def arrival_error(timestamp: int, truth: float) -> float:
+    whole = int(np.floor(truth))
+    return time_difference(timestamp, whole) - (truth - whole)
 
 
 @cocotb.test()
@@ -140,17 +157,87 @@ async def first_path_beyond_half_symbol(dut):
             failures.append(f"{listener.name}: no timestamp, STATUS 0x{status:08x}")
             continue
         truth = marker_arrival(preamble, link, index)
-        timestamp = await listener.antenna.read_time("RX_TS_LO")
-        error = time_difference(timestamp, int(np.floor(truth))) - (truth - np.floor(truth))
+        error = arrival_error(await listener.antenna.read_time("RX_TS_LO"), truth)
         value = await listener.antenna.read_address(FP_INDEX)
         offset = value & 0x7FF
         offset -= (offset >> 10) << 11
-        modelled = time_difference(model.timestamp, int(np.floor(truth))) - (truth - np.floor(truth))
+        modelled = None if model.timestamp is None else arrival_error(model.timestamp, truth)
         dut._log.info(f"{listener.name}: FP_INDEX d {offset}, RX_TS {error:+.2f} units from the first path "
-                      f"(model {modelled:+.2f})")
+                      f"(model {modelled})")
         if abs(error) > ARRIVAL_UNITS:
             failures.append(f"{listener.name}: RX_TS {error:+.2f} units from the first-path arrival, d {offset}")
     test_sts.report(failures)
+
+
+# model only
+
+def test_weak_first_path_in_sequence_model():
+    """The two-path frame of weak_first_path_in_sequence: d0 and d1 within 3 taps and the flag set."""
+    frame = test_sts.receive_frame_of(TWO_PATH_CONFIG, two_path_air(), two_path_link(), PLAYER_TIME)
+    failures = []
+    for index, item in enumerate(two_path_expectations(frame)):
+        d0 = item.outcome.units["fpd"].fp_offset
+        d1 = item.sequence.fp_offset
+        if abs(d1 - d0) > TWO_PATH_STS.tolerance or not item.sequence.consistent:
+            failures.append(f"antenna {index}: d0 {d0}, d1 {d1}, consistent {item.sequence.consistent}")
+    assert not failures, "; ".join(failures)
+
+
+def test_first_path_beyond_half_symbol_model():
+    """The three-path frame of first_path_beyond_half_symbol: peak A 24 taps and C 40 taps before p, and the
+    timestamp within 3 units of C."""
+    link = three_path_link()
+    preamble = held_preamble(None, MODEL_PHASE, link, player_time=PLAYER_TIME)
+    cfg = window_receive_config()
+    failures = []
+    for index in range(ANTENNAS):
+        model = handoff_model(cfg, preamble, index, MODEL_PHASE, True, period_ns=LISTEN_PERIOD_NS)
+        assert model.committed, f"antenna {index}: the model receive ends with {model.events}"
+        fpd = model.units["fpd"]
+        assert fpd.peak_tap == cfg.peak_tap - 24, f"antenna {index}: CIR peak at tap {fpd.peak_tap}, not on path A"
+        error = arrival_error(model.timestamp, marker_arrival(preamble, link, index))
+        if abs(error) > ARRIVAL_UNITS:
+            failures.append(f"antenna {index}: d {fpd.fp_offset}, timestamp {error:+.2f} units from the first path")
+    assert not failures, "; ".join(failures)
+
+
+def screen_config(length: int) -> RxConfig:
+    return TWO_PATH_CONFIG.replace(code=quiet_code(length))
+
+
+@pytest.mark.parametrize("length", [127, 32])
+def test_two_path_screen(length):
+    """Model only: K = 1, noiseless two-path frames over the delays and powers of the tolerance table and a few
+    keys keep |d1 - d0| within 3."""
+    cfg = screen_config(length)
+    failures = []
+    frames = 0
+    for draw in range(SCREEN_KEYS):
+        rng = np.random.default_rng((SCREEN_SEED, length, draw))
+        key = int.from_bytes(rng.bytes(16), "big")
+        counter = int(rng.integers(1 << 32))
+        config = tx.TxConfig(code=cfg.code, preamble_symbols=cfg.preamble, pattern=test_sts.PATTERN,
+                             sts=TWO_PATH_STS, key=key, counter=counter)
+        air = test_sts.model_air(config, 0)
+        for delay in SCREEN_DELAYS_NS:
+            for power in SCREEN_POWERS_DB:
+                paths = channel.two_path(delay, power, float(rng.uniform(0.0, 2.0 * np.pi)))
+                link = channel.Channel(paths=paths, delay=1000.0 + float(rng.uniform(0.0, 64.0 * cfg.period)),
+                                       antenna_delays=(0.0,), antenna_phases=(0.0,),
+                                       carrier_phase=float(rng.uniform(0.0, 2.0 * np.pi)), adc_rms=SCREEN_RMS)
+                frame = test_sts.receive_frame_of(cfg, air, link, PLAYER_TIME)
+                outcome = ReceiveChain().run(cfg, frame.ports[0], frame.start, sts_cfg=TWO_PATH_STS, key=key,
+                                             counter=counter)
+                sequence = outcome.units.get("sts")
+                label = f"key {key:#x}, {delay:.0f} ns, {power:+.0f} dB"
+                frames += 1
+                if not outcome.committed or sequence is None or sequence.result_cycle is None:
+                    failures.append(f"{label}: no sequence result")
+                    continue
+                d0 = outcome.units["fpd"].fp_offset
+                if abs(sequence.fp_offset - d0) > 3:
+                    failures.append(f"{label}: d0 {d0}, d1 {sequence.fp_offset}")
+    assert not failures, f"{len(failures)} of {frames} frames: " + "; ".join(failures)
 
 
 CASES = ["weak_first_path_in_sequence", "first_path_beyond_half_symbol"]
