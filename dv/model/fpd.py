@@ -17,6 +17,7 @@ FIR_LAST = 20
 LOBE_FIRST = -4
 LOBE_LAST = 19
 QUOTIENT_MAX = 15
+NEAR_TAPS = 4
 
 # h[phase][k] weights tap s + n - 3 + k
 FIR = np.array([
@@ -110,7 +111,9 @@ class ItcFpd:
         self.result: FpdResult | None = None
 
     def run(self, cfg, bank_i: np.ndarray, bank_q: np.ndarray, done_cycle: int | None,
-            peak_frac: int | None = None) -> FpdResult:
+            peak_frac: int | None = None, near_frac: int | None = None) -> FpdResult:
+        """With near_frac, the window taps up to NEAR_TAPS ahead of the peak take that fraction instead of
+        peak_frac, as in the bank-1 passes."""
         length = int(cfg.code_len)
         period = 8 * length
         taps_i = np.asarray(bank_i[:period], dtype=np.int64)
@@ -137,8 +140,12 @@ class ItcFpd:
         # searchback, oldest tap first
         window = min(int(cfg.sb_window), period // 2 - 1)
         sb_start = (peak_tap - window) % period
-        sb_taps = (sb_start + np.arange(window + 1)) % period
-        above = np.flatnonzero(mags[sb_taps] > threshold)
+        positions = np.arange(window + 1)
+        sb_taps = (sb_start + positions) % period
+        thresholds = np.full(window + 1, threshold, dtype=np.int64)
+        if near_frac is not None:
+            thresholds[positions + NEAR_TAPS >= window] = max(threshold_a, (peak_mag * int(near_frac)) >> 8)
+        above = np.flatnonzero(mags[sb_taps] > thresholds)
         sb_tap = int(sb_taps[above[0]]) if above.size else peak_tap
 
         # neighbourhood and interpolation
@@ -161,7 +168,8 @@ class ItcFpd:
             noise=noise,
             threshold=threshold,
             fp_tap=fp_tap,
-            fp_offset=signed_offset(fp_tap, int(cfg.peak_tap), period),
+            fp_offset=(signed_offset(peak_tap, int(cfg.peak_tap), period)
+                       + signed_offset(fp_tap, peak_tap, period)),
             fp_frac=e - 64 * c,
             fp_i=tuple(int(taps_i[tap]) for tap in around),
             fp_q=tuple(int(taps_q[tap]) for tap in around),

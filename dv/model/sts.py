@@ -272,7 +272,7 @@ def receive_sequence(cfg, sts_cfg: StsConfig, units: dict, key: int, counter: in
     if done_cycle is not None and preamble is not None and preamble.cycle is not None:
         start_cycle = max(done_cycle, preamble.cycle + int(cfg.chan_window))
     fraction = sequence_fraction(cfg.peak_frac, blocks, int(cfg.code_len))
-    fpd = ItcFpd().run(cfg, bank_i, bank_q, start_cycle, peak_frac=fraction)
+    fpd = ItcFpd().run(cfg, bank_i, bank_q, start_cycle, peak_frac=fraction, near_frac=int(cfg.peak_frac) & 0xFF)
     flag = consistent(sts_cfg, preamble.fp_offset if preamble else 0, fpd.fp_offset, fpd.peak_mag, fpd.noise)
     result_cycle = None if fpd.cycle is None else fpd.cycle + RESULT_DELAY
     return StsOutcome(bank_i, bank_q, fpd, flag, fpd.fp_offset, fpd.peak_mag, fpd.noise, first_lane, end_lane,

@@ -5,8 +5,8 @@ import numpy as np
 import pytest
 
 from itc_env import run, status_mask, time_add, time_difference
-from model import channel, sts, tx
-from model.receive import FP_INDEX, ListenPhase, ReceiveChain, RxConfig, port_stream_from_reception
+from model import channel, fpd, sts, tx
+from model.receive import FP_INDEX, ReceiveChain, RxConfig
 from model.timebase import UNITS_PER_NS
 from test_listen import HANDOFF_OFFSET, Preamble, all_of, cfg as listen_config, compare_receive, hand_phases
 from test_listen import handoff_model, receive_after_listen, setup
@@ -23,6 +23,8 @@ TWO_PATH_CONFIG = test_sts.rx_config(code=test_sts.CODE_127, preamble=64, acc_sy
 TWO_PATH_STS = sts.StsConfig(1, 3, 0x100)
 TWO_PATH_KEY = int.from_bytes(np.random.default_rng(40).bytes(16), "big")
 TWO_PATH_COUNTER = 5
+SIDELOBE_KEY = int.from_bytes(np.random.default_rng(18).bytes(16), "big")
+SIDELOBE_STEPS = 30.0
 FIRST_PATH_STEPS = 12.0
 LATER_DELAY_NS = 4.0
 LATER_POWER_DB = 8.0
@@ -48,59 +50,85 @@ SCREEN_RMS = 4.0
 SCREEN_SEED = 4142
 
 
-def log_sequence(dut, index, expected) -> None:
-    sequence = expected.sequence
-    dut._log.info(f"antenna {index}: model d0 {expected.outcome.units['fpd'].fp_offset}, d1 {sequence.fp_offset}, "
-                  f"consistent {sequence.consistent}")
-
-
-def two_path_link(**options) -> channel.Channel:
-    return test_sts.link_of(paths=channel.two_path(LATER_DELAY_NS, LATER_POWER_DB), adc_gain=FIRST_PATH_STEPS,
-                            **options)
-
-
-def two_path_air() -> test_sts.Air:
+def sequence_air(key: int) -> test_sts.Air:
     config = tx.TxConfig(code=TWO_PATH_CONFIG.code, preamble_symbols=TWO_PATH_CONFIG.preamble,
-                         pattern=test_sts.PATTERN, sts=TWO_PATH_STS, key=TWO_PATH_KEY, counter=TWO_PATH_COUNTER)
+                         pattern=test_sts.PATTERN, sts=TWO_PATH_STS, key=key, counter=TWO_PATH_COUNTER)
     return test_sts.model_air(config, 0)
 
 
-def two_path_expectations(frame):
-    return test_sts.expect(frame, [TWO_PATH_STS] * ANTENNAS, [TWO_PATH_KEY] * ANTENNAS,
-                           [TWO_PATH_COUNTER] * ANTENNAS)
+def sequence_expectations(frame, key: int):
+    return test_sts.expect(frame, [TWO_PATH_STS] * ANTENNAS, [key] * ANTENNAS, [TWO_PATH_COUNTER] * ANTENNAS)
 
 
-@cocotb.test()
-async def weak_first_path_in_sequence(dut):
-    """L = 127, K = 1, a first path of 12 steps and a later path 8 dB stronger 4 ns behind it, noiseless. Both CIRs
-    must take the first path, so the flag is set, bit-exact with the model in the groups and both CIRs."""
+def two_path_link() -> channel.Channel:
+    return test_sts.link_of(paths=channel.two_path(LATER_DELAY_NS, LATER_POWER_DB), adc_gain=FIRST_PATH_STEPS)
+
+
+def far_sidelobes(sequence) -> list[int]:
+    """Window taps more than four taps ahead of the sequence peak that lie above b times the peak."""
+    cfg = TWO_PATH_CONFIG
+    period = cfg.period
+    window = min(cfg.sb_window, period // 2 - 1)
+    result = sequence.fpd
+    mags = fpd.magnitude(sequence.bank_i, sequence.bank_q)
+    near = (result.peak_mag * cfg.peak_frac) >> 8
+    return [ahead for ahead in range(fpd.NEAR_TAPS + 1, window + 1)
+            if mags[(result.peak_tap - ahead) % period] > near]
+
+
+def signed_field(value: int) -> int:
+    value &= 0x7FF
+    return value - ((value >> 10) << 11)
+
+
+async def consistent_sequence(dut, link: channel.Channel, key: int, condition=None, reason: str = "") -> None:
+    """A noiseless consistent frame of one block: every instance bit-exact with the model in the groups and both
+    CIRs, with STS_INFO[17] set and no STS_FAIL."""
     tb = await test_sts.boot(dut)
     cfg = TWO_PATH_CONFIG
-    await all_of(*[test_sts.configure(antenna, cfg, TWO_PATH_STS, TWO_PATH_KEY, 0, TWO_PATH_COUNTER)
+    await all_of(*[test_sts.configure(antenna, cfg, TWO_PATH_STS, key, 0, TWO_PATH_COUNTER)
                    for antenna in tb.antennas])
-    frame = test_sts.receive_frame_of(cfg, two_path_air(), two_path_link(), test_sts.player_start(tb))
-    expectations = two_path_expectations(frame)
+    frame = test_sts.receive_frame_of(cfg, sequence_air(key), link, test_sts.player_start(tb))
+    expectations = sequence_expectations(frame, key)
     frame.outcomes = [item.outcome for item in expectations]
+    failures = []
     for index, item in enumerate(expectations):
-        log_sequence(dut, index, item)
-    failures = [f"antenna {index}: the model clears the flag on a noiseless consistent frame"
-                for index, consistent in enumerate(test_sts.flags(expectations)) if not consistent]
+        sequence = item.sequence
+        dut._log.info(f"antenna {index}: model d0 {item.outcome.units['fpd'].fp_offset}, d1 {sequence.fp_offset}, "
+                      f"consistent {sequence.consistent}, taps ahead above b {far_sidelobes(sequence)}")
+        if not sequence.consistent:
+            failures.append(f"antenna {index}: the model clears the flag on a noiseless consistent frame")
+        if condition is not None:
+            assert condition(sequence), f"antenna {index}: {reason}"
 
     await test_sts.run_receive(tb, frame, expectations)
     failures += await test_sts.check_all(tb, frame, expectations, full=True)
     for antenna in tb.antennas:
         status = await antenna.read("STATUS")
         info = await antenna.read("STS_INFO")
-        d0 = await antenna.read_address(FP_INDEX) & 0x7FF
-        d1 = await antenna.read("STS_FP") & 0x7FF
-        d0 -= (d0 >> 10) << 11
-        d1 -= (d1 >> 10) << 11
+        d0 = signed_field(await antenna.read_address(FP_INDEX))
+        d1 = signed_field(await antenna.read("STS_FP"))
         dut._log.info(f"antenna {antenna.index}: FP_INDEX d0 {d0}, STS_FP d1 {d1}, STS_INFO 0x{info:08x}, "
                       f"STATUS 0x{status:08x}")
         if not info & CONSISTENT or status & status_mask("STS_FAIL"):
             failures.append(f"antenna {antenna.index}: d0 {d0}, d1 {d1}, STS_INFO[17] {info >> 17 & 1}, STS_FAIL "
                             f"{int(bool(status & status_mask('STS_FAIL')))} on a noiseless consistent frame")
     test_sts.report(failures)
+
+
+@cocotb.test()
+async def weak_first_path_in_sequence(dut):
+    """L = 127, K = 1, a first path of 12 steps and a later path 8 dB stronger 4 ns behind it. Both CIRs must take
+    the first path."""
+    await consistent_sequence(dut, two_path_link(), TWO_PATH_KEY)
+
+
+@cocotb.test()
+async def block_sidelobe_held(dut):
+    """L = 127, K = 1, a single path of 30 steps whose block sidelobes 8 and 24 taps ahead of the sequence peak lie
+    above b but below the floor of the far taps, which must hold them."""
+    await consistent_sequence(dut, test_sts.link_of(adc_gain=SIDELOBE_STEPS), SIDELOBE_KEY,
+                              lambda sequence: far_sidelobes(sequence), "no block sidelobe above b at a far tap")
 
 
 def window_receive_config() -> RxConfig:
@@ -158,9 +186,7 @@ async def first_path_beyond_half_symbol(dut):
             continue
         truth = marker_arrival(preamble, link, index)
         error = arrival_error(await listener.antenna.read_time("RX_TS_LO"), truth)
-        value = await listener.antenna.read_address(FP_INDEX)
-        offset = value & 0x7FF
-        offset -= (offset >> 10) << 11
+        offset = signed_field(await listener.antenna.read_address(FP_INDEX))
         modelled = None if model.timestamp is None else arrival_error(model.timestamp, truth)
         dut._log.info(f"{listener.name}: FP_INDEX d {offset}, RX_TS {error:+.2f} units from the first path "
                       f"(model {modelled})")
@@ -173,14 +199,27 @@ async def first_path_beyond_half_symbol(dut):
 
 def test_weak_first_path_in_sequence_model():
     """The two-path frame of weak_first_path_in_sequence: d0 and d1 within 3 taps and the flag set."""
-    frame = test_sts.receive_frame_of(TWO_PATH_CONFIG, two_path_air(), two_path_link(), PLAYER_TIME)
+    frame = test_sts.receive_frame_of(TWO_PATH_CONFIG, sequence_air(TWO_PATH_KEY), two_path_link(), PLAYER_TIME)
     failures = []
-    for index, item in enumerate(two_path_expectations(frame)):
+    for index, item in enumerate(sequence_expectations(frame, TWO_PATH_KEY)):
         d0 = item.outcome.units["fpd"].fp_offset
         d1 = item.sequence.fp_offset
         if abs(d1 - d0) > TWO_PATH_STS.tolerance or not item.sequence.consistent:
             failures.append(f"antenna {index}: d0 {d0}, d1 {d1}, consistent {item.sequence.consistent}")
     assert not failures, "; ".join(failures)
+
+
+def test_block_sidelobe_held_model():
+    """The single-path frame of block_sidelobe_held keeps its flag, and a search with b at every tap would take a
+    block sidelobe."""
+    frame = test_sts.receive_frame_of(TWO_PATH_CONFIG, sequence_air(SIDELOBE_KEY),
+                                      test_sts.link_of(adc_gain=SIDELOBE_STEPS), PLAYER_TIME)
+    for index, item in enumerate(sequence_expectations(frame, SIDELOBE_KEY)):
+        sequence = item.sequence
+        assert sequence.consistent and far_sidelobes(sequence), f"antenna {index}: d1 {sequence.fp_offset}"
+        plain = fpd.ItcFpd().run(TWO_PATH_CONFIG, sequence.bank_i, sequence.bank_q, None)
+        assert plain.fp_offset <= item.outcome.units["fpd"].fp_offset - 7, (
+            f"antenna {index}: b alone gives d1 {plain.fp_offset}, not a block sidelobe")
 
 
 def test_first_path_beyond_half_symbol_model():
@@ -240,7 +279,7 @@ def test_two_path_screen(length):
     assert not failures, f"{len(failures)} of {frames} frames: " + "; ".join(failures)
 
 
-CASES = ["weak_first_path_in_sequence", "first_path_beyond_half_symbol"]
+CASES = ["weak_first_path_in_sequence", "block_sidelobe_held", "first_path_beyond_half_symbol"]
 EXPECTED_FAILURES: dict[str, str] = {}
 
 

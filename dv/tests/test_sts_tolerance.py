@@ -149,9 +149,9 @@ def flagged(samples: list[Sample], tolerance: int) -> int:
 # result, by K, clock offset and noise
 DIFF_POINTS = {
     (64, 40.0, True): (1000, 4, 3), (64, -40.0, True): (1000, 4, 7), (64, 0.0, True): (1000, 3, 0),
-    (1, 40.0, True): (1000, 32, 3), (1, -40.0, True): (1000, 32, 7), (1, 0.0, True): (1000, 32, 2),
+    (1, 40.0, True): (1000, 21, 1), (1, -40.0, True): (1000, 24, 2), (1, 0.0, True): (1000, 21, 0),
     (64, 40.0, False): (1000, 2, 0), (64, -40.0, False): (1000, 3, 0), (64, 0.0, False): (1000, 3, 0),
-    (1, 40.0, False): (1000, 3, 0), (1, -40.0, False): (1000, 2, 0), (1, 0.0, False): (1000, 3, 0),
+    (1, 40.0, False): (1000, 3, 0), (1, -40.0, False): (1000, 3, 0), (1, 0.0, False): (1000, 3, 0),
 }
 
 # the tolerance for firmware at the ranging target's SNR, and the frames of 100 with an early ghost on the
@@ -160,7 +160,7 @@ TOLERANCE = {64: 4, 1: 32}
 GHOST_FRAMES = 100
 GHOST_FLAGGED = {
     (64, 2): 0, (64, 3): 0, (64, 4): 8, (64, 6): 99, (64, 8): 100, (64, 12): 100,
-    (1, 2): 1, (1, 3): 0, (1, 4): 0, (1, 6): 1, (1, 8): 0, (1, 12): 0,
+    (1, 2): 0, (1, 3): 0, (1, 4): 0, (1, 6): 0, (1, 8): 0, (1, 12): 0,
 }
 
 # make test runs the first frames of three points of the full count
