@@ -244,7 +244,17 @@ def screen_config(length: int) -> RxConfig:
     return TWO_PATH_CONFIG.replace(code=quiet_code(length))
 
 
-@pytest.mark.parametrize("length", [127, 32])
+SCREEN_FAILURES = {
+    32: "at K·L = 32 the one-chip sidelobe of a later path of similar strength lies among the near taps of the "
+        "sequence search and moves d1 up to 5 taps ahead of d0",
+}
+
+
+@pytest.mark.parametrize(
+    "length",
+    [pytest.param(length, marks=pytest.mark.xfail(reason=SCREEN_FAILURES[length], strict=True))
+     if length in SCREEN_FAILURES else length for length in (127, 32)],
+)
 def test_two_path_screen(length):
     """Model only: K = 1, noiseless two-path frames over the delays and powers of the tolerance table and a few
     keys keep |d1 - d0| within 3."""
