@@ -17,7 +17,7 @@ FIR_LAST = 20
 LOBE_FIRST = -4
 LOBE_LAST = 19
 QUOTIENT_MAX = 15
-NEAR_TAPS = 4
+NEAR_TAPS = 5
 
 # h[phase][k] weights tap s + n - 3 + k
 FIR = np.array([

@@ -65,7 +65,7 @@ def two_path_link() -> channel.Channel:
 
 
 def far_sidelobes(sequence) -> list[int]:
-    """Window taps more than four taps ahead of the sequence peak that lie above b times the peak."""
+    """Window taps beyond the near taps of the sequence peak that lie above b times the peak."""
     cfg = TWO_PATH_CONFIG
     period = cfg.period
     window = min(cfg.sb_window, period // 2 - 1)
@@ -245,8 +245,8 @@ def screen_config(length: int) -> RxConfig:
 
 
 SCREEN_FAILURES = {
-    32: "at K·L = 32 the one-chip sidelobe of a later path of similar strength lies among the near taps of the "
-        "sequence search and moves d1 up to 5 taps ahead of d0",
+    32: "at K·L = 32 the one-chip sidelobe of a later path of similar strength falls on the near taps of the "
+        "sequence search and moves d1 up to six taps ahead of d0",
 }
 
 
