@@ -11,7 +11,8 @@ MAG_MAX = (1 << 25) - 1
 RESULT_CYCLES = 106
 NEIGHBOURHOOD = 11
 NEIGHBOURHOOD_LEAD = 4
-FIR_SHIFT = 11
+FIR_SHIFT = 12
+TAP_BITS = 24
 FIR_FIRST = -5
 FIR_LAST = 20
 LOBE_FIRST = -4
@@ -20,14 +21,14 @@ QUOTIENT_MAX = 15
 
 # h[phase][k] weights tap s + n - 3 + k
 FIR = np.array([
-    [0, 0, 0, 2048, 0, 0, 0, 0],
-    [-5, 38, -164, 1988, 238, -56, 9, 0],
-    [-7, 57, -254, 1817, 538, -124, 22, -1],
-    [-6, 59, -278, 1554, 879, -195, 37, -3],
-    [-4, 51, -252, 1229, 1229, -252, 51, -4],
-    [-3, 37, -195, 879, 1554, -278, 59, -6],
-    [-1, 22, -124, 538, 1817, -254, 57, -7],
-    [0, 9, -56, 238, 1988, -164, 38, -5],
+    [-21, 0, 1006, 2126, 1006, 0, -21, 0],
+    [-14, -30, 810, 2102, 1210, 48, -29, 0],
+    [-9, -47, 627, 2034, 1412, 116, -37, -1],
+    [-5, -53, 464, 1924, 1605, 208, -45, -1],
+    [-3, -51, 324, 1778, 1778, 324, -51, -3],
+    [-1, -45, 208, 1605, 1924, 464, -53, -5],
+    [-1, -37, 116, 1412, 2034, 627, -47, -9],
+    [0, -29, 48, 1210, 2102, 810, -30, -14],
 ], dtype=np.int64)
 
 
@@ -54,9 +55,17 @@ def upsample(x_i: np.ndarray, x_q: np.ndarray):
     return (acc_i + rounding) >> FIR_SHIFT, (acc_q + rounding) >> FIR_SHIFT
 
 
+def tap_shift(x_i, x_q) -> int:
+    """Left shift that brings the widest component of the neighbourhood to the full tap width."""
+    components = np.concatenate([np.asarray(x_i, dtype=np.int64), np.asarray(x_q, dtype=np.int64)])
+    widest = int(np.max(np.where(components >= 0, components, -components - 1)))
+    return TAP_BITS - 1 - widest.bit_length()
+
+
 def interpolate(x_i, x_q) -> int:
     """e, the first path in 1/64 tap from the searchback tap s."""
-    v_i, v_q = upsample(x_i, x_q)
+    shift = tap_shift(x_i, x_q)
+    v_i, v_q = upsample(np.asarray(x_i, dtype=np.int64) << shift, np.asarray(x_q, dtype=np.int64) << shift)
     mags = magnitude(v_i, v_q)
 
     def m(j):
