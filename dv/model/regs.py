@@ -254,6 +254,8 @@ FIELDS = {
     "DE_DELAY": ("LED_CFG1", 7, 0),
     "DUMP": ("LED_CFG1", 12, 8),
     "RESET": ("LED_CFG1", 20, 16),
+    "DLL_PROP": ("TRK_CFG0", 4, 0),
+    "DLL_RATE": ("TRK_CFG0", 12, 8),
 }
 
 
@@ -302,6 +304,8 @@ DEM_PIPE_NS = 24
 CIR_CHIPS_MIN = 8
 FIRST_PATH_BUDGET_NS = 1200
 MAX_BLOCKS = 64
+DLL_PROP_MIN = 2
+DLL_RATE_MARGIN = 4
 COUNTER_LIMIT = 1 << 128
 KEY_WORDS = 4
 COUNTER_WORDS = 4
@@ -399,6 +403,8 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append("lock count above the accumulation count less 2")
     if field(values, "PEAK") >= 8 * length:
         errors.append("peak tap at or above 8·L")
+    if dll_unstable(values):
+        errors.append("delay-lock loop shifts outside the stable range")
     chips = nonzero_chips(code_words, length)
     if chips and 1 <= field(values, "ACC") and field(values, "ACC") * chips < CIR_CHIPS_MIN:
         errors.append("fewer than 8 accumulated chips")
@@ -412,6 +418,15 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append(f"sequence of fewer than {sts.BLOCK_CHIPS_MIN} block chips")
     errors += receive_payload_errors(values)
     return errors
+
+
+def dll_unstable(values: dict[str, int]) -> bool:
+    proportional = field(values, "DLL_PROP")
+    rate = field(values, "DLL_RATE")
+    log2_period = 3 + max(field(values, "L") - 1, 0).bit_length()
+    if (proportional or rate) and proportional < DLL_PROP_MIN:
+        return True
+    return bool(rate) and rate < proportional + log2_period + DLL_RATE_MARGIN
 
 
 def chip_value(code_words, index: int) -> int:
