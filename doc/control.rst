@@ -229,7 +229,7 @@ The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as nam
 
 code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code, the start-of-frame, the sequence and the payload fields with the receive configuration.
 
-The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Five checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The pattern rule is described below. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on. The sidelobe check (itc_ctl_code_check) repeats the code from chip L on with a shift by L, so that every lag from 1 to 64 wraps by fixed indices. The first stage sums the chip products of each lag in eight groups of 16 and registers them with the nonzero chip counts and the lags that reach into the clamped window (8·k − 7 ≤ W). The second stage sums the groups, takes |R(k)| and compares 264·|R(k)| with b·R(0) for each such lag. The payload layout check is one stage, and so is the lock check, which compares the lock count plus 2 with the accumulation count in 12 bits so that neither wraps.
+The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Five checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The pattern rule is described below. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on. The sidelobe check (itc_ctl_code_check) repeats the code from chip L on with a shift by L, so that every lag from 1 to 64 wraps by fixed indices. The first stage sums the chip products of each lag in eight groups of 16 and registers them with the nonzero chip counts and the lags that reach into the clamped window (8·k − 7 ≤ W). The second stage sums the groups, takes |R(k)| and compares 264·|R(k)| with b·R(0) for each such lag. The payload layout check is one stage, and so is the lock check, which compares the lock count plus 2 with the accumulation count in 12 bits so that neither wraps. The delay-lock loop check is one stage as well. It takes ⌈log2 N⌉ as 3 plus the bit length of L − 1, adds the proportional shift and 4 in 7 bits, and compares the rate shift with the sum.
 
 itc_ctl_pattern takes the staging sfd field (M, pos, neg, match_min) and evaluates the pattern rule of the interface specification for all windows at once. The pattern is decoded with 0 from symbol M on, which stands for the silence after it. A window of the preamble running into the pattern is the pattern delayed by M − j symbols behind +1 symbols, and a window of the pattern running into silence is the pattern advanced by j symbols, so 16 shifts of each kind cover every window for M up to 16. Shifts above M are not masked, because their windows repeat W_0 and V_M. A window V_j is one step off only at m < M − j, where it holds a pattern symbol, so its step is taken only where symbol m + j lies below M. The first stage compares every window with the pattern for m < M, counts the agreements of each window, adds one to the count of a window with a position one step off, and compares the 32 counts with match_min. It registers one flag per window, set when the count is below match_min. The second stage is the AND of the 32 flags, taken into the registered receive result, which also judges a transmit with TURN. A match_min of 0 is always refused.
 
@@ -339,7 +339,7 @@ The sequencer takes a unit's report only while the operation of that unit runs, 
 Assertions
 ----------
 
-itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, the DE sample delay of every listen start (a_led_de_delay), the pattern rule of every receive start, recomputed window by window from the active configuration (a_rx_pattern_rule), the lock count of every receive start at most the accumulation count less 2 (a_rx_lock_rule), a high-water mark that only grows between clears, and an empty RX_BUF after the start of a receive with a payload and after the abort pulse of one whose payload group did not commit (a_rx_buf_start_clear, a_rx_buf_end_clear). It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
+itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with PREADY, PREADY only in an access phase and never in reset, zero data on a read error), the requester rules it relies on, single-cycle window requests, single-cycle start and abort pulses that never coincide, the stability of every active configuration and of the active key from one cycle before its start to the end of its operation, the relation of rf_rx_on to start and abort, the opening of a timed receive, the exclusion of listen from the other operations, the timebase register, irq against STATUS and IRQ_EN, the TX_BUF answer one cycle after each request, the payload gap rules of every accepted receive and transmit start over the full 20-bit gap, the DE sample delay of every listen start (a_led_de_delay), the pattern rule of every receive start, recomputed window by window from the active configuration (a_rx_pattern_rule), the lock count of every receive start at most the accumulation count less 2 (a_rx_lock_rule), the delay-lock loop rule of every receive start (a_rx_dll_rule), a high-water mark that only grows between clears, and an empty RX_BUF after the start of a receive with a payload and after the abort pulse of one whose payload group did not commit (a_rx_buf_start_clear, a_rx_buf_end_clear). It counts the receive starts and tags the held first-path figures with the receive that took them, so that a timestamp group never commits figures of an earlier receive (a_first_path_current). Every group commits and every completion bit of STATUS is set only while its operation runs, and every start pulse to a unit follows a start that fired (a_rx_groups_in_run, a_completion_in_run, a_rx_start_fired and the like).
 
 The rules of Ends and restarts are checked at the command outputs. The checker forms the end of a receive from the STATUS events and the group commits, and asserts that every such end is followed by a receive abort and that every receive abort follows such an end (a_rx_end_abort, a_rx_abort_cause). A transmit or listen is aborted exactly in the cycle after an ending event other than its own report (a_tx_stop_abort, a_tx_abort_cause and the like). No unit is started before its last operation has ended (a_rx_start_ended, a_tx_start_ended, a_led_start_ended), no start pulse comes in the cycle of an abort pulse or in the cycle after it (a_start_after_abort), and a transmit or listen start comes at least three cycles after the done report of its unit (a_tx_start_after_end, a_led_start_after_end). The checker counts the reset as an abort in the first cycle after the release. The cover c_rx_restart_shortest is reached by a receive start two cycles after a receive abort.
 

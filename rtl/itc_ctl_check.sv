@@ -38,6 +38,11 @@ module itc_ctl_check
   localparam int unsigned GROUP_COUNT_W = $clog2(CHIP_GROUP + 1);
   localparam int unsigned CHIP_COUNT_W = $clog2(CODE_LEN_MAX + 1);
   localparam int unsigned LOCK_MARGIN = 2;
+  localparam int unsigned DLL_SHIFT_W = 5;
+  localparam int unsigned DLL_NEED_W = DLL_SHIFT_W + 2;
+  localparam int unsigned DLL_PROP_MIN = 2;
+  localparam int unsigned DLL_RATE_MARGIN = 4;
+  localparam int unsigned CHIP_SAMPLES_LOG2 = 3;
 
   logic                          rx_code_ok;
   logic                          rx_sfd_ok;
@@ -102,6 +107,34 @@ module itc_ctl_check
   // lock at most two symbols before the accumulation ends, so every gain step lands inside it
   assign rx_lock_ok = {1'b0, reg_chk_rx_cfg.cir.lock_symbols} + (ACC_SYM_W + 1)'(LOCK_MARGIN)
                    <= {1'b0, reg_chk_rx_cfg.cir.acc_symbols};
+
+  // delay-lock loop gains
+  logic [CODE_LEN_W-1:0] rx_code_less_one;
+  logic [DLL_NEED_W-1:0] rx_symbol_log2;
+  logic [DLL_NEED_W-1:0] rx_rate_need;
+  logic                  rx_dll_on;
+  logic                  rx_dll_ok;
+
+  assign rx_code_less_one = reg_chk_rx_cfg.code.len - CODE_LEN_W'(1);
+
+  // ceil(log2 N) is the bit length of L - 1 plus the three bits of 8 samples per chip
+  always_comb begin
+    rx_symbol_log2 = DLL_NEED_W'(CHIP_SAMPLES_LOG2);
+    for (int k = 0; k < CODE_LEN_W; k++) begin
+      if (rx_code_less_one[k]) begin
+        rx_symbol_log2 = DLL_NEED_W'(CHIP_SAMPLES_LOG2 + k + 1);
+      end
+    end
+  end
+
+  assign rx_rate_need = DLL_NEED_W'(reg_chk_rx_cfg.trk.dll_prop_shift) + rx_symbol_log2
+                      + DLL_NEED_W'(DLL_RATE_MARGIN);
+  assign rx_dll_on = reg_chk_rx_cfg.trk.dll_prop_shift != '0
+                  || reg_chk_rx_cfg.trk.dll_rate_shift != '0;
+  assign rx_dll_ok = !rx_dll_on
+                  || (reg_chk_rx_cfg.trk.dll_prop_shift >= DLL_SHIFT_W'(DLL_PROP_MIN)
+                      && (reg_chk_rx_cfg.trk.dll_rate_shift == '0
+                          || DLL_NEED_W'(reg_chk_rx_cfg.trk.dll_rate_shift) >= rx_rate_need));
 
   assign rx_symbol_taps = TAP_W'(reg_chk_rx_cfg.code.len) * TAP_W'(CHIP_NS);
   assign rx_peak_ok = reg_chk_rx_cfg.cir.peak_tap < rx_symbol_taps;
@@ -241,7 +274,8 @@ module itc_ctl_check
       chk_seq_led_ok <= 1'b0;
     end else begin
       chk_seq_rx_ok  <= rx_code_ok && rx_sfd_ok && rx_acc_ok && rx_peak_ok && rx_pattern_ok
-                        && rx_blocks_ok && rx_pay_ok && rx_lock_ok && rx_cir_ok && rx_sidelobe_ok;
+                        && rx_blocks_ok && rx_pay_ok && rx_lock_ok && rx_cir_ok && rx_sidelobe_ok
+                        && rx_dll_ok;
       chk_seq_tx_ok <= tx_code_ok && tx_sfd_ok && tx_npre_ok && tx_blocks_ok && tx_pay_ok;
       chk_seq_led_ok <= led_range_ok && led_gap_ok;
     end

@@ -58,6 +58,8 @@ module itc_ctl_chk
   localparam int unsigned RESTART_CYCLES = 2;
   localparam int unsigned SINCE_W = 2;
   localparam int unsigned LED_DE_DELAY_MIN = 5;
+  localparam int unsigned DLL_PROP_MIN = 2;
+  localparam int unsigned DLL_RATE_MARGIN = 4;
   localparam logic [WORD_W-1:0] COMPLETION_BITS = (WORD_W'(1) << ST_RX_TS)
       | (WORD_W'(1) << ST_RX_STS) | (WORD_W'(1) << ST_RX_PAYLOAD) | (WORD_W'(1) << ST_TX_DONE)
       | (WORD_W'(1) << ST_LISTEN_DONE);
@@ -107,6 +109,22 @@ module itc_ctl_chk
       end
     end
     return 1'b1;
+  endfunction
+
+  // delay-lock loop gains of the receive checks
+  function automatic logic dll_accepted(input logic [4:0] prop_shift, input logic [4:0] rate_shift,
+                                        input logic [CODE_LEN_W-1:0] len);
+    int prop;
+    int rate;
+    prop = int'(prop_shift);
+    rate = int'(rate_shift);
+    if (prop == 0 && rate == 0) begin
+      return 1'b1;
+    end
+    if (prop < DLL_PROP_MIN) begin
+      return 1'b0;
+    end
+    return rate == 0 || rate >= prop + $clog2(8 * int'(len)) + DLL_RATE_MARGIN;
   endfunction
 
   default clocking cb @(posedge clk);
@@ -211,6 +229,16 @@ module itc_ctl_chk
   a_rx_lock_rule :
   assert property (ctl_rx_cmd.start |->
                    int'(ctl_rx_cfg.cir.lock_symbols) + 2 <= int'(ctl_rx_cfg.cir.acc_symbols));
+
+  // every receive runs its delay-lock loop at gains that keep it stable
+  logic rx_dll_accepted;
+
+  assign rx_dll_accepted = dll_accepted(
+      ctl_rx_cfg.trk.dll_prop_shift, ctl_rx_cfg.trk.dll_rate_shift, ctl_rx_cfg.code.len
+  );
+
+  a_rx_dll_rule :
+  assert property (ctl_rx_cmd.start |-> rx_dll_accepted);
 
   // a listen starts only with a de sample delay that every comparator model meets
   a_led_de_delay :
