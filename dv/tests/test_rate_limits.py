@@ -67,11 +67,12 @@ async def carrier_rate_below_lower_limit(dut):
 
 @cocotb.test()
 async def dll_integrator_at_limit(dut):
-    """-300 ppm without a preset, with the DLL integrator on: Rd saturates on its first update.
+    """+300 ppm with the carrier loop off and no preset, at the least rate shift that the checks accept for
+    L = 31: Rd alone carries the rate and saturates at +2^20.
 
     The frame never commits, so the frame timeout ends it.
     """
-    await rate_at_limit(dut, -INTEGRATOR_PPM, 1, carrier_shift=4, dll_rate_shift=8,
+    await rate_at_limit(dut, INTEGRATOR_PPM, 1, carrier_shift=0, dll_rate_shift=14,
                         frame_timeout=INTEGRATOR_TIMEOUT_CYCLES)
 
 

@@ -7,6 +7,7 @@ from itc_env import run
 from model.receive import ReceiveChain
 from test_rx import (
     BOOT_TIME,
+    CODE_31,
     CODE_127,
     SETTLE_CYCLES,
     arrival_error,
@@ -36,14 +37,19 @@ LONG_CODE = {"code": CODE_127, "peak_tap": 300, "noise_mult": 0x40, "peak_frac":
 CASE_A = {"dll_prop_shift": 3, "dll_rate_shift": 18, "carrier_shift": 4, "acc_symbols": 30, "preamble": 48}
 CASE_B = {"dll_prop_shift": 2, "carrier_shift": 4, "acc_symbols": 24, "preamble": 64}
 WORD_ONLY = {"dll_prop_shift": 2, "dll_rate_shift": 16, "carrier_shift": 0, "acc_symbols": 32, "preamble": 64}
+# the least rate shift that the checks accept at L = 31, with the word preset beyond the rate limit
+AT_LIMIT = {"code": CODE_31, "peak_tap": 40, "dll_prop_shift": 2, "dll_rate_shift": 14, "carrier_shift": 0,
+            "acc_symbols": 32, "preamble": 64}
+AT_LIMIT_PPM = 300.0
+RATE_LIMIT = 1 << 20
 
 # arrivals half a sample off the grid, one per instance
 HALF_SAMPLE = [(0, 32), (1, 32), (2, 32), (0, 32)]
 RTL_CASES = {
     "rate_shift_18_settling": (CASE_A, 0.0),
-    "rate_shift_14_plus_40": ({**CASE_B, "dll_rate_shift": 14}, 40.0),
-    "rate_shift_14_minus_40": ({**CASE_B, "dll_rate_shift": 14}, -40.0),
-    "rate_shift_8_at_limit": ({**CASE_B, "dll_rate_shift": 8}, 0.0),
+    "rate_shift_16_plus_40": ({**CASE_B, "dll_rate_shift": 16}, 40.0),
+    "rate_shift_16_minus_40": ({**CASE_B, "dll_rate_shift": 16}, -40.0),
+    "rate_shift_14_at_limit": (AT_LIMIT, AT_LIMIT_PPM),
     "register_word_minus_40": (WORD_ONLY, -40.0),
 }
 
@@ -78,10 +84,10 @@ def test_settling_integrator_model(position):
     assert abs(error) <= INVARIANT_UNITS, f"timestamp {error:+.2f} units from the arrival"
 
 
-@pytest.mark.parametrize("shift", [0, 8, 12, 14, 16, 18, 20, 24])
+@pytest.mark.parametrize("shift", [0, 16, 17, 18, 20, 24, 31])
 @pytest.mark.parametrize("ppm", [0.0, 40.0, -40.0])
 def test_rate_shift_sweep_model(shift, ppm):
-    """Every rate shift at 0 and ±40 ppm, including the unstable ones, at three positions."""
+    """Rate shifts from the least that the checks accept at L = 127 up, at 0 and ±40 ppm, at three positions."""
     failures = []
     for position in [(0, 32), (1, 0), (2, 48)]:
         error, rate = model_case({**CASE_B, "dll_rate_shift": shift}, ppm, position)
@@ -99,7 +105,7 @@ def test_register_word_model(shift, ppm):
     assert abs(error) <= INVARIANT_UNITS, f"timestamp {error:+.2f} units from the arrival"
 
 
-async def rate_run(dut, name: str):
+async def rate_run(dut, name: str, condition=None, reason: str = ""):
     settings, ppm = RTL_CASES[name]
     tb = await boot(dut)
     cfg = rate_config(settings, ppm)
@@ -113,6 +119,8 @@ async def rate_run(dut, name: str):
         if not ppm:
             assert position_of(frame, index) == position, f"antenna {index} at {position_of(frame, index)}"
     require(frame, lambda outcome: outcome.committed, "the model frame does not commit")
+    if condition is not None:
+        require(frame, condition, reason)
     failures = await run_frame(tb, frame)
     failures += await check_physics(dut, tb, frame)
     report(failures)
@@ -125,21 +133,27 @@ async def rate_shift_18_settling(dut):
 
 
 @cocotb.test()
-async def rate_shift_14_plus_40(dut):
-    """dll_rate_shift 14 at +40 ppm through itc_top."""
-    await rate_run(dut, "rate_shift_14_plus_40")
+async def rate_shift_16_plus_40(dut):
+    """dll_rate_shift 16, the least accepted at L = 127, at +40 ppm through itc_top."""
+    await rate_run(dut, "rate_shift_16_plus_40")
 
 
 @cocotb.test()
-async def rate_shift_14_minus_40(dut):
-    """dll_rate_shift 14 at -40 ppm through itc_top."""
-    await rate_run(dut, "rate_shift_14_minus_40")
+async def rate_shift_16_minus_40(dut):
+    """dll_rate_shift 16, the least accepted at L = 127, at -40 ppm through itc_top."""
+    await rate_run(dut, "rate_shift_16_minus_40")
+
+
+def marker_at_limit(outcome) -> bool:
+    marker = outcome.units["framing"].records[outcome.units["sfd"].marker_sym]
+    return marker.rate == RATE_LIMIT
 
 
 @cocotb.test()
-async def rate_shift_8_at_limit(dut):
-    """dll_rate_shift 8 at 0 ppm through itc_top: the integrator runs to its limit."""
-    await rate_run(dut, "rate_shift_8_at_limit")
+async def rate_shift_14_at_limit(dut):
+    """L = 31 with the carrier loop off and NCO_FREQ preset to +300 ppm through itc_top: the integrator
+    runs to its limit at the least accepted rate shift, and the timestamp holds."""
+    await rate_run(dut, "rate_shift_14_at_limit", marker_at_limit, "the model rate is not at its limit at the marker")
 
 
 @cocotb.test()
