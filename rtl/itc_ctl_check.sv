@@ -41,7 +41,7 @@ module itc_ctl_check
   localparam int unsigned DLL_SHIFT_W = 5;
   localparam int unsigned DLL_NEED_W = DLL_SHIFT_W + 2;
   localparam int unsigned DLL_PROP_MIN = 2;
-  localparam int unsigned DLL_RATE_MARGIN = 4;
+  localparam int unsigned DLL_RATE_MARGIN = 2;
   localparam int unsigned CHIP_SAMPLES_LOG2 = 3;
 
   logic                          rx_code_ok;
@@ -127,7 +127,7 @@ module itc_ctl_check
     end
   end
 
-  assign rx_rate_need = DLL_NEED_W'(reg_chk_rx_cfg.trk.dll_prop_shift) + rx_symbol_log2
+  assign rx_rate_need = DLL_NEED_W'({reg_chk_rx_cfg.trk.dll_prop_shift, 1'b0}) + rx_symbol_log2
                       + DLL_NEED_W'(DLL_RATE_MARGIN);
   assign rx_dll_on = reg_chk_rx_cfg.trk.dll_prop_shift != '0
                   || reg_chk_rx_cfg.trk.dll_rate_shift != '0;

@@ -59,7 +59,7 @@ module itc_ctl_chk
   localparam int unsigned SINCE_W = 2;
   localparam int unsigned LED_DE_DELAY_MIN = 5;
   localparam int unsigned DLL_PROP_MIN = 2;
-  localparam int unsigned DLL_RATE_MARGIN = 4;
+  localparam int unsigned DLL_RATE_MARGIN = 2;
   localparam logic [WORD_W-1:0] COMPLETION_BITS = (WORD_W'(1) << ST_RX_TS)
       | (WORD_W'(1) << ST_RX_STS) | (WORD_W'(1) << ST_RX_PAYLOAD) | (WORD_W'(1) << ST_TX_DONE)
       | (WORD_W'(1) << ST_LISTEN_DONE);
@@ -124,7 +124,7 @@ module itc_ctl_chk
     if (prop < DLL_PROP_MIN) begin
       return 1'b0;
     end
-    return rate == 0 || rate >= prop + $clog2(8 * int'(len)) + DLL_RATE_MARGIN;
+    return rate == 0 || rate >= 2 * prop + $clog2(8 * int'(len)) + DLL_RATE_MARGIN;
   endfunction
 
   default clocking cb @(posedge clk);
