@@ -233,7 +233,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak fraction FPD_CFG0[15:8] is below 0x30; a code sidelobe comes within 8/256 of the peak fraction inside the searchback window (below); the peak tap p is N = 8·L or more; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak fraction FPD_CFG0[15:8] is below 0x30; a code sidelobe comes within 8/256 of the peak fraction inside the searchback window (below); the peak tap p is N = 8·L or more; the delay-lock loop rule below fails; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
@@ -253,6 +253,8 @@ The chip rule refuses a receive whose preamble CIR is built from fewer than 8 ac
 The peak fraction rule keeps the searchback off the leading sidelobe of the pulse itself. That sidelobe lies 2 to 3 ns ahead of the pulse peak, and once the ADC has rounded it, it can reach about a sixth of the peak. With b below the floor and a noise part that does not raise the threshold, the searchback can take it and report a noiseless pulse about 3 ns early.
 
 The sidelobe rule keeps the searchback from taking a code sidelobe as the first path. R(k) is the periodic autocorrelation of chips 0 to L − 1 at a lag of k chips, b is the peak fraction and W is the searchback window FPD_CFG1[9:0] limited to 4·L − 1. A receive is refused when, for some lag k from 1 to ⌈W/8⌉, 256·|R(k)| + 8·R(0) > b·R(0). The margin of 8/256 of the peak covers the ADC rounding, which lifts a sidelobe tap by up to 2.1 % of the peak at the input levels of Timestamp accuracy. For example, the code 1 0 −1 1 0 0 1 −1 has R(0) = 5 and R(1) = −3, so with W = 16 it is refused up to b = 0xA1 and accepted from 0xA2 on.
+
+The delay-lock loop rule keeps the loop of the tracking unit stable and damped at every level and phase of the prompt, except for the limit cycle of a proportional shift of 2 at L ≤ 13 that the tracking specification states (DLL, Loop stability). With s_p the proportional shift TRK_CFG0[4:0] and s_r the rate shift TRK_CFG0[12:8], a receive is refused when s_p or s_r is not 0 and s_p < 2, or when s_r is not 0 and s_r < 2·s_p + ⌈log2 N⌉ + 2. ⌈log2 N⌉ is 3 plus the bit length of L − 1, so it is 6 at L = 8 and 10 from L = 65 to 127. A rate integrator needs a proportional step to be stable, and a proportional step of 1/2 oscillates at a strong prompt. A rate integrator whose gain per symbol exceeds the square of the proportional gain at the smallest discriminator slope leaves the loop ringing through the accumulation. For example, at L = 127 a rate shift of 15 is refused and 16 accepted with s_p = 2, and 17 is refused and 18 accepted with s_p = 3. The tracking specification gives the loop model and the measurements behind the rule.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 
