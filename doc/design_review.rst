@@ -904,6 +904,11 @@ Carrier gain after the seed and the head of the run
      - low
      - The carrier_shift row gives the final gain, and the accuracy names the model test that measures it.
      - test_clock_offset.py accuracy (model, make test)
+   * - Y8
+     - make abort-soak, player start 0x348f3b40, L = 8: a receive restarted while waiting for the pattern acquires on pattern symbol 3 of the frame before. Its accumulation lies in preamble symbols 6 to 21 of the next frame, but the four seed products of the carrier loop pair the last pattern symbol, the gap and the first preamble symbols, so the seed is 43.8° per symbol off. The run refuses the frame as CIR short, where the state before the run committed it 29.3 units from the arrival.
+     - low
+     - None. The refusal is kept, because a frame is received only when its own preamble holds the acquisition and the seed of the loops (receive interface, CIR short), and the run cannot tell the few such frames that would time correctly from the many that would not. The start-of-frame specification (Why the run) states the case.
+     - test_sfd_seed_cases.py seed_across_frame_end, seed_across_gap and the control seed_after_frame_end
 
 Receive faults at the ports
 ---------------------------
@@ -972,8 +977,8 @@ A reader who had no part in V1 to V4 worked cases through their specifications w
    * - W1
      - L = 127, K = 1, noiseless two-path channels of the tolerance target (later path 0 to 10 dB stronger, 0 to 4 ns behind). The sequence floor of 0x90 hides a first path more than 5 dB below the later path in the sequence CIR only, and 27 of 400 frames give a difference of 4, against the tolerance of 3 that the sequence specification gives for K = 1 without noise. 11% at L = 32, K = 1 and at L = 16, K = 2 (floor 0xF0). At a tolerance of 4 an early ghost of 6 ns is flagged in 72.5% of frames.
      - medium
-     - None yet. Applying the floor only to taps more than five ahead of the sequence peak, where the chip-spaced block sidelobes lie, is the proposed fix. README known issue 28
-     - Not run on the model. make sts-tolerance has not been run since the floor
+     - The floor now applies only to taps more than five ahead of the sequence peak (row U2).
+     - test_first_path_window.py weak_first_path_in_sequence and test_two_path_screen, make sts-tolerance
    * - W2
      - The carry to the marker uses the marker record's NCO word, so with the carrier loop off an NCO_FREQ that differs from the clock offset, or TRK_CFG1 left at 0 with the loop on (104 units at +40 ppm, L = 127, 40 symbols), misses the 3-unit bound although every check accepts the setting.
      - medium
@@ -987,8 +992,8 @@ A reader who had no part in V1 to V4 worked cases through their specifications w
    * - W4
      - L = 127, p = 600, FPD_CFG1 1023, paths at p − 4 (strongest), p and p − 510. The peak tap lies four taps ahead of p, and the window of N/2 − 1 from the peak reaches the path 506 taps ahead of it, which gives d = +506 and a timestamp one symbol late.
      - low
-     - None yet. Limiting the window by p as well, or forming d from the peak tap, is the proposed fix. The channel needs a path about half a symbol ahead of a near-equal pair. README known issue 29
-     - No case
+     - d is now formed from the peak tap (row U3).
+     - test_first_path_window.py first_path_beyond_half_symbol, dv/unit/fpd offset_range_ends
    * - W5
      - At K·L = 32 the floor times the block chips is exactly 30, which a block sidelobe can equal, so a sidelobe at the threshold gives a bound of 1.9e-6 per frame instead of 1e-6 if it is taken.
      - low
@@ -997,8 +1002,8 @@ A reader who had no part in V1 to V4 worked cases through their specifications w
    * - W6
      - The TRK_CFG0 row and the tracking specification said that the timestamp keeps its accuracy at the unstable DLL shifts. At dll_prop_shift 3 or more the proportional step cannot follow a rate integrator at its limit, and the model gives no timestamp at some such shifts.
      - low
-     - None yet. README known issue 30 lists the settings without a timestamp and the range the sweep covered
-     - No case
+     - The control unit refuses the unstable and underdamped shifts (row U1).
+     - test_loop_and_interpolation.py loop_rate_boundary_l127, loop_proportional_boundary_l127 and test_loop_boundary_model
 
 Review of the slip taps
 -----------------------
@@ -1034,3 +1039,133 @@ A reader who had no part in the rule that takes taps p − 2 and p − 1 of an e
      - low
      - Each now states the two slip taps.
      - None needed
+
+Receive faults after the repairs
+--------------------------------
+
+The cases below were found at the ports of the block after the receive-fault changes. Their changed specifications were reviewed while they were built (rows D, M and N below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - L = 127, TRK_CFG0 dll_prop_shift 6, dll_rate_shift 14, RX_ACC 16 to 28, a 64-symbol preamble, noiseless at 0 ppm. The delay-lock loop is unstable, the framing leaves the pulse before the pattern and three of four receives end with SFD_TIMEOUT, although every check accepts the setting.
+     - high
+     - The control unit refuses, with CFG_ERR, a loop with a proportional shift below 2 and a rate shift other than 0 below 2·dll_prop_shift + ⌈log2 N⌉ + 2, the bound at which the linearized loop with its delay of two or three symbols is stable and damped over the whole range of the discriminator slope (tracking specification, Loop stability).
+     - test_loop_and_interpolation.py loop_rate_boundary_l127, loop_proportional_boundary_l127 and test_loop_boundary_model
+   * - U2
+     - L = 127, K = 1, noiseless, a first path of 12 steps and a later path 8 dB stronger 4 ns behind. The floor of 0x90 on the whole sequence window hides the first path in the sequence CIR only, so d0 = −4, d1 = 0 and STS_FAIL is set.
+     - medium
+     - The floor applies only to taps more than five ahead of the sequence peak, where the chip-spaced block sidelobes lie. The six near taps take the preamble rule.
+     - test_first_path_window.py weak_first_path_in_sequence, block_sidelobe_held and test_two_path_screen, dv/unit/fpd sequence_near_first_path and sequence_near_taps
+   * - U3
+     - L = 8, p = 40, acquisition held on a later path B, the CIR peak A at tap 16 and the first path C at tap 0. The window from A takes C, d = +24 and RX_TS comes one symbol late.
+     - high
+     - d = D(peak − p) + D(fp − peak) with D(x) = ((x + N/2) mod N) − N/2, so the first path is counted from the peak and lies in [−N, N/2 + 2].
+     - test_first_path_window.py first_path_beyond_half_symbol, dv/unit/fpd first_path_beyond_half_symbol and offset_range_ends
+   * - U4
+     - L = 8, CODE −1 −1 0 0 1 −1 0 0, RX_ACC 3, a noiseless pulse of 30.04 steps 30 units before tap 0. The interpolation gives a fraction of −26 and RX_TS 4 units late. The ADC rounds every chip alike, so the error does not shrink with the accumulation, and the sinc filter missed by up to 5 units at 29 to 31 steps.
+     - high
+     - The upsampling filter is matched to the transmit pulse, with 12 fraction bits, and the eleven taps are shifted up ahead of it to fill 24 bits. The worst error at 29 to 31 steps is 2.25 units on the model. The latency is unchanged.
+     - test_loop_and_interpolation.py interpolation_short_accumulation and test_interpolation_screen_model, dv/unit/fpd short_accumulation, quantized_pulse_levels and window_scaling
+
+Review of the receive repairs
+-----------------------------
+
+A reader who had no part in U1 to U4 was given the requirements and their changed specifications while they were built, and worked cases with floating-point sketches of its own, not runs of the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A later path 8m − 5.5 to 8m + 0.5 ns behind the sequence peak puts its own block sidelobe at m chips on the near taps, where the floor would have held it. At K·L = 28 with a later path 6 dB below the peak, 4 to 6 % of noiseless frames move the sequence searchback tap at least 2 taps ahead.
+     - medium
+     - The sequence specification (Sequence threshold) states the band and the rates, and limits the noiseless tolerance of 3 at K = 1 to L = 127. README known issue 28
+     - test_first_path_window.py test_two_path_screen[32] (xfail)
+   * - M2
+     - The bound on a near tap of a single path was summed as 0.134 + 0.06·f, which reaches 0.190 at f = 0xF0.
+     - low
+     - The specification gives the joint bound, at most 0.152 of the peak tap for every f up to 0xF0.
+     - None needed
+   * - M3
+     - Later path 10 dB stronger and 4 ns behind at the worst phase: tap peak − 4 holds 0.249 of the peak and the sequence search misses the first path with four near taps.
+     - low
+     - Six near taps, peak − 5 to the peak.
+     - dv/unit/fpd sequence_near_taps (path 5 ahead)
+   * - M4
+     - N = 1016, p = 40, two near-equal paths at lags −506 and −510. The preamble peak lies on one side of p − N/2 and the sequence peak on the other, so d0 = −510, d1 = 506 and diff = 1016 on a consistent frame.
+     - low
+     - None. Comparing D(d1 − d0) with the tolerance in itc_sts would remove it. README known issue 29
+     - No case
+   * - M5
+     - p = 40, peak tap 24, W = 32, N = 1016. The searchback window wraps through tap 0, but the CIR-short rule of itc_sfd sets wrap from p < W + 4 only, so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps.
+     - medium
+     - None. README known issue 29
+     - No case
+   * - M6
+     - p of 10 bits sign-extended would read p = 600 as −424 and move the timestamp by 1,024 ns.
+     - low
+     - itc_sfd and itc_dem take p with a zero sign bit.
+     - dv/unit/fpd first_path_beyond_half_symbol (p = 600, first-path unit only)
+   * - M7
+     - The near test q < W − 4 underflows in 10 bits for W below 4.
+     - low
+     - The near test is written q + 5 ≥ W.
+     - dv/unit/fpd sequence_near_whole_window
+   * - M8
+     - The STS_FP row named the single threshold, while the near taps of the sequence search use a lower one.
+     - low
+     - STS_CFG and STS_FP name both thresholds.
+     - None needed
+   * - M9
+     - The near-tap residual was quoted at 5 ns, where it is rare. At K·L = 28 with a later path 3 dB below the peak the sketch gives 6 to 7 % at 3 to 4 ns.
+     - low
+     - The sequence specification quotes the band from 3 to 5 ns.
+     - None needed
+   * - N1
+     - The 3-unit bound is stated for a pulse peak of 29 to 31 ADC steps, and the gain loop is not shown to settle a noiseless input inside that band for every code density.
+     - high
+     - The matched filter holds the bound from about 19 to 35 steps, which the receive interface (Timestamp accuracy) states. Where the gain loop settles was not measured. README known issue 23
+     - dv/unit/fpd quantized_pulse_levels
+   * - N2
+     - A peak fraction below 0x30 passed the checks, and on noiseless input the searchback took the rounded leading sidelobe of the pulse about 3 ns early (19 to 43 of 3,000 draws at 0x28).
+     - medium
+     - The receive checks refuse a peak fraction below 0x30 with CFG_ERR.
+     - test_receive_faults.py peak_fraction_floor, test_control.py config_checks_refuse and test_fraction_boundaries_model
+   * - N3
+     - The sidelobe rule 264·\|R(k)\| ≥ b·R(0) left 1/32 of a sidelobe against ADC rounding of up to 2.1 % of the peak, and 0.25 % of accepted L = 8 settings at b = 0x30 to 0x3F took a code sidelobe 2 to 3 chips early without noise.
+     - medium
+     - A receive is refused when 256·\|R(k)\| + 8·R(0) > b·R(0).
+     - dv/unit/ctl test_ctl_code, test_receive_faults.py code_sidelobe_at_limit (0xA1 and 0xA2), test_control.py config_checks_refuse
+   * - N4
+     - The matched lobe merges a later path 2.5 to 3 ns behind with the first path (about 24 % of draws at 3 ns and 10 dB), where the text said a later path cannot pull the lobe search away.
+     - low
+     - The first-path specification limits the claim to later paths at least 3.5 ns behind. README known issue 23
+     - dv/unit/fpd sequence_near_whole_window (xfail)
+   * - N5
+     - The sequence tolerance table was measured with the earlier filter and threshold.
+     - low
+     - make sts-tolerance was run again on the merged state.
+     - make sts-tolerance
+   * - D1
+     - At L ≤ 13 the loop acts three symbols after the prompt, and the recommended setting (2, 0, 4) is linearly unstable at a discriminator slope above 2.47, where the loop holds a limit cycle of 0.27 to 0.47 sample.
+     - medium
+     - None. The tracking specification (Loop stability) states the limit cycle and the timestamp bound measured with it, and the recommended setting stays accepted. README known issue 30
+     - No case at the highest slope
+   * - D2
+     - The first rule, a rate shift of at least dll_prop_shift + ⌈log2 N⌉ + 4, bounded stability but not damping. At (8, 22) and L = 127 the loop rings for about 7,900 symbols.
+     - low
+     - The rate shift must be at least 2·dll_prop_shift + ⌈log2 N⌉ + 2, which equals the first rule at dll_prop_shift 2.
+     - test_loop_and_interpolation.py test_loop_boundary_model
