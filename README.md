@@ -19,12 +19,12 @@ Itchen-UWB is an impulse-radio ultra-wideband ranging baseband for one transmit 
 
 ## Features
 
-- Receive: ADC ingest with gap detection, DC tracking, saturation count, gain loop with a settle handshake, carrier NCO loaded from the timebase and steered by the carrier loop, Farrow fractional-delay filter with a delay-lock loop whose slips are taken at the sample ahead of the prompt with a skip lane that keeps every tap label exact, clock-offset estimate, 127-tap ternary correlator at three lags per cycle on a gated clock, Trigg-Leach acquisition with a confirmed scan and dwell verification, coherent accumulation of an exact symbol count into two 1,024-tap CIR banks, first-path search with a searchback that wraps through tap 0, 8x upsampling and peak interpolation to 1/64 ns, start-of-frame match that commits only after a run of preamble decisions since the seed and refuses a restart inside the pattern or after the frame, and the RX timestamp and NCO phase referred to the centre of the accumulation.
-- Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths with a sequence threshold of its own, for codes of 16 chips or more and at least 28 block chips.
+- Receive: ADC ingest with gap detection, DC tracking, saturation count, gain loop with a settle handshake, carrier NCO loaded from the timebase and steered by the carrier loop, Farrow fractional-delay filter with a delay-lock loop whose slips are taken at the sample ahead of the prompt with a skip lane that keeps every tap label exact, clock-offset estimate, 127-tap ternary correlator at three lags per cycle on a gated clock, Trigg-Leach acquisition with a confirmed scan and dwell verification, coherent accumulation of an exact symbol count into two 1,024-tap CIR banks, first-path search with a searchback that wraps through tap 0 and an offset counted from the peak, 8x upsampling by a filter matched to the pulse and peak interpolation to 1/64 ns, start-of-frame match that commits only after a run of preamble decisions since the seed and refuses a restart inside the pattern or after the frame, and the RX timestamp and NCO phase referred to the centre of the accumulation.
+- Sequence check: AES-128 counter mode from the key window with explicit transmit and receive starting counters and a high-water mark, block codes switched into the correlator at lag p − N/2, the sequence CIR in bank 1, and the consistency flag from the two first paths with a sequence threshold of its own beyond the six taps ahead of the sequence peak, for codes of 16 chips or more and at least 28 block chips.
 - Payload: CRC-32, rate-1/2 convolutional code (133, 171) and burst-position BPSK in the transmitter, and channel combining, decision-directed carrier phase, soft values, 64-state soft Viterbi decoding and the CRC check in the receiver.
 - Transmit: start of the first pulse at an exact time to 1/64 ns with a late check that never sends late, immediate start, preamble, start-of-frame, sequence and payload chips, fine delay, the TX timestamp, and a turnaround receive at an exact delay.
 - Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition that a timebase step drops.
-- Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, configuration checks that refuse a start-of-frame pattern close to the preamble or to silence, a late lock and an accumulation of fewer than 8 chips, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
+- Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, configuration checks that refuse a start-of-frame pattern close to the preamble or to silence, a late lock, an accumulation of fewer than 8 chips, a peak fraction below 0x30 or within 8/256 of a code sidelobe, and delay-lock loop shifts at which the loop is unstable or underdamped, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
 
 The register map and the port behaviour are given in the [Interface](doc/interface.rst) specification, and each unit has a specification of its own in doc/. Synthesis, layout and gate-level simulation are described in [Synthesis, layout and gate-level sign-off](doc/signoff.rst).
 
@@ -131,7 +131,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), a channel with a path half a symbol ahead of a near-equal pair can give a timestamp one symbol late (known issue 29), and several units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), a receive that acquires on the frame before can miss the 3-unit invariant (known issue 31), and several units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The K = 1 rows of the tolerance table were measured with the preamble fraction 0x40, and make sts-tolerance has not been run since the sequence threshold took its floor of 0x90 at K·L = 127 (make test runs its quick subset, which passes).
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.7 and 4.1 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.479 of the mean prompt amplitude against a threshold of ±0.5), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -155,11 +155,12 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 20. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
-23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), the range in which every setting at the boundary of the chip rule (RX_ACC times the nonzero chips at least 8) holds it on the model. Below that range a short accumulation misses by up to 4 units, because the interpolation of a quantized pulse off tap p errs by up to 3.2 units and a small CIR adds the rounding of the filter. Scaling the taps ahead of the upsampling filter would take the boundary setting to 3.00 units at the default level, and it is not built. At a peak of 25 steps the code 1 0 −1 1 0 0 1 −1 with RX_ACC 2 committed one chip early (−512 units) at two fractions, because its sidelobe one chip early is 0.6 of the peak, above the first-path threshold of that screen (test_control.py test_chip_minimum_levels_model). The sidelobe rule of the configuration checks now refuses that code at that threshold whenever lag 1 lies inside the searchback window. The rule is set for noiseless input: with the same code accepted at a peak fraction of 0x9F, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in 213 of 1,000 receives (design review, W3), and no noisy case runs on the model or the RTL.
-24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The first version of make sfd-long-preamble lost 8 of 400 on the model of its time: five to a reference that turned over after the carrier seed (L = 8 packets 12 and 161, L = 127 packets 58, 78 and 84), which all commit a right timestamp on the present model, and three without a match, which are still lost, each to one pattern symbol that noise takes past a threshold as the start-of-frame specification allows. These are packet 70 at L = 8 (a 0 decided −1 at −0.59 against a noise of 0.160, 3.7 sigma), packet 115 at L = 127 (a +1 decided 0 at +0.47 against 0.155, 3.4 sigma) and packet 179 at L = 127 (a −1 decided 0 at −0.49 against 0.157, 3.2 sigma), where the noise of those packets leads to about 1.3 such losses. The pattern check now refuses +1 +1 0 0, so packets 70 and 161 of that set ran on the model without the check. Ranging, acquisition, CLOCK_OFFSET at 200 packets per offset and the abort soak were measured again on this state with their figures unchanged or better, except that one receive of make abort-soak stops committing. It is restarted by an abort while waiting for the pattern, acquires on the end of the pattern of the frame before (3.4 symbols ahead of the next frame) and is seeded 6.0 symbols into the preamble of the next frame. Its first decisions after the seed are − − + + + 0 − − − − − 0 0 0 0 0 and the 33 after them +1, so the run (R 45, X 11, H 9) refuses it as CIR short, where the state before the run committed it. Whether the rule should accept such a run was not decided, and no case runs it.
+23. The 3-unit invariant is stated for a pulse whose peak lies between 19 and 35 ADC steps (interface specification, Timestamp accuracy). Without noise the ADC rounds every accumulated chip alike, so the interpolation error does not shrink with the accumulation. The upsampling filter is matched to the pulse, and at 29 to 31 steps the worst error over the sub-sample positions and carrier phases of the model is 2.25 units at every accumulation down to one chip (dv/unit/fpd quantized_pulse_levels). Whether the gain loop settles a noiseless input inside 19 to 35 steps for every code density was not measured (design review, N1). The chip rule (8 accumulated chips) is kept although the interpolation no longer needs it. The matched lobe merges a later path 2.5 to 3 ns behind a weaker first path (about a quarter of the draws at 3 ns and 10 dB), so the first path of such a channel is refined up to 1.4 taps late, and dv/unit/fpd sequence_near_whole_window (a path three taps ahead of one twice as strong) is a listed failure (xfail). The sidelobe rule is set for noiseless input: with the code 1 0 −1 1 0 0 1 −1 at a peak fraction just above the rule, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in about a fifth of the receives (design review, W3), and no noisy case runs on the model or the RTL.
+24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model of the state before the matched first-path filter. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The three packets of the first 400-packet version of make sfd-long-preamble that are still lost (packet 70 at L = 8, packets 115 and 179 at L = 127) are each lost to one pattern symbol that noise takes past a threshold at 3.2 to 3.7 sigma, as the start-of-frame specification allows. One receive of make abort-soak (player start 0x348f3b40) is restarted by an abort while waiting for the pattern and acquires on the pattern of the frame before. Its accumulation lies in preamble symbols 6 to 21 of the next frame, but its carrier seed takes a product across the gap and is 43.8° per symbol off, so the run refuses it as CIR short, where the state before the run committed it 29.3 units from the arrival (design review, Y8). test_sfd_seed_cases.py runs such receives through itc_top. On the model at 17 dB, 38 of 126 such refusals would have committed within 3 units, and of 1,680 restarts across the end of a frame 32 committed 8.3 to 27.3 units from the arrival because their seed was 14° to 27° per symbol off and the run still qualified.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
 27. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
-28. The sequence floor keeps the flag on a noiseless consistent frame with a probability of 1 − 1e-6 per frame, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A floor up to 0xF0, which K·L of 28 to 37 chips takes, moves the sequence first path to the later path of a two-path channel whose first path lies more than 5 dB below it (1 dB at 0xF0). A floating-point sketch of the rules gave a difference of 4, one more than the tolerance that the sequence specification gives for K = 1 without noise, in 27 of 400 noiseless frames at L = 127 and K = 1 and in 11% at L = 32, K = 1 (design review, W1). This was not run on the model, and make sts-tolerance has not been run since the floor. At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). No case of dv/unit/fpd exercises the floor, and the refusal below 28 block chips is tested on the model and through itc_top only.
-29. Data corruption: the searchback window of N/2 − 1 taps is counted from the peak tap, while the offset d is counted from the programmed tap p. When the peak tap lies ahead of p and a path lies about half a symbol ahead of the peak, d wraps to a positive value and the timestamp is one symbol late (L = 127, p = 600, FPD_CFG1 1023, paths at p − 4, p and p − 510 give d = +506, design review W4). The channel needs a path about half a symbol ahead of a near-equal pair, and no case runs it.
-30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The unstable DLL shifts stated in TRK_CFG0 come from a model sweep that was not committed and fit dll_prop_shift 1 to 3 at L ≥ 31 only. At L = 127 with dll_prop_shift 6 and dll_rate_shift 13 the model commits at +3.00 units, and at (4, 14), (6, 14) and (6, 15) it commits no timestamp. The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
+28. The sequence floor applies to the searchback taps more than five ahead of the sequence peak and keeps the flag on a noiseless consistent single-path frame with a probability of 1 − 1e-6 per frame for a peak fraction of 0x30 or more, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A later path 3 to 5 ns (and 8m − 5.5 to 8m + 0.5 ns) behind the sequence peak puts its own block sidelobe on the near taps. A sketch of the rules gives \|diff\| > 3 in 6 to 7% of noiseless frames at K·L = 28 with such a path 3 dB below the peak, and test_first_path_window.py test_two_path_screen[32] (L = 32, K = 1, a later path 3 ns behind an equal first path, d0 0 and d1 −5) is a listed failure (xfail). The noiseless tolerance of 3 at K = 1 is therefore stated for L = 127 only (design review, M1). At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). The refusal below 28 block chips is tested on the model and through itc_top only.
+29. The offset d is counted from the peak (first-path specification, Result), so two CIRs whose peaks lie on either side of p ± N/2 give a sequence difference near N on a consistent frame (N = 1016, p = 40, near-equal paths at lags −506 and −510, design review M4), and no case runs it. The CIR-short rule of the start-of-frame unit moves its boundary by one symbol when p < W + 4, but a peak far ahead of p can also wrap the searchback window through tap 0 (p = 40, peak tap 24, W = 32), so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps (M5). No case runs it.
+30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The delay-lock loop rule refuses the unstable and underdamped shifts, but at L ≤ 13 the recommended dll_prop_shift of 2 holds a limit cycle of up to ±0.5 sample at the strongest prompts, where the model keeps the timestamps within 2.2 units, and no case runs the highest discriminator slope (design review, D1). The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
+31. A receive that acquires on the pattern of the frame before keeps that frame's lattice, and the next frame can lie up to a sample away from it. The delay-lock loop then pulls the lattice in during the accumulation, and without noise the timestamp misses the 3-unit invariant by up to 9.3 units (frame 2 placed 112 units off the lattice of frame 1, L = 8). test_sfd_seed_cases.py test_lattice_of_frame_before_model is a listed failure (xfail), and no case runs it through itc_top.
