@@ -106,7 +106,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of the state before the receive-fault changes (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_led and itc_rxin on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 11 of 11 pass: test_rx.py single_path for itc_rxin, itc_trk, itc_acq, itc_cir, itc_fpd and itc_sfd, test_regs.py read_write_strobes and test_rx.py single_path for itc_ctl, test_tx.py frame_across_timebase_wrap for itc_tx, test_listen.py target_one_decision_time for itc_led, test_sts.py commit_order_and_end for itc_sts, test_payload.py loop_back_short_payloads for itc_dem. No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led and itc_tx whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. itc_ctl failed global routing with congestion in its first attempt, itc_fpd was killed for memory twice, and the other units and sub-modules have no layout on these constraints. itc_acq_line missed on the earlier ones (known issue 8) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx and itc_cir whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. itc_fpd and itc_ctl of this state, itc_dem and itc_sfd have no layout on these constraints. itc_acq_line missed on the earlier ones (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,489 of 1,504), 98.7% of branches (1,644 of 1,666), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in parallel in 1.7 minutes beside layouts, most of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -120,6 +120,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 | itc_sts | 20,673 of 20,673 | 0 | +705 ps | +14 ps | +1,403 ps | +19 ps | 21,041 | 2,456 µm² | make pnr UNIT=itc_sts |
 | itc_led | 9,847 of 9,847 | 0 | +1,075 ps | +25 ps | +1,625 ps | +3 ps | 10,269 | 1,708 µm² | make pnr UNIT=itc_led |
 | itc_tx | 8,431 of 8,431 | 0 | +565 ps | +14 ps | +1,379 ps | +5 ps | 8,258 | 955 µm² | make pnr UNIT=itc_tx |
+| itc_cir | 47,193 of 47,193 | 0 | +497 ps | +38 ps | +1,386 ps | +5 ps | 48,338 | 10,094 µm² | make pnr UNIT=itc_cir |
 | itc_acq_stat_gated (sub-module with the clock gate) | 16,172 of 16,172 | 0 | +16 ps | +21 ps | +204 ps | +15 ps | 16,783 | 1,992 µm² | make pnr UNIT=itc_acq_stat_gated |
 | itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +122 ps | +19 ps | +260 ps | +8 ps | 17,524 | 1,901 µm² | make pnr UNIT=itc_acq_tree |
 | itc_acq_tl (sub-module) | 11,947 of 11,947 | 0 | +252 ps | +14 ps | +1,234 ps | +13 ps | 12,247 | 1,455 µm² | make pnr UNIT=itc_acq_tl |
@@ -140,7 +141,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_sts, itc_led, itc_tx, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_ctl of this state failed global routing with congestion at 45% utilization (overflow of 64,136 routing resources, mostly on M2 to M4), in its first attempt on these constraints, after clock-tree synthesis had left −16.8 ps of setup on the APB read path from the register address to prdata. Both attempts at itc_fpd on these constraints were killed for memory in detailed routing, at peaks of 12.9 and 14.2 GB beside other layouts and CI runs, so it has no figure, and a layout of it alone was not run. The itc_cir layout of this state, with the slip taps, was started and was still in detailed routing when this state was committed. itc_dem and itc_sfd have no layout on these constraints, so the hold at their ports is not checked. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_fpd and itc_ctl change in this state (the first-path offset, the near taps of the sequence search and the matched filter in itc_fpd, the peak-fraction, sidelobe and delay-lock loop checks in itc_ctl) and have no layout of it. A layout of itc_fpd of this state was started alone on four cores and had not finished when this state was committed, and two earlier attempts of an earlier state were killed for memory in detailed routing at 12.9 and 14.2 GB beside other jobs. itc_ctl was not laid out again after its first attempt on these constraints, of an earlier state, failed global routing with congestion at 45% utilization (overflow of 64,136 routing resources, mostly on M2 to M4) with −16.8 ps of setup on the APB read path from the register address to prdata after clock-tree synthesis. itc_dem and itc_sfd have no layout on these constraints, so the hold at their ports is not checked. The itc_sfd layout of this state reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state (before the code sidelobe products were split by lag, a file with no row) killed the other 37 rows and left no survivor. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
