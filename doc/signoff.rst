@@ -157,7 +157,7 @@ itc_acq (99,100 cells) is laid out by its sub-modules. The statistic is laid out
 
 itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraints itc_trk_farrow (one per lane), itc_trk_delay, itc_trk_frame and itc_trk_loops (with itc_trk_lags, itc_trk_dll, itc_trk_carrier and itc_trk_cordic) are laid out, and they meet every target. itc_trk_delay and itc_trk_frame were run on one core each beside other layouts, and the least hold slack is +0 ps at BC in itc_trk_frame. itc_trk_loops was laid out from this state on two cores, and its least hold slack at BC is +3 ps.
 
-itc_cir is laid out whole from this state on three cores, alone for most of its detailed routing, and meets every target. Its detailed routing took five passes, from 18,413 violations after the first to none. The least hold slack at BC is +5 ps.
+itc_cir is laid out whole from this state, with its detailed routing on three cores and no other layout beside it, and meets every target. Its detailed routing took seven passes, from 18,413 violations after the first to none. The least hold slack at BC is +5 ps.
 
 itc_ctl, itc_dem, itc_fpd and itc_sfd have no layout of this state on the present constraints. A layout of itc_fpd was started alone on four cores and had not finished when this state was committed. Two attempts of an earlier state were killed for memory in detailed routing, at 12.9 and 14.2 GB, beside other layouts. itc_ctl of an earlier state failed global routing with congestion at 45% utilization in its first attempt (overflow of 64,136 resources, mostly on M2 to M4), and after clock-tree synthesis it had −16.8 ps of setup at WC on the APB read path from the register address to prdata. It was not laid out again after the new configuration checks. The itc_sfd layout reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
 
