@@ -229,7 +229,7 @@ The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as nam
 
 code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code, the start-of-frame, the sequence and the payload fields with the receive configuration.
 
-The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Five checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The pattern rule is described below. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on. The sidelobe check (itc_ctl_code_check) repeats the code from chip L on with a shift by L, so that every lag from 1 to 64 wraps by fixed indices. The first stage sums the chip products of each lag in eight groups of 16 and registers them with the nonzero chip counts and the lags that reach into the clamped window (8·k − 7 ≤ W). The second stage sums the groups, takes |R(k)| and compares 264·|R(k)| with b·R(0) for each such lag. The payload layout check is one stage, and so is the lock check, which compares the lock count plus 2 with the accumulation count in 12 bits so that neither wraps. The delay-lock loop check is one stage as well. It takes ⌈log2 N⌉ as 3 plus the bit length of L − 1, adds twice the proportional shift and 2 in 7 bits, and compares the rate shift with the sum.
+The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Five checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The pattern rule is described below. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on. The sidelobe check (itc_ctl_code_check) repeats the code from chip L on with a shift by L, so that every lag from 1 to 64 wraps by fixed indices. The first stage sums the chip products of each lag in eight groups of 16 and registers them with the nonzero chip counts and the lags that reach into the clamped window (8·k − 7 ≤ W). The second stage sums the groups, takes |R(k)| and compares 264·|R(k)| with b·R(0) for each such lag. The payload layout check is one stage, and so is the lock check, which compares the lock count plus 2 with the accumulation count in 12 bits so that neither wraps. The delay-lock loop check is one stage as well. It takes ⌈log2 N⌉ as 3 plus the bit length of L − 1, adds twice the proportional shift and 3 in 7 bits, and compares the rate shift with the sum.
 
 itc_ctl_pattern takes the staging sfd field (M, pos, neg, match_min) and evaluates the pattern rule of the interface specification for all windows at once. The pattern is decoded with 0 from symbol M on, which stands for the silence after it. A window of the preamble running into the pattern is the pattern delayed by M − j symbols behind +1 symbols, and a window of the pattern running into silence is the pattern advanced by j symbols, so 16 shifts of each kind cover every window for M up to 16. Shifts above M are not masked, because their windows repeat W_0 and V_M. A window V_j is one step off only at m < M − j, where it holds a pattern symbol, so its step is taken only where symbol m + j lies below M. The first stage compares every window with the pattern for m < M, counts the agreements of each window, adds one to the count of a window with a position one step off, and compares the 32 counts with match_min. It registers one flag per window, set when the count is below match_min. The second stage is the AND of the 32 flags, taken into the registered receive result, which also judges a transmit with TURN. A match_min of 0 is always refused.
 

@@ -314,7 +314,7 @@ Fixed-point fields are unsigned unless marked signed. The notation u4.4 means fo
      - [9:0] listen searchback window in sweep positions
    * - 0x0160
      - TRK_CFG0
-     - [4:0] delay-lock loop proportional shift; [12:8] delay-lock loop rate shift; [20:16] carrier loop shift; the itc_trk specification gives their use. A receive is refused with CFG_ERR when the delay-lock loop runs with a proportional shift below 2, or with a rate shift other than 0 below twice the proportional shift plus ⌈log2 N⌉ + 2, because the loop is unstable or rings through the accumulation there (Configuration checks). With the carrier loop off, the timestamp holds its accuracy only when NCO_FREQ gives the clock offset
+     - [4:0] delay-lock loop proportional shift; [12:8] delay-lock loop rate shift; [20:16] carrier loop shift; the itc_trk specification gives their use. A receive is refused with CFG_ERR when the delay-lock loop runs with a proportional shift below 2, or with a rate shift other than 0 below twice the proportional shift plus ⌈log2 N⌉ + 3, because the loop is unstable or rings through the accumulation there (Configuration checks). With the carrier loop off, the timestamp holds its accuracy only when NCO_FREQ gives the clock offset
    * - 0x0164
      - TRK_CFG1
      - Ratio of the sample rate to the carrier frequency (u0.32), which converts the carrier frequency estimate into the seed of the delay-lock loop rate

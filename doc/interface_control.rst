@@ -252,7 +252,7 @@ The chip rule keeps the preamble CIR large enough for the first-path interpolati
 
 The sidelobe rule keeps the searchback from taking a code sidelobe as the first path. R(k) is the periodic autocorrelation of chips 0 to L − 1 at a lag of k chips, b is the peak fraction FPD_CFG0[15:8] and W is the searchback window FPD_CFG1[9:0] limited to 4·L − 1. A receive is refused when, for some lag k from 1 to ⌈W/8⌉, R(k) is nonzero and 264·|R(k)| ≥ b·R(0). The factor 264 = 256·(1 + 1/32) leaves a margin for the pulse shape and the interpolation, which lift a sidelobe tap up to 1.5 % above R(k)/R(0) at the input levels of Timestamp accuracy. For example, the code 1 0 −1 1 0 0 1 −1 has R(0) = 5 and R(1) = −3, so with W = 16 it is refused up to b = 0x9E and accepted from 0x9F on.
 
-The delay-lock loop rule keeps the loop of the tracking unit stable and damped at every level and phase of the prompt, except for the limit cycle of a proportional shift of 2 at L ≤ 13 that the tracking specification states (DLL, Loop stability). With s_p the proportional shift TRK_CFG0[4:0] and s_r the rate shift TRK_CFG0[12:8], a receive is refused when s_p or s_r is not 0 and s_p < 2, or when s_r is not 0 and s_r < 2·s_p + ⌈log2 N⌉ + 2. ⌈log2 N⌉ is 3 plus the bit length of L − 1, so it is 6 at L = 8 and 10 from L = 65 to 127. A rate integrator needs a proportional step to be stable, and a proportional step of 1/2 oscillates at a strong prompt. A rate integrator whose gain per symbol exceeds the square of the proportional gain at the smallest discriminator slope leaves the loop ringing through the accumulation. For example, at L = 127 a rate shift of 15 is refused and 16 accepted with s_p = 2, and 17 is refused and 18 accepted with s_p = 3. The tracking specification gives the loop model and the measurements behind the rule.
+The delay-lock loop rule keeps the loop of the tracking unit stable and damped at every level and phase of the prompt, except for the limit cycle of a proportional shift of 2 at L ≤ 13 that the tracking specification states (DLL, Loop stability). With s_p the proportional shift TRK_CFG0[4:0] and s_r the rate shift TRK_CFG0[12:8], a receive is refused when s_p or s_r is not 0 and s_p < 2, or when s_r is not 0 and s_r < 2·s_p + ⌈log2 N⌉ + 3. ⌈log2 N⌉ is 3 plus the bit length of L − 1, so it is 6 at L = 8 and 10 from L = 65 to 127. A rate integrator needs a proportional step to be stable, and a proportional step of 1/2 oscillates at a strong prompt. A rate integrator whose gain per symbol comes near the square of the proportional gain at the smallest discriminator slope leaves the loop ringing through the accumulation. For example, at L = 127 a rate shift of 16 is refused and 17 accepted with s_p = 2, and 18 is refused and 19 accepted with s_p = 3. The tracking specification gives the loop model and the measurements behind the rule.
 
 A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
 

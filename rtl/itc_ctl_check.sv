@@ -41,7 +41,7 @@ module itc_ctl_check
   localparam int unsigned DLL_SHIFT_W = 5;
   localparam int unsigned DLL_NEED_W = DLL_SHIFT_W + 2;
   localparam int unsigned DLL_PROP_MIN = 2;
-  localparam int unsigned DLL_RATE_MARGIN = 2;
+  localparam int unsigned DLL_RATE_MARGIN = 3;
   localparam int unsigned CHIP_SAMPLES_LOG2 = 3;
 
   logic                          rx_code_ok;

@@ -12,7 +12,7 @@ RATE_LIMIT = 1 << 20
 PRESET_PPM = 400.0
 INTEGRATOR_PPM = 300.0
 PRESET_TIMEOUT_CYCLES = 6500
-INTEGRATOR_TIMEOUT_CYCLES = 4000
+INTEGRATOR_TIMEOUT_CYCLES = 6000
 
 KNOWN: dict[str, str] = {}
 
@@ -72,7 +72,7 @@ async def dll_integrator_at_limit(dut):
 
     The frame never commits, so the frame timeout ends it.
     """
-    await rate_at_limit(dut, INTEGRATOR_PPM, 1, carrier_shift=0, dll_rate_shift=14,
+    await rate_at_limit(dut, INTEGRATOR_PPM, 1, carrier_shift=0, dll_rate_shift=15,
                         frame_timeout=INTEGRATOR_TIMEOUT_CYCLES)
 
 

@@ -34,11 +34,11 @@ from test_rx_track import (
 PULSE_STEPS = 30.0
 LONG_CODE = {"code": CODE_127, "peak_tap": 300, "noise_mult": 0x40, "peak_frac": 0x60, "noise_log2": 6,
              "sb_window": 16, "lock_symbols": 0}
-CASE_A = {"dll_prop_shift": 3, "dll_rate_shift": 18, "carrier_shift": 4, "acc_symbols": 30, "preamble": 48}
+CASE_A = {"dll_prop_shift": 3, "dll_rate_shift": 19, "carrier_shift": 4, "acc_symbols": 30, "preamble": 48}
 CASE_B = {"dll_prop_shift": 2, "carrier_shift": 4, "acc_symbols": 24, "preamble": 64}
-WORD_ONLY = {"dll_prop_shift": 2, "dll_rate_shift": 16, "carrier_shift": 0, "acc_symbols": 32, "preamble": 64}
+WORD_ONLY = {"dll_prop_shift": 2, "dll_rate_shift": 17, "carrier_shift": 0, "acc_symbols": 32, "preamble": 64}
 # the least rate shift that the checks accept at L = 31, with the word preset beyond the rate limit
-AT_LIMIT = {"code": CODE_31, "peak_tap": 40, "dll_prop_shift": 2, "dll_rate_shift": 14, "carrier_shift": 0,
+AT_LIMIT = {"code": CODE_31, "peak_tap": 40, "dll_prop_shift": 2, "dll_rate_shift": 15, "carrier_shift": 0,
             "acc_symbols": 32, "preamble": 64}
 AT_LIMIT_PPM = 300.0
 RATE_LIMIT = 1 << 20
@@ -46,10 +46,10 @@ RATE_LIMIT = 1 << 20
 # arrivals half a sample off the grid, one per instance
 HALF_SAMPLE = [(0, 32), (1, 32), (2, 32), (0, 32)]
 RTL_CASES = {
-    "rate_shift_18_settling": (CASE_A, 0.0),
-    "rate_shift_16_plus_40": ({**CASE_B, "dll_rate_shift": 16}, 40.0),
-    "rate_shift_16_minus_40": ({**CASE_B, "dll_rate_shift": 16}, -40.0),
-    "rate_shift_14_at_limit": (AT_LIMIT, AT_LIMIT_PPM),
+    "rate_shift_19_settling": (CASE_A, 0.0),
+    "rate_shift_17_plus_40": ({**CASE_B, "dll_rate_shift": 17}, 40.0),
+    "rate_shift_17_minus_40": ({**CASE_B, "dll_rate_shift": 17}, -40.0),
+    "rate_shift_15_at_limit": (AT_LIMIT, AT_LIMIT_PPM),
     "register_word_minus_40": (WORD_ONLY, -40.0),
 }
 
@@ -78,13 +78,13 @@ def model_case(settings, ppm: float, position):
 
 @pytest.mark.parametrize("position", [(0, 32), (1, 32), (2, 32)])
 def test_settling_integrator_model(position):
-    """dll_prop_shift 3 and dll_rate_shift 18 at 0 ppm: the rate is still settling at the marker."""
+    """dll_prop_shift 3 and dll_rate_shift 19 at 0 ppm: the rate is still settling at the marker."""
     error, rate = model_case(CASE_A, 0.0, position)
     print(f"\nposition {position}: timestamp {error:+.2f} units, marker rate {rate:+.2f} ppm")
     assert abs(error) <= INVARIANT_UNITS, f"timestamp {error:+.2f} units from the arrival"
 
 
-@pytest.mark.parametrize("shift", [0, 16, 17, 18, 20, 24, 31])
+@pytest.mark.parametrize("shift", [0, 17, 18, 20, 24, 31])
 @pytest.mark.parametrize("ppm", [0.0, 40.0, -40.0])
 def test_rate_shift_sweep_model(shift, ppm):
     """Rate shifts from the least that the checks accept at L = 127 up, at 0 and ±40 ppm, at three positions."""
@@ -96,7 +96,7 @@ def test_rate_shift_sweep_model(shift, ppm):
     assert not failures, failures
 
 
-@pytest.mark.parametrize("shift", [0, 16, 20])
+@pytest.mark.parametrize("shift", [0, 17, 20])
 @pytest.mark.parametrize("ppm", [12.5, -40.0])
 def test_register_word_model(shift, ppm):
     """Carrier loop off with NCO_FREQ preset to the clock offset: the register word gives the rate."""
@@ -127,21 +127,21 @@ async def rate_run(dut, name: str, condition=None, reason: str = ""):
 
 
 @cocotb.test()
-async def rate_shift_18_settling(dut):
+async def rate_shift_19_settling(dut):
     """Case A through itc_top: the integrator still settles at the marker, timestamp within 3 units."""
-    await rate_run(dut, "rate_shift_18_settling")
+    await rate_run(dut, "rate_shift_19_settling")
 
 
 @cocotb.test()
-async def rate_shift_16_plus_40(dut):
-    """dll_rate_shift 16, the least accepted at L = 127, at +40 ppm through itc_top."""
-    await rate_run(dut, "rate_shift_16_plus_40")
+async def rate_shift_17_plus_40(dut):
+    """dll_rate_shift 17, the least accepted at L = 127, at +40 ppm through itc_top."""
+    await rate_run(dut, "rate_shift_17_plus_40")
 
 
 @cocotb.test()
-async def rate_shift_16_minus_40(dut):
-    """dll_rate_shift 16, the least accepted at L = 127, at -40 ppm through itc_top."""
-    await rate_run(dut, "rate_shift_16_minus_40")
+async def rate_shift_17_minus_40(dut):
+    """dll_rate_shift 17, the least accepted at L = 127, at -40 ppm through itc_top."""
+    await rate_run(dut, "rate_shift_17_minus_40")
 
 
 def marker_at_limit(outcome) -> bool:
@@ -150,10 +150,10 @@ def marker_at_limit(outcome) -> bool:
 
 
 @cocotb.test()
-async def rate_shift_14_at_limit(dut):
+async def rate_shift_15_at_limit(dut):
     """L = 31 with the carrier loop off and NCO_FREQ preset to +300 ppm through itc_top: the integrator
     runs to its limit at the least accepted rate shift, and the timestamp holds."""
-    await rate_run(dut, "rate_shift_14_at_limit", marker_at_limit, "the model rate is not at its limit at the marker")
+    await rate_run(dut, "rate_shift_15_at_limit", marker_at_limit, "the model rate is not at its limit at the marker")
 
 
 @cocotb.test()

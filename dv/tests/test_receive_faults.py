@@ -269,7 +269,7 @@ async def tracked_receives(dut, receives, condition=None, reason: str = "") -> N
 def integrator_config(preamble: int) -> RxConfig:
     return track_config(code=CODE_127, preamble=preamble, acc_symbols=30, lock_symbols=0, peak_tap=700,
                         noise_mult=0x40, peak_frac=0x60, noise_log2=6, sb_window=16, dll_prop_shift=3,
-                        dll_rate_shift=18, carrier_shift=4, rate_ratio=RATE_RATIO)
+                        dll_rate_shift=19, carrier_shift=4, rate_ratio=RATE_RATIO)
 
 
 # arrivals half a sample off the grid
@@ -286,7 +286,7 @@ def integrator_receives():
 
 @cocotb.test()
 async def rate_integrator_settling(dut):
-    """dll_rate_shift 18 at 0 ppm, three receives of 47 to 50 preamble symbols."""
+    """dll_rate_shift 19 at 0 ppm, three receives of 47 to 50 preamble symbols."""
     await tracked_receives(dut, integrator_receives())
 
 

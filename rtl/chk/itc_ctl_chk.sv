@@ -59,7 +59,7 @@ module itc_ctl_chk
   localparam int unsigned SINCE_W = 2;
   localparam int unsigned LED_DE_DELAY_MIN = 5;
   localparam int unsigned DLL_PROP_MIN = 2;
-  localparam int unsigned DLL_RATE_MARGIN = 2;
+  localparam int unsigned DLL_RATE_MARGIN = 3;
   localparam logic [WORD_W-1:0] COMPLETION_BITS = (WORD_W'(1) << ST_RX_TS)
       | (WORD_W'(1) << ST_RX_STS) | (WORD_W'(1) << ST_RX_PAYLOAD) | (WORD_W'(1) << ST_TX_DONE)
       | (WORD_W'(1) << ST_LISTEN_DONE);
