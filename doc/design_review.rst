@@ -1055,10 +1055,10 @@ The cases below were found at the ports of the block after the receive-fault cha
      - Fix
      - Covered by
    * - U1
-     - L = 127, TRK_CFG0 dll_prop_shift 6, dll_rate_shift 14, RX_ACC 16 to 28, a 64-symbol preamble, noiseless at 0 ppm. The delay-lock loop is unstable, the framing leaves the pulse before the pattern and three of four receives end with SFD_TIMEOUT, although every check accepts the setting.
+     - L = 127, TRK_CFG0 dll_prop_shift 6, dll_rate_shift 14, RX_ACC 16 to 28, a 64-symbol preamble, noiseless at 0 ppm. The delay-lock loop is unstable, the framing leaves the pulse before the pattern and three of four receives end with SFD_TIMEOUT (24 of 48 on the model), although every check accepts the setting.
      - high
-     - The control unit refuses, with CFG_ERR, a loop with a proportional shift below 2 and a rate shift other than 0 below 2·dll_prop_shift + ⌈log2 N⌉ + 2, the bound at which the linearized loop with its delay of two or three symbols is stable and damped over the whole range of the discriminator slope (tracking specification, Loop stability).
-     - test_loop_and_interpolation.py loop_rate_boundary_l127, loop_proportional_boundary_l127 and test_loop_boundary_model
+     - The control unit refuses, with CFG_ERR, a loop with a proportional shift below 2 and a rate shift other than 0 below 2·dll_prop_shift + ⌈log2 N⌉ + 3, the bound at which the linearized loop with its delay of two or three symbols is stable and damped over the whole range of the discriminator slope (tracking specification, Loop stability).
+     - test_loop_and_interpolation.py loop_rate_boundary_l127, loop_proportional_boundary_l127 and test_loop_boundary_model, test_rate_shift.py rate_shift_17_plus_40, rate_shift_17_minus_40 and rate_shift_15_at_limit
    * - U2
      - L = 127, K = 1, noiseless, a first path of 12 steps and a later path 8 dB stronger 4 ns behind. The floor of 0x90 on the whole sequence window hides the first path in the sequence CIR only, so d0 = −4, d1 = 0 and STS_FAIL is set.
      - medium
@@ -1167,5 +1167,5 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - D2
      - The first rule, a rate shift of at least dll_prop_shift + ⌈log2 N⌉ + 4, bounded stability but not damping. At (8, 22) and L = 127 the loop rings for about 7,900 symbols.
      - low
-     - The rate shift must be at least 2·dll_prop_shift + ⌈log2 N⌉ + 2, which equals the first rule at dll_prop_shift 2.
+     - The rate shift must be at least 2·dll_prop_shift + ⌈log2 N⌉ + 3, one step above the damping bound that was suggested, because an accumulation of 32 symbols at (2, 16) and L = 127 still gave one receive 3.26 units off on the model.
      - test_loop_and_interpolation.py test_loop_boundary_model
