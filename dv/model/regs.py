@@ -305,7 +305,7 @@ CIR_CHIPS_MIN = 8
 FIRST_PATH_BUDGET_NS = 1200
 MAX_BLOCKS = 64
 DLL_PROP_MIN = 2
-DLL_RATE_MARGIN = 4
+DLL_RATE_MARGIN = 2
 COUNTER_LIMIT = 1 << 128
 KEY_WORDS = 4
 COUNTER_WORDS = 4
@@ -426,7 +426,7 @@ def dll_unstable(values: dict[str, int]) -> bool:
     log2_period = 3 + max(field(values, "L") - 1, 0).bit_length()
     if (proportional or rate) and proportional < DLL_PROP_MIN:
         return True
-    return bool(rate) and rate < proportional + log2_period + DLL_RATE_MARGIN
+    return bool(rate) and rate < 2 * proportional + log2_period + DLL_RATE_MARGIN
 
 
 def chip_value(code_words, index: int) -> int:
