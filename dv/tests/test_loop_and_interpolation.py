@@ -36,6 +36,7 @@ from test_rx import (
     rx_config,
     wait_for_cycle,
 )
+from test_invariant_codes import CODES as INVARIANT_CODES
 from test_rx_track import LEAD_SYMBOLS, PPM_UNITS, position_link, position_of, track_config
 
 PULSE_PEAK = 30.0
@@ -98,7 +99,8 @@ def signed(value: int, width: int) -> int:
 
 # delay-lock loop at the proportional and rate shifts
 
-LOOP_CODES = {8: CODE_8, 31: CODE_31, 127: CODE_127}
+LOOP_CODES = {8: CODE_8, 31: CODE_31, 64: INVARIANT_CODES[64],
+              65: tuple(int(chip) for chip in np.random.default_rng(65).choice([-1, 1], 65)), 127: CODE_127}
 LOOP_POSITIONS = [(0, 0), (1, 32), (2, 17), (0, 48)]
 DLL_ERROR = "delay-lock loop shifts outside the stable range"
 
@@ -112,8 +114,8 @@ def loop_config(prop_shift: int, rate_shift: int, acc_symbols: int = 24, length:
 
 
 def least_rate_shift(prop_shift: int, length: int) -> int:
-    """The smallest accepted nonzero rate shift, from ceil(log2 N) = 3 + bit length of L - 1."""
-    return prop_shift + 3 + (length - 1).bit_length() + 4
+    """The smallest accepted nonzero rate shift, with ceil(log2 N) as 3 plus the bit length of L - 1."""
+    return 2 * prop_shift + 3 + (length - 1).bit_length() + 2
 
 
 def refused_by_loop_rule(cfg: RxConfig) -> bool:
@@ -152,9 +154,10 @@ async def accepted_frame(dut, tb, cfg: RxConfig, ppm: float = 0.0) -> list[str]:
 
 @cocotb.test()
 async def loop_rate_boundary_l127(dut):
-    """The reported (6, 14) and the last refused (6, 19) at L = 127, then (6, 20) commits, started with WHEN 0."""
+    """The reported (6, 14), the last refused (3, 17) and (6, 23) at L = 127, then (6, 24) commits."""
     tb = await boot(dut)
     failures = await refused_everywhere(tb, loop_config(6, 14))
+    failures += await refused_everywhere(tb, loop_config(3, least_rate_shift(3, 127) - 1))
     failures += await refused_everywhere(tb, loop_config(6, least_rate_shift(6, 127) - 1))
     failures += await accepted_frame(dut, tb, loop_config(6, least_rate_shift(6, 127)))
     report(failures)
@@ -171,12 +174,21 @@ async def loop_proportional_boundary_l127(dut):
     report(failures)
 
 
+@cocotb.test()
+async def loop_length_boundary(dut):
+    """(2, 15) is refused at L = 65, where ceil(log2 N) reaches 10, and commits at L = 64 and -40 ppm."""
+    tb = await boot(dut)
+    failures = await refused_everywhere(tb, loop_config(2, 15, length=65))
+    failures += await accepted_frame(dut, tb, loop_config(2, 15, acc_symbols=16, length=64), ppm=-40.0)
+    report(failures)
+
+
 LOOP_SCREEN_PPM = (0.0, 40.0, -40.0)
-LOOP_SCREEN_ACC = (10, 16, 24)
+LOOP_SCREEN_ACC = (10, 16, 32)
 LOOP_SCREEN_PROPORTIONAL = (2, 4, 6)
 
 
-@pytest.mark.parametrize("length", list(LOOP_CODES))
+@pytest.mark.parametrize("length", [8, 31, 127])
 def test_loop_boundary_model(length):
     """Two rate shifts each side of the rule, and the proportional shifts below 2, at three code lengths."""
     failures = []
@@ -299,7 +311,8 @@ def test_interpolation_screen_model(setting):
     report(failures)
 
 
-CASES = ["loop_rate_boundary_l127", "loop_proportional_boundary_l127", "interpolation_short_accumulation"]
+CASES = ["loop_rate_boundary_l127", "loop_proportional_boundary_l127", "loop_length_boundary",
+         "interpolation_short_accumulation"]
 
 
 @pytest.mark.parametrize("case", CASES)
