@@ -115,7 +115,7 @@ def loop_config(prop_shift: int, rate_shift: int, acc_symbols: int = 24, length:
 
 def least_rate_shift(prop_shift: int, length: int) -> int:
     """The smallest accepted nonzero rate shift, with ceil(log2 N) as 3 plus the bit length of L - 1."""
-    return 2 * prop_shift + 3 + (length - 1).bit_length() + 2
+    return 2 * prop_shift + 3 + (length - 1).bit_length() + 3
 
 
 def refused_by_loop_rule(cfg: RxConfig) -> bool:
@@ -154,7 +154,7 @@ async def accepted_frame(dut, tb, cfg: RxConfig, ppm: float = 0.0) -> list[str]:
 
 @cocotb.test()
 async def loop_rate_boundary_l127(dut):
-    """The reported (6, 14), the last refused (3, 17) and (6, 23) at L = 127, then (6, 24) commits."""
+    """The reported (6, 14), the last refused (3, 18) and (6, 24) at L = 127, then (6, 25) commits."""
     tb = await boot(dut)
     failures = await refused_everywhere(tb, loop_config(6, 14))
     failures += await refused_everywhere(tb, loop_config(3, least_rate_shift(3, 127) - 1))
@@ -165,7 +165,7 @@ async def loop_rate_boundary_l127(dut):
 
 @cocotb.test()
 async def loop_proportional_boundary_l127(dut):
-    """dll_prop_shift 1, a rate integrator alone and (2, 15) are refused, and (2, 16) commits at +40 ppm."""
+    """dll_prop_shift 1, a rate integrator alone and (2, 16) are refused, and (2, 17) commits at +40 ppm."""
     tb = await boot(dut)
     failures = await refused_everywhere(tb, loop_config(1, 0))
     failures += await refused_everywhere(tb, loop_config(0, 20))
@@ -176,10 +176,10 @@ async def loop_proportional_boundary_l127(dut):
 
 @cocotb.test()
 async def loop_length_boundary(dut):
-    """(2, 15) is refused at L = 65, where ceil(log2 N) reaches 10, and commits at L = 64 and -40 ppm."""
+    """(2, 16) is refused at L = 65, where ceil(log2 N) reaches 10, and commits at L = 64 and -40 ppm."""
     tb = await boot(dut)
-    failures = await refused_everywhere(tb, loop_config(2, 15, length=65))
-    failures += await accepted_frame(dut, tb, loop_config(2, 15, acc_symbols=16, length=64), ppm=-40.0)
+    failures = await refused_everywhere(tb, loop_config(2, 16, length=65))
+    failures += await accepted_frame(dut, tb, loop_config(2, 16, acc_symbols=16, length=64), ppm=-40.0)
     report(failures)
 
 
