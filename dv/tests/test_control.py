@@ -1373,6 +1373,8 @@ async def busy_instance(tb, instance: Instance, rng: random.Random) -> None:
     await instance.load(rx_values(cfg), cfg.code_words())
     # no searchback window, so the code's sidelobes cannot refuse the start
     await instance.write("FPD_CFG1", 0)
+    # loop off, so the random shifts cannot refuse the start
+    await instance.write("TRK_CFG0", 0)
     await instance.write("IRQ_EN", regs.STATUS_MASK)
     await instance.command(regs.OP_RECEIVE)
     await instance.command(regs.OP_RECEIVE)
