@@ -14,7 +14,8 @@ TEST_FILES := $(wildcard dv/tests/test_*.py) $(wildcard dv/unit/*/test_*.py)
 # the long files run each case in a process of its own, the others in groups
 SLOW_TESTS := $(addprefix dv/tests/,test_agreement.py test_ranging_target.py test_rx.py test_payload.py test_rx_track.py test_sts.py \
   test_clock_offset.py test_acq_opening.py test_listen_stats.py test_abort_restart.py test_rx_slip.py test_listen.py \
-  test_long_sweep.py test_full_scale.py test_invariant_codes.py test_sts_tolerance.py)
+  test_long_sweep.py test_full_scale.py test_invariant_codes.py test_sts_tolerance.py \
+  test_loop_and_interpolation.py test_first_path_window.py)
 TEST_ORDER := $(filter $(SLOW_TESTS),$(TEST_FILES)) $(filter-out $(SLOW_TESTS),$(TEST_FILES))
 TEST_JOBS ?= $(shell nproc)
 
