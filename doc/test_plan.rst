@@ -76,8 +76,17 @@ Tests in place
      - 3-unit invariant over 64 fractional delays, three lanes and a wrap in every instance, clock offsets of +40, −40 and 0 ppm with CLOCK_OFFSET, phase differences of four instances referred to one time, loops weighted by the pattern decisions with no DLL update from an early-slip symbol, slips at the lead sample ahead of the prompt with the skip lanes against the model, marker reference half a sample off the grid, centre phase and centre sums, long packet rate hold
      - dv/tests/test_rx_track.py
    * - DLL rate shifts
-     - on the model, the 3-unit invariant at L = 127 half a sample off the grid with dll_prop_shift 3 and dll_rate_shift 18 at three positions, with dll_prop_shift 2 and dll_rate_shift 0 to 24 at 0 and ±40 ppm, and with the carrier loop off and NCO_FREQ preset to +12.5 and −40 ppm; through the RTL, the first case, dll_rate_shift 14 at ±40 ppm, dll_rate_shift 8 at 0 ppm with the integrator at its limit and the preset word at −40 ppm, each in four instances
+     - on the model, the 3-unit invariant at L = 127 half a sample off the grid with dll_prop_shift 3 and dll_rate_shift 19 at three positions, with dll_prop_shift 2 and dll_rate_shift 0 and 17 to 31 at 0 and ±40 ppm, and with the carrier loop off and NCO_FREQ preset to +12.5 and −40 ppm; through the RTL, the first case, dll_rate_shift 17 at ±40 ppm, dll_rate_shift 15 at L = 31 with the carrier loop off and NCO_FREQ at +300 ppm, so that the integrator reaches its limit, and the preset word at −40 ppm, each in four instances
      - dv/tests/test_rate_shift.py
+   * - Delay-lock loop rule and short-accumulation interpolation
+     - through the RTL in four instances, the refused (6, 14), the last refused and first accepted shifts at L = 127 for dll_prop_shift 2, 3 and 6, dll_prop_shift 1 and a rate integrator alone, the code-length boundary at L = 64 and 65, and the short accumulation at L = 8 with RX_ACC 3 at four arrivals and carrier phases; on the model, two rate shifts on each side of the rule at L = 8, 31 and 127, and the interpolation at the smallest accepted accumulation of each code over sub-sample positions and carrier phases at 29 to 31 steps
+     - dv/tests/test_loop_and_interpolation.py
+   * - First path far ahead of p and the sequence near taps
+     - through the RTL in four instances, a first path more than N/2 taps ahead of p at L = 8 after a listen hand-off, a weak first path 4 ns ahead of a later path 8 dB stronger at L = 127 and K = 1, and block sidelobes held by the floor; on the model, the same cases and a noiseless two-path screen at L = 127 and L = 32 (the L = 32 screen is a listed failure)
+     - dv/tests/test_first_path_window.py
+   * - Receive restarted on the frame before
+     - through the RTL in four instances, a restart by abort that acquires on the pattern of the frame before, without noise and at 17 dB, refused as CIR short, and the control whose carrier seed lies in the next frame and commits within 3 units; on the model, the same cases and the lattice of the frame before (a listed failure)
+     - dv/tests/test_sfd_seed_cases.py
    * - Invariant at other code lengths
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units
      - dv/tests/test_invariant_codes.py
