@@ -159,7 +159,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 23. The 3-unit invariant is stated for a pulse whose peak lies between 19 and 35 ADC steps (interface specification, Timestamp accuracy). Without noise the ADC rounds every accumulated chip alike, so the interpolation error does not shrink with the accumulation. The upsampling filter is matched to the pulse, and at 29 to 31 steps the worst error over the sub-sample positions and carrier phases of the model is 2.25 units at every accumulation down to one chip (dv/unit/fpd quantized_pulse_levels). Whether the gain loop settles a noiseless input inside 19 to 35 steps for every code density was not measured (design review, N1). The chip rule (8 accumulated chips) is kept although the interpolation no longer needs it. The matched lobe merges a later path 2.5 to 3 ns behind a weaker first path (about a quarter of the draws at 3 ns and 10 dB), so the first path of such a channel is refined up to 1.4 taps late, and dv/unit/fpd sequence_near_whole_window (a path three taps ahead of one twice as strong) is a listed failure (xfail). The sidelobe rule is set for noiseless input: with the code 1 0 −1 1 0 0 1 −1 at a peak fraction just above the rule, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in about a fifth of the receives (design review, W3), and no noisy case runs on the model or the RTL.
 24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model of the state before the matched first-path filter. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The three packets of the first 400-packet version of make sfd-long-preamble that are still lost (packet 70 at L = 8, packets 115 and 179 at L = 127) are each lost to one pattern symbol that noise takes past a threshold at 3.2 to 3.7 sigma, as the start-of-frame specification allows. One receive of make abort-soak (player start 0x348f3b40) is restarted by an abort while waiting for the pattern and acquires on the pattern of the frame before. Its accumulation lies in preamble symbols 6 to 21 of the next frame, but its carrier seed takes a product across the gap and is 43.8° per symbol off, so the run refuses it as CIR short, where the state before the run committed it 29.3 units from the arrival (design review, Y8). test_sfd_seed_cases.py runs such receives through itc_top. On the model at 17 dB, 38 of 126 such refusals would have committed within 3 units, and of 1,680 restarts across the end of a frame 32 committed 8.3 to 27.3 units from the arrival because their seed was 14° to 27° per symbol off and the run still qualified.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
-26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
+26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor and its near taps, the first-path offset from the peak, the matched upsampling filter with its tap scaling (24 by 13 bit products whose eight-term sum must be a carry-save tree to fit a cycle), the peak-fraction and delay-lock loop checks, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
 27. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
 28. The sequence floor applies to the searchback taps more than five ahead of the sequence peak and keeps the flag on a noiseless consistent single-path frame with a probability of 1 − 1e-6 per frame for a peak fraction of 0x30 or more, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A later path 3 to 5 ns (and 8m − 5.5 to 8m + 0.5 ns) behind the sequence peak puts its own block sidelobe on the near taps. A sketch of the rules gives \|diff\| > 3 in 6 to 7% of noiseless frames at K·L = 28 with such a path 3 dB below the peak, and test_first_path_window.py test_two_path_screen[32] (L = 32, K = 1, a later path 3 ns behind an equal first path, d0 0 and d1 −5) is a listed failure (xfail). The noiseless tolerance of 3 at K = 1 is therefore stated for L = 127 only (design review, M1). At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). The refusal below 28 block chips is tested on the model and through itc_top only.
 29. The offset d is counted from the peak (first-path specification, Result), so two CIRs whose peaks lie on either side of p ± N/2 give a sequence difference near N on a consistent frame (N = 1016, p = 40, near-equal paths at lags −506 and −510, design review M4), and no case runs it. The CIR-short rule of the start-of-frame unit moves its boundary by one symbol when p < W + 4, but a peak far ahead of p can also wrap the searchback window through tap 0 (p = 40, peak tap 24, W = 32), so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps (M5). No case runs it.
