@@ -83,7 +83,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Noiseless L = 127 acquisition hand-off | peak lag handed off exactly | exact in all four instances | make test (test_acq_handoff.py) |
 | Listen hand-off into a receive at L = 127 (1,016 ns symbol), Ts of 508 and 254 ns on the arrivals, 508 ns with the phase 128 ns away, and 500 ns | the found phase lines up as the listen interface specifies (Listen then receive) | equal to the model in STATUS, the timestamp group and CIR0 in all four instances. The two aligned periods commit, the phase 128 ns away ends by the preamble timeout, and 500 ns acquires about 22 symbols later | make test (test_listen.py handoff_longer_symbol) |
 | 3-unit invariant, 64 fractional delays, three lanes, across a wrap | within 3 units (47 ps) | model −2.00 to +2.00 units over 192 positions. RTL bit-exact with the model and within 3 units, over four instances and three runs | make test (test_rx_track.py) |
-| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +0.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs. Accumulations of RX_ACC 8 to 27 from the first seeded symbol, the arrival moved across the symbol (40 receives at each offset): −1.12 to +1.88 units at +40 ppm, with taps p − 2 and p − 1 of a slipped symbol taken from its neighbours (CIR specification, Accumulation operator), −0.89 to +1.11 at −40 ppm and −1.00 to +2.00 at 0 ppm. RTL bit-exact with the model at RX_ACC 8, 16 and 27, four instances, −1.12 to +1.88 units on the two RX_ACC 8 runs | make test (test_rx_slip.py) |
+| 3-unit invariant at ±40 ppm, L = 127, three or four forced slips in the accumulation | within 3 units (47 ps), every tap holding exactly the programmed symbol count | model −0.11 to +0.89 units at +40 ppm and +0.06 to +1.06 at −40 ppm over 192 positions, every tap equal to an ideal accumulation. RTL bit-exact with the model for 16 fractions of each sign, four instances, two runs. Accumulations of RX_ACC 8 to 27 from the first seeded symbol, the arrival moved across the symbol (40 receives at each offset): −1.12 to +0.88 units at +40 ppm, with taps p − 2 and p − 1 of a slipped symbol taken from its neighbours (CIR specification, Accumulation operator), −0.89 to +1.11 at −40 ppm and −2.00 to +1.00 at 0 ppm. RTL bit-exact with the model at RX_ACC 8, 16 and 27, four instances, −1.12 to +1.88 units on the two RX_ACC 8 runs | make test (test_rx_slip.py) |
 | Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 25.3 ps, mean +1.1 ps, worst −72.9 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 163.2 ps, mean +11.6 ps, worst +474.7 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
