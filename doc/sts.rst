@@ -189,15 +189,15 @@ The table gives the 99.9 % point of \|diff\| on the model over two-path channels
      - 30 dB accumulated peak-to-noise
    * - 64
      - +40 ppm
-     - 2
+     - 3
      - 4
    * - 64
      - −40 ppm
+     - 2
      - 3
-     - 4
    * - 64
      - 0
-     - 3
+     - 2
      - 3
    * - 1
      - +40 ppm
@@ -212,9 +212,9 @@ The table gives the 99.9 % point of \|diff\| on the model over two-path channels
      - 3
      - 21
 
-Each entry comes from 1,000 frames. Up to 7 of them end without a timestamp or a sequence result at the lower SNR, and those frames are not counted. At 0 ppm no slip occurs, yet \|diff\| reaches 3, so noise and the code sidelobes set the tolerance more than the early slip does. The first-path threshold lies at a quarter of the peak, and a first path 10 dB below the later path is only about 2 dB above it, so a small change in either CIR can move the searchback tap onto the later path.
+Each entry comes from 1,000 frames. Up to 4 of them end without a timestamp or a sequence result at the lower SNR, and those frames are not counted. At 0 ppm no slip occurs, yet \|diff\| reaches 3, so noise and the code sidelobes set the tolerance more than the early slip does. The first-path threshold lies at a quarter of the peak, and a first path 10 dB below the later path is only about 2 dB above it, so a small change in either CIR can move the searchback tap onto the later path.
 
-At K = 64 the tolerance must be 4. The table below gives the frames that are still flagged at that tolerance when a ghost as strong as the genuine signal and ahead of it by the advance shown is added to the sequence alone, at +40 ppm and 30 dB, 100 frames each. A ghost up to 4 ns (1.2 m) ahead of the first path therefore passes the check in nearly every frame.
+At K = 64 the tolerance must be 4. The table below gives the frames that are still flagged at that tolerance when a ghost as strong as the genuine signal and ahead of it by the advance shown is added to the sequence alone, at +40 ppm and 30 dB, 100 frames each. A ghost up to 3 ns (0.9 m) ahead of the first path therefore passes the check in every frame, and one 4 ns ahead in most frames.
 
 .. list-table::
    :header-rows: 1
@@ -230,10 +230,10 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - 0
      - 0
    * - 4 ns
-     - 8
+     - 15
      - 0
    * - 6 ns
-     - 99 (of the 99 with a timestamp)
+     - 100
      - 0
    * - 8 ns
      - 100
@@ -242,7 +242,7 @@ At K = 64 the tolerance must be 4. The table below gives the frames that are sti
      - 100
      - 0
 
-At K = 1 and the SNR of the ranging target no tolerance that passes 99.9 % of the consistent frames separates them from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 24 taps ahead of d0. A tolerance of 4 fails 4 to 8 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags none of the ghost frames at any advance. Without noise a tolerance of 3 is enough at K = 1 and L = 127 on the two-path channels of the table. At fewer block chips a later path can move d1 further (Sequence threshold). The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
+At K = 1 and the SNR of the ranging target no tolerance that passes 99.9 % of the consistent frames separates them from ghost frames. The sequence CIR of one block lies 15 dB below the preamble CIR, so the noise crosses the threshold inside the searchback window and d1 falls up to 24 taps ahead of d0. A tolerance of 4 fails 4 to 9 of 1,000 consistent frames, and a tolerance of 32, which passes them, flags none of the ghost frames at any advance. Without noise a tolerance of 3 is enough at K = 1 and L = 127 on the two-path channels of the table. At fewer block chips a later path can move d1 further (Sequence threshold). The SNR at which one block separates the two has not been measured, so no tolerance is given for K = 1 with noise.
 
 Reset
 -----

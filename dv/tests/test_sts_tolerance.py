@@ -148,9 +148,9 @@ def flagged(samples: list[Sample], tolerance: int) -> int:
 # frames of the full count, the 99.9 % point of |diff| and the frames that end without a timestamp or a sequence
 # result, by K, clock offset and noise
 DIFF_POINTS = {
-    (64, 40.0, True): (1000, 4, 3), (64, -40.0, True): (1000, 4, 7), (64, 0.0, True): (1000, 3, 0),
+    (64, 40.0, True): (1000, 4, 1), (64, -40.0, True): (1000, 3, 4), (64, 0.0, True): (1000, 3, 0),
     (1, 40.0, True): (1000, 21, 1), (1, -40.0, True): (1000, 24, 2), (1, 0.0, True): (1000, 21, 0),
-    (64, 40.0, False): (1000, 2, 0), (64, -40.0, False): (1000, 3, 0), (64, 0.0, False): (1000, 3, 0),
+    (64, 40.0, False): (1000, 3, 0), (64, -40.0, False): (1000, 2, 0), (64, 0.0, False): (1000, 2, 0),
     (1, 40.0, False): (1000, 3, 0), (1, -40.0, False): (1000, 3, 0), (1, 0.0, False): (1000, 3, 0),
 }
 
@@ -159,7 +159,7 @@ DIFF_POINTS = {
 TOLERANCE = {64: 4, 1: 32}
 GHOST_FRAMES = 100
 GHOST_FLAGGED = {
-    (64, 2): 0, (64, 3): 0, (64, 4): 8, (64, 6): 99, (64, 8): 100, (64, 12): 100,
+    (64, 2): 0, (64, 3): 0, (64, 4): 15, (64, 6): 100, (64, 8): 100, (64, 12): 100,
     (1, 2): 0, (1, 3): 0, (1, 4): 0, (1, 6): 0, (1, 8): 0, (1, 12): 0,
 }
 

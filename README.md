@@ -97,7 +97,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Loops past marker + 2^15 symbols through itc_top, L = 8, K = 0, 35 payload bytes at 3,968 ns per symbol after a gap of 1,048,512 ns, every burst on the prompt lag, instance 0 | as above, payload bit-exact with the model | held from the last loop update (symbol 63, marker at symbol 64) to the end at symbol 36,140, through 3,309 symbol records and 27 decisions other than 0 past the limit. The 56 changes of the NCO word and the 56 of CLOCK_OFFSET (last −360, −0.084 ppm) match the model in value and cycle, and every symbol record, the groups, CIR0 and RX_BUF are bit-exact. With the sequence end taken from the 16-bit distance alone, the model makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 (DLL rate shift 24). 6.3 minutes and 6.1 CPU-minutes on the shared machine, 5.8 minutes of it simulating 772,000 cycles | make long-receive |
 | Delayed transmit, all 192 slot and fine-delay values, across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
 | Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
-| Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an early ghost clears it | 99.9% point of \|diff\| 4 at K = 64 and 32 at K = 1 with noise, 2 to 3 without. With a tolerance of 4 at K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 8 of 100 at 4 ns and every frame with a timestamp from 6 ns on. At K = 1 a tolerance of 4 fails 67 to 81 of 1,000 consistent frames, and 32 flags at most 1 of 100 ghost frames from 2 to 12 ns (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
+| Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an early ghost clears it | 99.9% point of \|diff\| 3 to 4 at K = 64 and 21 to 24 at K = 1 with noise, 2 to 3 without. With a tolerance of 4 at K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 15 of 100 at 4 ns and every frame from 6 ns on. At K = 1 with noise a tolerance of 4 fails 4 to 9 of 1,000 consistent frames, and 32 flags none of the ghost frames from 2 to 12 ns (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 are ended by the abort at the end of the stimulus. One of the CIR-short receives is seeded in the preamble of a frame and was committed by the state before the start-of-frame run (known issue 24). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
@@ -134,7 +134,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 
 Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), a receive that acquires on the frame before can miss the 3-unit invariant (known issue 31), and several units have no layout on the present port constraints, while itc_acq_line misses its target (known issue 8).
 
-1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 7 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The K = 1 rows of the tolerance table were measured with the preamble fraction 0x40, and make sts-tolerance has not been run since the sequence threshold took its floor of 0x90 at K·L = 127 (make test runs its quick subset, which passes).
+1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 4 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The tolerance table comes from make sts-tolerance on this state, with the sequence floor away from the six near taps and the matched first-path filter, and make test runs its quick subset.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.7 and 4.1 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.479 of the mean prompt amplitude against a threshold of ±0.5), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
 3. The hold of the loops past marker + 2^15 symbols (design review, H4) runs through itc_top only in make long-receive, which stays out of make test because it takes about 6 CPU-minutes and its own testbench build. In that run the NCO word cannot show a fault, because a carrier update needs two consecutive symbols decided other than 0 and the payload bursts lie 31 symbols apart, so the fault is seen through the symbol records and CLOCK_OFFSET.
 4. CLOCK_OFFSET is measured on the model at L = 127 only, where the tracking specification gives its 2 ppm, and packets without a timestamp are not counted (known issue 2). make test takes 40 packets per offset, and the 200 of the results need ITC_OFFSET_PACKETS=200.
