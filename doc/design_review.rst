@@ -1137,7 +1137,7 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - N1
      - The 3-unit bound is stated for a pulse peak of 29 to 31 ADC steps, and the gain loop is not shown to settle a noiseless input inside that band for every code density.
      - high
-     - The matched filter holds the bound from about 19 to 35 steps, which the receive interface (Timestamp accuracy) states. Where the gain loop settles was not measured. README known issue 23
+     - None. The receive interface (Timestamp accuracy) states the bound at 29 to 31 steps. A sweep of the interpolation alone on the model, not a make target, holds it from about 19 to 35 steps with the matched filter. Where the gain loop settles was not measured. README known issue 23
      - dv/unit/fpd quantized_pulse_levels
    * - N2
      - A peak fraction below 0x30 passed the checks, and on noiseless input the searchback took the rounded leading sidelobe of the pulse about 3 ns early (19 to 43 of 3,000 draws at 0x28).

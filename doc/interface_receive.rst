@@ -70,13 +70,11 @@ Timestamp accuracy
 With a noiseless single-path input the timestamp minus the receive antenna delay lies within 3 units of the true arrival at the ADC when:
 
 - the configuration passes the checks of the control interface,
-- the peak of one received pulse lies between 29 and 31 ADC steps in magnitude (the modulus of I + jQ),
-- the peak fraction b (FPD_CFG0[15:8]) is at least 0x30,
-- and b ≥ 256·abs(R(k))/R(0) + 8 for every code sidelobe R(k) that the sidelobe rule of the control interface examines.
+- and the peak of one received pulse lies between 29 and 31 ADC steps in magnitude (the modulus of I + jQ).
 
 The gain ahead of the ADC and the gain code must place the input in that range. At lower levels the rounding of the ADC is a larger part of the pulse. Above 31 steps I or Q clips at some carrier phases, which distorts the pulse. Note that a fixed rms level places a sparse code higher, because the same power is carried by fewer pulses. The bound holds at every accumulation from the chip minimum up, because the ADC rounds every accumulated chip alike and the first-path filter is matched to the pulse (first-path specification, Accuracy). make test checks it on the model at the boundary of the chip rule, as listed in the test plan under Chip minimum of the accumulation.
 
-The two conditions on b keep the searchback off taps that are not the first path. The leading sidelobe of the pulse itself lies 2 to 3 ns ahead of its peak and, once the ADC has rounded it, reaches about a sixth of the peak, so with b below 0x30 and a threshold that the noise part does not raise a noiseless pulse can be reported about 3 ns early. The sidelobe rule leaves a margin of only 1/32 of a code sidelobe, while the rounding of the ADC lifts a sidelobe tap by up to 2.1 % of the peak at these input levels (measured at L = 8), so a code whose sidelobe lies closer to b than 8/256 can give a first path one or more chips early. With noise a code whose sidelobe lies within a few percent of b can give a first path one chip early.
+The peak-fraction and sidelobe rules of the configuration checks keep the searchback off taps that are not the first path. The leading sidelobe of the pulse itself lies 2 to 3 ns ahead of its peak and, once the ADC has rounded it, reaches about a sixth of the peak, and the rounding lifts a code sidelobe tap by up to 2.1 % of the peak at these input levels (measured at L = 8). With noise a code whose sidelobe lies within a few percent of b can give a first path one chip early.
 
 The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references), so the bound also needs that word to give the clock offset. TRK_CFG1 must hold the ratio of the sample rate to the carrier frequency in use, and with the carrier loop off NCO_FREQ must give the clock offset. A rate error Δε moves the timestamp by 64·N·Δε units for every symbol between the centre of the accumulation and the marker, which at L = 127 and 40 symbols is 2.6 units per ppm. The checks cannot see either register's error.
 

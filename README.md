@@ -156,7 +156,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 20. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
 21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
 22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
-23. The 3-unit invariant is stated for a pulse whose peak lies between 19 and 35 ADC steps (interface specification, Timestamp accuracy). Without noise the ADC rounds every accumulated chip alike, so the interpolation error does not shrink with the accumulation. The upsampling filter is matched to the pulse, and at 29 to 31 steps the worst error over the sub-sample positions and carrier phases of the model is 2.25 units at every accumulation down to one chip (dv/unit/fpd quantized_pulse_levels). Whether the gain loop settles a noiseless input inside 19 to 35 steps for every code density was not measured (design review, N1). The chip rule (8 accumulated chips) is kept although the interpolation no longer needs it. The matched lobe merges a later path 2.5 to 3 ns behind a weaker first path (about a quarter of the draws at 3 ns and 10 dB), so the first path of such a channel is refined up to 1.4 taps late, and dv/unit/fpd sequence_near_whole_window (a path three taps ahead of one twice as strong) is a listed failure (xfail). The sidelobe rule is set for noiseless input: with the code 1 0 −1 1 0 0 1 −1 at a peak fraction just above the rule, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in about a fifth of the receives (design review, W3), and no noisy case runs on the model or the RTL.
+23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), and a sweep of the interpolation alone on the model, which is not a make target, holds it from about 19 to 35 steps. Without noise the ADC rounds every accumulated chip alike, so the interpolation error does not shrink with the accumulation. The upsampling filter is matched to the pulse, and at 29 to 31 steps the worst error over the sub-sample positions and carrier phases of the model is 2.25 units at every accumulation down to one chip (dv/unit/fpd quantized_pulse_levels). Whether the gain loop settles a noiseless input inside 19 to 35 steps for every code density was not measured (design review, N1). The chip rule (8 accumulated chips) is kept although the interpolation no longer needs it. The matched lobe merges a later path 2.5 to 3 ns behind a weaker first path (about a quarter of the draws at 3 ns and 10 dB), so the first path of such a channel is refined up to 1.4 taps late, and dv/unit/fpd sequence_near_whole_window (a path three taps ahead of one twice as strong) is a listed failure (xfail). The sidelobe rule is set for noiseless input: with the code 1 0 −1 1 0 0 1 −1 at a peak fraction just above the rule, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in about a fifth of the receives (design review, W3), and no noisy case runs on the model or the RTL.
 24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model of the state before the matched first-path filter. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The three packets of the first 400-packet version of make sfd-long-preamble that are still lost (packet 70 at L = 8, packets 115 and 179 at L = 127) are each lost to one pattern symbol that noise takes past a threshold at 3.2 to 3.7 sigma, as the start-of-frame specification allows. One receive of make abort-soak (player start 0x348f3b40) is restarted by an abort while waiting for the pattern and acquires on the pattern of the frame before. Its accumulation lies in preamble symbols 6 to 21 of the next frame, but its carrier seed takes a product across the gap and is 43.8° per symbol off, so the run refuses it as CIR short, where the state before the run committed it 29.3 units from the arrival (design review, Y8). test_sfd_seed_cases.py runs such receives through itc_top. On the model at 17 dB, 38 of 126 such refusals would have committed within 3 units, and of 1,680 restarts across the end of a frame 32 committed 8.3 to 27.3 units from the arrival because their seed was 14° to 27° per symbol off and the run still qualified.
 25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
 26. make synth and the gate-level runs were not run on this state, which adds the searchback limit, the code sidelobe check (itc_ctl_code_check), the sequence floor and its near taps, the first-path offset from the peak, the matched upsampling filter with its tap scaling (24 by 13 bit products whose eight-term sum must be a carry-save tree to fit a cycle), the peak-fraction and delay-lock loop checks, the stepped carrier gain and the rate carry, so no unit of it is shown to meet 3.0 ns before placement. The code sidelobe check forms a shift by L, chip products and sums of 16 terms in one stage and an 8-term sum with a compare in the next, deeper than the budget of one 32-bit add plus a short add, and its area was not measured. Its bound checker recomputes the rule from the code and window of the cycle before. In the state before them make synth of the whole block did not complete, because ABC's speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. The itc_ctl unit maps with it, flat and hierarchically, and the whole block maps with ABC_AREA=1, so the figures of that state come from the area script and the whole block's netlist of that state left reset with every control output known only in that mapping. The ABC fault was not reduced to a smaller case.
