@@ -64,7 +64,7 @@ itc_acq correlates three consecutive lags per cycle, y(t) = Σ c(k)·x(t + 8k), 
 
 itc_cir accumulates exactly the programmed number of symbols into bank 0, starting at the first symbol after the loops are seeded. A symbol that holds an early slip has no clean lane of lags p − 2 and p − 1, so both taps take the mean of the symbols on either side of it, and every tap holds exactly the programmed count. The banks are single-port RAMs of 128 words by eight complex taps, so the engine collects eight taps, prefetches the word and writes it back. The first symbol writes without reading. The input is shifted right by max(0, ⌈log2 count⌉ − 10) so that no sum overflows 24 bits. A gain step before lock discards the accumulation, which restarts at the next symbol after the gain settles. Lock freezes the gain and the DC estimate.
 
-itc_fpd then reads bank 0 in fixed passes: the peak, a power-of-two noise block half a symbol from the peak, the searchback window [peak − Wsb, peak] modulo N, oldest first, and the neighbourhood of the first path. The first tap above max(a·noise, b·peak) is the first path. An 8x polyphase FIR interpolates the neighbourhood, and a parabola through the largest upsampled magnitude of the first lobe gives the fraction in 1/64 ns. Its position leaves as a signed offset from p, d = ((fp − p + N/2) mod N) − N/2, so a first path that wraps through tap 0 stays in its symbol period.
+itc_fpd then reads bank 0 in fixed passes: the peak, a power-of-two noise block half a symbol from the peak, the searchback window [peak − Wsb, peak] modulo N, oldest first, and the neighbourhood of the first path. The first tap above max(a·noise, b·peak) is the first path. An 8x polyphase FIR matched to the pulse interpolates the neighbourhood, and a parabola through the largest upsampled magnitude of the first lobe gives the fraction in 1/64 ns. Its position leaves as a signed offset from p counted through the peak, d = D(peak − p) + D(fp − peak) with D(x) = ((x + N/2) mod N) − N/2, so a first path that wraps through tap 0 or lies more than half a symbol ahead of p stays in the symbol period of the peak.
 
 itc_sfd decides each symbol as +1, 0 or −1 from the prompt value against a reference phasor built over the preamble from the first prompt taken after the loops are seeded, and matches the last M decisions with the pattern. The RX timestamp is the start time of the marker symbol plus (µ + p + d)·64 plus the fraction, modulo 2^40. When the CIR took a lane from the first pattern symbol or later, including the owed lanes of taps p − 2 and p − 1 that make up for an early slip, the frame ends with CIR_SHORT and no timestamp. The boundary is one symbol earlier when the taps that first-path detection reads below the peak wrap through tap 0.
 
