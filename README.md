@@ -100,7 +100,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an early ghost clears it | 99.9% point of \|diff\| 3 to 4 at K = 64 and 21 to 24 at K = 1 with noise, 2 to 3 without. With a tolerance of 4 at K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 15 of 100 at 4 ns and every frame from 6 ns on. At K = 1 with noise a tolerance of 4 fails 4 to 9 of 1,000 consistent frames, and 32 flags none of the ghost frames from 2 to 12 ns (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
-| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes. 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 are ended by the abort at the end of the stimulus. One of the CIR-short receives is seeded in the preamble of a frame and was committed by the state before the start-of-frame run (known issue 24). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
+| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, on this state. In the state before the receive repairs the same run had 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 ended by the abort at the end of the stimulus, and these counts were not taken again. One of the CIR-short receives acquires on the frame before and was committed by the state before the start-of-frame run (known issue 24). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | Not run on this state (known issue 26). In the state before the searchback limit, the code sidelobe check, the sequence floor, the stepped carrier gain and the rate carry, make synth stopped in ABC, and with ABC_AREA=1 it gave +878 ps setup at the slow corner on the data paths, 636,161 cells. In the state before the start-of-frame run and the new configuration checks, with the default speed script, +877 ps and 492,513 cells. Not counted: the reset recovery paths (−1,737 ps in the area run, −1,702 ps before) with the reset net unbuffered before placement, and a −22 ps hold at a Viterbi macro before hold repair. The fast corner was not read in this state | make synth, make synth ABC_AREA=1 |
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus. The whole block's netlist of the state before the receive-fault changes (mapped with ABC_AREA=1) as well, with the inputs at zero and with them unknown in reset, and the routed netlists of itc_tx, itc_led and itc_rxin on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
