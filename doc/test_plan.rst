@@ -85,7 +85,7 @@ Tests in place
      - through the RTL in four instances, a first path more than N/2 taps ahead of p at L = 8 after a listen hand-off, a weak first path 4 ns ahead of a later path 8 dB stronger at L = 127 and K = 1, and block sidelobes held by the floor; on the model, the same cases and a noiseless two-path screen at L = 127 and L = 32 (the L = 32 screen is a listed failure)
      - dv/tests/test_first_path_window.py
    * - Receive restarted on the frame before
-     - through the RTL in four instances, a restart by abort that acquires on the pattern of the frame before, without noise and at 17 dB, refused as CIR short, and the control whose carrier seed lies in the next frame and commits within 3 units; on the model, the same cases and the lattice of the frame before (a listed failure)
+     - through the RTL in four instances, a restart by abort that acquires on the pattern of the frame before, without noise and at 17 dB, refused as CIR short, and the control whose carrier seed lies in the next frame and commits within 3 units; on the model, the same cases and the lattice of the frame before at two offsets, one of them a listed failure
      - dv/tests/test_sfd_seed_cases.py
    * - Invariant at other code lengths
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units

@@ -71,6 +71,8 @@ FIRST_PROMPT = {"seed_across_frame_end": (58,), "seed_across_gap": (59, 60), "se
 
 # frame 2 arrives 1.9 samples after the prompt of the lattice taken from frame 1
 LATTICE_CASE = SeedCase(restart=47.15, offset=96, antenna_delays=(34.0,))
+# frame 2 arrives 1.75 samples ahead of it
+LATTICE_AHEAD_CASE = SeedCase(restart=47.15, offset=-112, antenna_delays=(0.0,))
 
 
 @dataclass
@@ -242,10 +244,16 @@ def test_seed_case_model(name):
     assert not failures, "; ".join(failures)
 
 
-@pytest.mark.xfail(strict=True, reason="the DLL pulls the lattice of frame 1 onto frame 2 during the accumulation, "
-                                       "with a slip, and the timestamp lies 4.7 units before the arrival")
 def test_lattice_of_frame_before_model():
     scenario = lay_scenario(LATTICE_CASE, BOOT_TIME)
+    failures = check_committed(scenario)
+    assert not failures, "; ".join(failures)
+
+
+@pytest.mark.xfail(strict=True, reason="the DLL pulls the lattice of frame 1 onto frame 2 during the accumulation, "
+                                       "and the timestamp lies 6.7 units before the arrival (README known issues)")
+def test_lattice_ahead_of_frame_before_model():
+    scenario = lay_scenario(LATTICE_AHEAD_CASE, BOOT_TIME)
     failures = check_committed(scenario)
     assert not failures, "; ".join(failures)
 
