@@ -164,4 +164,4 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 28. The sequence floor applies to the searchback taps more than five ahead of the sequence peak and keeps the flag on a noiseless consistent single-path frame with a probability of 1 − 1e-6 per frame for a peak fraction of 0x30 or more, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A later path 3 to 5 ns (and 8m − 5.5 to 8m + 0.5 ns) behind the sequence peak puts its own block sidelobe on the near taps. A sketch of the rules gives \|diff\| > 3 in 6 to 7% of noiseless frames at K·L = 28 with such a path 3 dB below the peak, and test_first_path_window.py test_two_path_screen[32] (L = 32, K = 1, a later path 3 ns behind an equal first path, d0 0 and d1 −5) is a listed failure (xfail). The noiseless tolerance of 3 at K = 1 is therefore stated for L = 127 only (design review, M1). At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). The refusal below 28 block chips is tested on the model and through itc_top only.
 29. The offset d is counted from the peak (first-path specification, Result), so two CIRs whose peaks lie on either side of p ± N/2 give a sequence difference near N on a consistent frame (N = 1016, p = 40, near-equal paths at lags −506 and −510, design review M4), and no case runs it. The CIR-short rule of the start-of-frame unit moves its boundary by one symbol when p < W + 4, but a peak far ahead of p can also wrap the searchback window through tap 0 (p = 40, peak tap 24, W = 32), so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps (M5). No case runs it.
 30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The delay-lock loop rule refuses the unstable and underdamped shifts, but at L ≤ 13 the recommended dll_prop_shift of 2 holds a limit cycle of up to ±0.5 sample at the strongest prompts, where the model keeps the timestamps within 2.2 units, and no case runs the highest discriminator slope (design review, D1). The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and was not synthesized.
-31. A receive that acquires on the pattern of the frame before keeps that frame's lattice, and the next frame can lie up to two samples away from it. The delay-lock loop then pulls the lattice in during the accumulation. Without noise the timestamp of such a frame 112 units ahead of the lattice of frame 1 lies 6.7 units before the arrival (L = 8), and test_sfd_seed_cases.py test_lattice_ahead_of_frame_before_model is a listed failure (xfail). Of 18 such offsets and antenna delays from −112 to +112 units on the model, that is the one that misses the 3-unit invariant, where the earlier first-path filter missed it at five. No case runs it through itc_top.
+31. A receive that acquires on the pattern of the frame before keeps that frame's lattice, and the next frame can lie up to two samples away from it. The delay-lock loop then pulls the lattice in during the accumulation. Without noise the timestamp of such a frame 112 units ahead of the lattice of frame 1 lies 6.7 units before the arrival (L = 8), and test_sfd_seed_cases.py test_lattice_ahead_of_frame_before_model is a listed failure (xfail). Of 18 such offsets and antenna delays from −112 to +112 units on the model, that is the only one that misses the 3-unit invariant with the matched filter. No case runs it through itc_top.
