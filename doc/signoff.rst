@@ -159,7 +159,7 @@ itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraint
 
 itc_cir is laid out whole from this state, with its detailed routing on three cores and no other layout beside it, and meets every target. Its detailed routing took seven passes, from 18,413 violations after the first to none. The least hold slack at BC is +5 ps.
 
-itc_ctl, itc_dem, itc_fpd and itc_sfd have no layout of this state on the present constraints. A layout of itc_fpd was started alone on four cores and had not finished when this state was committed. Two attempts of an earlier state were killed for memory in detailed routing, at 12.9 and 14.2 GB, beside other layouts. itc_ctl of an earlier state failed global routing with congestion at 45% utilization in its first attempt (overflow of 64,136 resources, mostly on M2 to M4), and after clock-tree synthesis it had −16.8 ps of setup at WC on the APB read path from the register address to prdata. It was not laid out again after the new configuration checks. The itc_sfd layout reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
+itc_ctl, itc_dem, itc_fpd and itc_sfd have no layout of this state on the present constraints. itc_fpd of this state reached the first pass of detailed routing on four cores with no other layout beside it, and was killed for memory at 16.6 GB beside a CI run and a simulation, with 6,753 violations left at 80% of the pass. Two attempts of an earlier state were killed for memory in detailed routing, at 12.9 and 14.2 GB, beside other layouts. It needs the machine alone. itc_ctl of an earlier state failed global routing with congestion at 45% utilization in its first attempt (overflow of 64,136 resources, mostly on M2 to M4), and after clock-tree synthesis it had −16.8 ps of setup at WC on the APB read path from the register address to prdata. It was not laid out again after the new configuration checks. The itc_sfd layout reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
 
 Port hold budget
 ----------------

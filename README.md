@@ -141,7 +141,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_fpd and itc_ctl change in this state (the first-path offset, the near taps of the sequence search and the matched filter in itc_fpd, the peak-fraction, sidelobe and delay-lock loop checks in itc_ctl) and have no layout of it. A layout of itc_fpd of this state was started alone on four cores and had not finished when this state was committed, and two earlier attempts of an earlier state were killed for memory in detailed routing at 12.9 and 14.2 GB beside other jobs. itc_ctl was not laid out again after its first attempt on these constraints, of an earlier state, failed global routing with congestion at 45% utilization (overflow of 64,136 routing resources, mostly on M2 to M4) with −16.8 ps of setup on the APB read path from the register address to prdata after clock-tree synthesis. itc_dem and itc_sfd have no layout on these constraints, so the hold at their ports is not checked. The itc_sfd layout of this state reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, only itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_fpd and itc_ctl change in this state (the first-path offset, the near taps of the sequence search and the matched filter in itc_fpd, the peak-fraction, sidelobe and delay-lock loop checks in itc_ctl) and have no layout of it. itc_fpd misses its layout after three attempts, all killed for memory in the first pass of detailed routing: the attempt of this state at 16.6 GB, with 6,753 violations left at 80% of that pass, beside a CI run and a simulation, and two of an earlier state at 12.9 and 14.2 GB beside other jobs. It needs the machine alone. itc_ctl was not laid out again after its first attempt on these constraints, of an earlier state, failed global routing with congestion at 45% utilization (overflow of 64,136 routing resources, mostly on M2 to M4) with −16.8 ps of setup on the APB read path from the register address to prdata after clock-tree synthesis. itc_dem and itc_sfd have no layout on these constraints, so the hold at their ports is not checked. The itc_sfd layout of this state reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem has 55,996 cells, about the most that routes in 24 GB, and needs the machine alone. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state (before the code sidelobe products were split by lag, a file with no row) killed the other 37 rows and left no survivor. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
