@@ -466,7 +466,16 @@ CI run time
      - Coverage
      - Formal
      - Mutants
-   * - Eight cores shared with two or three layouts in routing, this state of the design (632 cases, 38 mutant rows)
+   * - Eight cores shared with one layout in detailed routing and model runs, this state of the design before its last case changes (662 cases, one of them a strict xfail that passed and so failed the run, 38 mutant rows)
+     - 43.7 min
+     - 176 min
+     - 23 s
+     - 23.7 min
+     - 10 s
+     - 6 s
+     - 2.1 min
+     - 17.3 min
+   * - Eight cores shared with two or three layouts in routing, an earlier state (632 cases, 38 mutant rows)
      - 49.2 min
      - 173 min
      - 19 s
@@ -530,6 +539,6 @@ CI run time
      - 3.1 min
      - 11.1 min
 
-An earlier state needed about 150 CPU-minutes and finished on two cores 41 minutes inside the two-hour limit, with lint, test and elab at 15.5 minutes on eight cores. A later state with 501 cases took 15.5 minutes on eight idle cores. The present state needs 173 CPU-minutes, so two idle cores are expected near 90 minutes, inside the two-hour limit with little margin. It was not timed on idle or on two cores.
+An earlier state needed about 150 CPU-minutes and finished on two cores 41 minutes inside the two-hour limit, with lint, test and elab at 15.5 minutes on eight cores. A later state with 501 cases took 15.5 minutes on eight idle cores. The present state needs about 176 CPU-minutes, so two idle cores are expected near 90 minutes, inside the two-hour limit with little margin. It was not timed on idle or on two cores.
 
 The instrumented itc_tb build (about 15 CPU-minutes) is the longest step that cannot be split. The two 1,000-packet ranging cases of the model take about 10 CPU-minutes each, and a mutant row of a unit without a unit testbench recompiles most of the top-level model. Verilator's --inline-mult 1, which shares one class among the four instances, cut the C++ compile by only 4%, saved no mutant recompile and changed a checker outcome, so it is not used.
