@@ -451,7 +451,7 @@ Unit cases on the itc_tx netlist
 CI run time
 -----------
 
-``.ci/run`` runs the six CI targets in order. The requirements aim at ten minutes for lint, test and elab and at half an hour for all six, and CI stops a run at two hours. The first two runs below are of the same commit on clean clones with an empty HOME.
+``.ci/run`` runs the six CI targets in order. The requirements aim at ten minutes for lint, test and elab and at half an hour for all six, and CI stops a run at two hours. The first run below is of a clean clone with an empty HOME.
 
 .. list-table::
    :header-rows: 1
