@@ -24,6 +24,9 @@ export SYNTH_HDL_FRONTEND = slang
 # ABC ran past an hour on the flattened block, so the whole block is mapped module by module
 ifeq ($(DESIGN_NAME),itc_top)
 export SYNTH_HIERARCHICAL ?= 1
+# ABC's speed script fails an internal assertion (Aig_ManDupDfs) on itc_ctl_check in the
+# hierarchical flow, so the whole block maps with the area script; every unit keeps the speed script
+export ABC_AREA ?= 1
 endif
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
@@ -40,6 +43,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # the delay line has 5,768 ports, and at 45% its die edge holds only 5,252 pins
 ifeq ($(DESIGN_NAME),itc_acq_line)
 export CORE_UTILIZATION ?= 35
+endif
+# at 45% the register read and code check of itc_ctl overflowed 64,136 routing resources
+ifeq ($(DESIGN_NAME),itc_ctl)
+export CORE_UTILIZATION ?= 30
 endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
