@@ -241,13 +241,15 @@ Reset from an unknown state
 
 ``make gate-reset UNIT=<unit>`` runs a unit's netlist from ``make synth UNIT=<unit>``, or with GATE_FROM=pnr the routed netlist of ``make pnr``. The whole block's netlist comes from ``make synth`` and runs with UNIT=itc_top. Every flop and RAM output starts unknown, and every input is held at zero or, with GATE_INPUTS=unknown, is unknown until the release of rst_n and zero after it, as the interface specification lets the inputs float during reset. rst_n falls 0.5 ns before the first clock edge and the outputs are checked 0.5 ns later, before any edge, because the reset is asynchronous and clears the control state at once. They are checked again one cycle after the release and after 16 further cycles.
 
-Any unknown output bit fails the check, except in the fields that it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. The whole block's netlist leaves out nothing. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails the check with rf_tx_on unknown in reset, although that flop is known again after one clock edge. itc_trk and itc_acq failed it, with output labels unknown beside a valid of 0, until the output labels of itc_trk and the output stages of itc_acq were reset.
+Any unknown output bit fails the check, except in the fields that it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. The whole block's netlist leaves out nothing. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails the check with rf_tx_on unknown in reset, although that flop is known again after one clock edge.
 
-Times are wall-clock on the shared machine at a load average of about 20, and the memory is the peak of the compile.
+The synthesized netlists of itc_ctl, itc_cir, itc_dem, itc_fpd, itc_sfd, itc_trk and the whole block are of this state. itc_cir and itc_trk come from ``make synth UNIT=<unit>``, and the others from the synthesis step of ``make pnr``, which runs the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed rows are of the itc_tx and itc_led layouts on the present constraints, which have the RTL of this state. The RTL of itc_rxin has changed since its netlists were run (the abort now cancels a gain update of its own cycle), and no itc_rxin netlist of this state was run, so it has no row.
+
+Compile and run times are wall-clock on the shared machine, at a load average of 4 to 9 for the runs of this state and about 20 for those of the earlier state, and the memory is the peak of the compile.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 10 9 9 10 18
+   :widths: 22 24 10 9 9 10 16
 
    * - Unit
      - Netlist
@@ -257,95 +259,88 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - Memory
      - Result
    * - itc_tx
-     - synthesized
+     - synthesized, earlier state
      - 6,994
      - 1 s
      - 1 s
      - 93 MB
      - every control output known
    * - itc_led
-     - synthesized
+     - synthesized, earlier state
      - 8,884
      - 1 s
      - 1 s
      - 114 MB
      - every control output known
-   * - itc_rxin
-     - synthesized
-     - 20,622
-     - 10 s
-     - 8 s
-     - 230 MB
-     - every control output known
    * - itc_sts
-     - synthesized
+     - synthesized, earlier state
      - 19,653
      - 9 s
      - 8 s
      - 215 MB
      - every control output known
-   * - itc_ctl
-     - synthesized
-     - 42,870
-     - 4 s
-     - 4 s
-     - 598 MB
-     - every control output known
    * - itc_cir
      - synthesized
-     - 41,087
-     - 8 s
-     - 7 s
-     - 440 MB
+     - 42,951
+     - 3.0 s
+     - 2.2 s
+     - 456 MB
      - every control output known
    * - itc_sfd
      - synthesized
-     - 43,137
-     - 3 s
-     - 3 s
-     - 472 MB
+     - 49,578
+     - 3.4 s
+     - 3.0 s
+     - 538 MB
      - every control output known
    * - itc_fpd
      - synthesized
-     - 48,798
-     - 7 s
-     - 6 s
-     - 499 MB
+     - 53,838
+     - 3.6 s
+     - 2.9 s
+     - 550 MB
      - every control output known
    * - itc_dem
      - synthesized
      - 55,996
-     - 9 s
-     - 9 s
+     - 4.1 s
+     - 3.8 s
      - 637 MB
      - every control output known
    * - itc_trk
      - synthesized
-     - 74,152
-     - 13 s
-     - 9 s
-     - 790 MB
+     - 73,649
+     - 5.7 s
+     - 4.9 s
+     - 786 MB
      - every control output known
    * - itc_acq
-     - synthesized
+     - synthesized, earlier state
      - 99,100
      - 11 s
      - 10 s
      - 1.2 GB
      - every control output known
+   * - itc_ctl
+     - synthesized
+     - 180,590
+     - 14 s
+     - 14 s
+     - 2.0 GB
+     - every control output known
    * - itc_top (whole block)
      - synthesized with ABC_AREA=1, mapped module by module
-     - 636,161
-     - 45 s
-     - 41 s
-     - 7.1 GB
+     - 766,870
+     - 64 s
+     - 53 s
+     - 8.3 GB
      - every control output known
    * - itc_top, inputs unknown in reset
      - synthesized with ABC_AREA=1
-     - 636,161
-     - —
-     - —
-     - —
+     - 766,870
+     - 68 s
+     - 50 s
+     - 8.3 GB
      - every control output known
    * - itc_tx
      - routed, present constraints
@@ -361,87 +356,88 @@ Times are wall-clock on the shared machine at a load average of about 20, and th
      - 0.6 s
      - 115 MB
      - every control output known
-   * - itc_rxin
-     - routed, present constraints
-     - —
-     - 1.4 s
-     - 1.2 s
-     - 229 MB
-     - every control output known
 
 ``make gate-reset`` runs units only. On the sub-module netlists it stops for want of a clock or reset port, a package constant or a source file, and on itc_acq_seq it finds the block code outputs (cur_plus, cur_minus, cur_n_minus and their staged copies) unknown in reset. They are registers without a reset, and the synthesized netlist of itc_acq, which contains them, has every control output known.
 
 Top-level cases on a unit netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist, from ``make synth UNIT=<unit>`` of the state before the receive-fault changes, in all four instances of the top-level testbench. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The build and run of the largest, itc_acq with 99,100 cells, took 21 minutes and 8.9 GB. No top-level case has been run on the whole block's netlist.
+``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist in all four instances of the top-level testbench and runs the unit's cases of dv/gate/gate_top.py. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The memory is the peak of one process, which is Verilator's translation of the netlist.
+
+The rows of itc_ctl, itc_cir, itc_fpd, itc_sfd and itc_trk run the netlists of this state in the reset table. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 and a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. The build and run of the largest, itc_ctl with 180,590 cells, took 33 minutes, of which Verilator's translation took 14 minutes at 12.9 GB. itc_rxin has no row, as in the reset table. No top-level case has been run on the whole block's netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 34 12 12
+   :widths: 11 20 41 10 9 9
 
    * - Unit
      - Netlist
      - Top-level case
      - Result
      - CPU time
+     - Memory
    * - itc_tx
-     - synthesized (``make synth UNIT=itc_tx``)
+     - synthesized, earlier state
      - test_tx.py frame_across_timebase_wrap
      - passed
      - 383 s
+     - —
    * - itc_led
-     - synthesized (``make synth UNIT=itc_led``)
+     - synthesized, earlier state
      - test_listen.py target_one_decision_time
      - passed
      - 373 s
-   * - itc_rxin
-     - synthesized (``make synth UNIT=itc_rxin``)
-     - test_rx.py single_path
-     - passed
-     - 721 s
+     - —
    * - itc_sts
-     - synthesized (``make synth UNIT=itc_sts``)
+     - synthesized, earlier state
      - test_sts.py commit_order_and_end
      - passed
      - 633 s
-   * - itc_ctl
-     - synthesized (``make synth UNIT=itc_ctl``)
-     - test_regs.py read_write_strobes, test_rx.py single_path
-     - passed since the start-up fix of the checkers, failed at power-on before
-     - 524 s
+     - —
    * - itc_cir
-     - synthesized (``make synth UNIT=itc_cir``)
+     - synthesized
+     - test_rx.py single_path
+     - not run, its build held for memory beside a layout in detailed routing
+     - —
+     - —
+   * - itc_sfd
+     - synthesized
      - test_rx.py single_path
      - passed
-     - 995 s
+     - 1,049 s
+     - 4.5 GB
+   * - itc_fpd
+     - synthesized
+     - test_rx.py single_path, test_first_path_window.py first_path_beyond_half_symbol
+     - passed
+     - 1,185 s
+     - 4.6 GB
    * - itc_dem
-     - synthesized (``make synth UNIT=itc_dem``)
+     - synthesized, earlier state
      - test_payload.py loop_back_short_payloads
      - passed
      - 1,349 s
-   * - itc_sfd
-     - synthesized (``make synth UNIT=itc_sfd``)
-     - test_rx.py single_path
-     - passed
-     - 537 s
-   * - itc_fpd
-     - synthesized (``make synth UNIT=itc_fpd``)
-     - test_rx.py single_path
-     - passed
-     - 977 s
+     - —
    * - itc_trk
-     - synthesized (``make synth UNIT=itc_trk``)
+     - synthesized
      - test_rx.py single_path
-     - passed
-     - 1,247 s
+     - not run, its build held for memory beside a layout in detailed routing
+     - —
+     - —
    * - itc_acq
-     - synthesized (``make synth UNIT=itc_acq``)
+     - synthesized, earlier state
      - test_rx.py single_path
      - passed
      - 1,686 s
+     - 8.9 GB
+   * - itc_ctl
+     - synthesized
+     - test_regs.py read_write_strobes, test_rx.py single_path, test_loop_and_interpolation.py loop_rate_boundary_l127, test_receive_faults.py code_sidelobe_quarter
+     - passed
+     - 2,943 s
+     - 12.9 GB
 
-With the itc_ctl netlist in place, test_startup_seeds.py and test_smoke.py also pass in the same build. The other netlist builds were run with the default seed only.
+The netlist builds were run with the default seed only.
 
 Unit cases on the itc_tx netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
