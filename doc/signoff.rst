@@ -243,7 +243,7 @@ Reset from an unknown state
 
 Any unknown output bit fails the check, except in the fields that it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. The whole block's netlist leaves out nothing. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails the check with rf_tx_on unknown in reset, although that flop is known again after one clock edge.
 
-The synthesized netlists of itc_ctl, itc_cir, itc_dem, itc_fpd, itc_sfd, itc_trk and the whole block are of this state. itc_cir and itc_trk come from ``make synth UNIT=<unit>``, and the others from the synthesis step of ``make pnr``, which runs the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed rows are of the itc_tx and itc_led layouts on the present constraints, which have the RTL of this state. The RTL of itc_rxin has changed since its netlists were run (the abort now cancels a gain update of its own cycle), and no itc_rxin netlist of this state was run, so it has no row.
+The synthesized netlists of itc_ctl, itc_cir, itc_dem, itc_fpd, itc_rxin, itc_sfd, itc_trk and the whole block are of this state. Those of itc_cir, itc_rxin and itc_trk come from ``make synth UNIT=<unit>``, and the others from the synthesis step of ``make pnr``, which runs the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed netlists of itc_tx and itc_led are of their layouts on the present constraints, which have the RTL of this state, and those of itc_sfd and itc_dem are of their layouts of this state. The routed netlists of the other units were not run.
 
 Compile and run times are wall-clock on the shared machine, at a load average of 4 to 9 for the runs of this state and about 20 for those of the earlier state, and the memory is the peak of the compile.
 
@@ -278,6 +278,13 @@ Compile and run times are wall-clock on the shared machine, at a load average of
      - 9 s
      - 8 s
      - 215 MB
+     - every control output known
+   * - itc_rxin
+     - synthesized
+     - 21,113
+     - 1.5 s
+     - 1.2 s
+     - 234 MB
      - every control output known
    * - itc_cir
      - synthesized
@@ -356,6 +363,20 @@ Compile and run times are wall-clock on the shared machine, at a load average of
      - 0.6 s
      - 115 MB
      - every control output known
+   * - itc_sfd
+     - routed
+     - —
+     - 3.6 s
+     - 4.3 s
+     - 547 MB
+     - every control output known
+   * - itc_dem
+     - routed
+     - —
+     - 4.9 s
+     - 6.5 s
+     - 635 MB
+     - every control output known
 
 ``make gate-reset`` runs units only. On the sub-module netlists it stops for want of a clock or reset port, a package constant or a source file, and on itc_acq_seq it finds the block code outputs (cur_plus, cur_minus, cur_n_minus and their staged copies) unknown in reset. They are registers without a reset, and the synthesized netlist of itc_acq, which contains them, has every control output known.
 
@@ -364,7 +385,7 @@ Top-level cases on a unit netlist
 
 ``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist in all four instances of the top-level testbench and runs the unit's cases of dv/gate/gate_top.py. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The memory is the peak of one process, which is Verilator's translation of the netlist.
 
-The rows of itc_ctl, itc_cir, itc_fpd, itc_sfd and itc_trk run the netlists of this state in the reset table. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 and a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. The build and run of the largest, itc_ctl with 180,590 cells, took 33 minutes, of which Verilator's translation took 14 minutes at 12.9 GB. itc_rxin has no row, as in the reset table. No top-level case has been run on the whole block's netlist.
+The rows of itc_ctl, itc_cir, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 followed by a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. The build and run of the largest, itc_ctl with 180,590 cells, took 33 minutes, of which Verilator's translation took 14 minutes at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
 
 .. list-table::
    :header-rows: 1
@@ -394,12 +415,18 @@ The rows of itc_ctl, itc_cir, itc_fpd, itc_sfd and itc_trk run the netlists of t
      - passed
      - 633 s
      - —
+   * - itc_rxin
+     - synthesized
+     - test_rx.py single_path
+     - not run, the build was stopped for memory
+     - —
+     - —
    * - itc_cir
      - synthesized
      - test_rx.py single_path
-     - not run, its build held for memory beside a layout in detailed routing
-     - —
-     - —
+     - passed
+     - 829 s
+     - 3.8 GB
    * - itc_sfd
      - synthesized
      - test_rx.py single_path
@@ -421,7 +448,7 @@ The rows of itc_ctl, itc_cir, itc_fpd, itc_sfd and itc_trk run the netlists of t
    * - itc_trk
      - synthesized
      - test_rx.py single_path
-     - not run, its build held for memory beside a layout in detailed routing
+     - not run, the build was stopped for memory
      - —
      - —
    * - itc_acq
