@@ -48,6 +48,10 @@ endif
 ifeq ($(DESIGN_NAME),itc_ctl)
 export CORE_UTILIZATION ?= 30
 endif
+# the flow repairs hold at WC only, and at BC the write data of the survivor macros fell 17 ps short
+ifeq ($(DESIGN_NAME),itc_dem)
+export HOLD_SLACK_MARGIN ?= 40
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
