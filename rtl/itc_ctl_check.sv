@@ -13,6 +13,7 @@ module itc_ctl_check
     output logic     chk_seq_rx_ok,
     output logic     chk_seq_tx_ok,
     output logic     chk_seq_led_ok,
+    output logic     chk_apb_code_current,
 
     output logic [LED_IDX_W-1:0] chk_seq_led_last_index,
     output logic [ LED_TS_W-1:0] chk_seq_led_last_phase
@@ -153,12 +154,13 @@ module itc_ctl_check
   logic rx_code_sidelobe_ok;
   logic rx_pulse_sidelobe_ok;
 
-  // code sidelobes take two stages
+  // code sidelobes, one pass over the lags after every change
   itc_ctl_code_check u_code_check (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_code_rx_cfg(reg_chk_rx_cfg),
-      .code_chk_ok    (rx_code_sidelobe_ok)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_code_rx_cfg (reg_chk_rx_cfg),
+      .code_chk_ok     (rx_code_sidelobe_ok),
+      .code_chk_current(chk_apb_code_current)
   );
 
   // the rounded leading sidelobe of the pulse reaches about a sixth of its peak

@@ -7,137 +7,190 @@ module itc_ctl_code_check
     /* verilator lint_off UNUSEDSIGNAL */
     input  rx_cfg_t reg_code_rx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic    code_chk_ok
+    output logic    code_chk_ok,
+    output logic    code_chk_current
 );
 
   localparam int unsigned LAGS = (CODE_LEN_MAX + 1) / 2;
+  localparam int unsigned STEP_LAGS = 8;
+  localparam int unsigned STEPS = LAGS / STEP_LAGS;
+  localparam int unsigned STEP_W = $clog2(STEPS + 1);
+  localparam int unsigned LAG_W = $clog2(LAGS + 1);
   localparam int unsigned CHIP_GROUP = 16;
   localparam int unsigned CHIP_GROUPS = (CODE_LEN_MAX + CHIP_GROUP - 1) / CHIP_GROUP;
-  localparam int unsigned GROUP_SUM_W = $clog2(CHIP_GROUP + 1) + 1;
   localparam int unsigned GROUP_COUNT_W = $clog2(CHIP_GROUP + 1);
   localparam int unsigned CHIP_COUNT_W = $clog2(CODE_LEN_MAX + 1);
   localparam int unsigned SUM_W = CHIP_COUNT_W + 1;
   localparam int unsigned LEVEL_W = CHIP_COUNT_W + 9;
-  localparam int unsigned WRAP_W = 2 * CODE_LEN_MAX;
   localparam int unsigned WINDOW_W = TAP_W + 1;
   localparam int unsigned FRACTION_W = 8;
   localparam int unsigned SIDELOBE_MARGIN = 8;
+  localparam int unsigned LAG_TAPS = 8;
 
-  logic        [CODE_LEN_MAX-1:0]                                     code_pos;
-  logic        [CODE_LEN_MAX-1:0]                                     code_neg;
-  logic        [      WRAP_W-1:0]                                     wrap_pos;
-  logic        [      WRAP_W-1:0]                                     wrap_neg;
-  logic        [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum;
-  logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips;
-  logic        [        LAGS-1:0]                                     lag_used;
-  logic signed [    FRACTION_W:0]                                     fraction_margin;
+  typedef struct packed {
+    logic [CODE_LEN_MAX-1:0] pos;
+    logic [CODE_LEN_MAX-1:0] neg;
+  } chips_t;
 
-  logic        [        LAGS-1:0][  CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] lag_group_sum_s1;
-  logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0]                  group_chips_s1;
-  logic        [        LAGS-1:0]                                     lag_used_s1;
-  logic signed [    FRACTION_W:0]                                     fraction_margin_s1;
+  typedef struct packed {
+    code_cfg_t             code;
+    tap_t                  window;
+    logic [FRACTION_W-1:0] fraction;
+  } pass_cfg_t;
 
-  logic        [CHIP_COUNT_W-1:0]                                     code_chips;
-  logic signed [       LEVEL_W:0]                                     peak_level;
-  logic        [        LAGS-1:0]                                     lag_reaches;
+  typedef struct packed {
+    logic                                   valid;
+    logic                                   last;
+    logic [STEP_LAGS-1:0]                   used;
+    logic [STEP_LAGS-1:0][CHIP_COUNT_W-1:0] agree;
+    logic [STEP_LAGS-1:0][CHIP_COUNT_W-1:0] differ;
+  } step_t;
 
-  assign code_pos = reg_code_rx_cfg.code.pos;
-  assign code_neg = reg_code_rx_cfg.code.neg;
+  pass_cfg_t                                      stage_cfg;
+  logic                                           pass_start;
+  logic                                           step_run;
+  logic        [CODE_LEN_MAX-1:0]                 last_chip;
+  chips_t                                         lag_chips        [STEP_LAGS+1];
+  step_t                                          step_eval;
 
-  // chips beyond L arrive masked, so the code repeated from L on wraps the lags
-  assign wrap_pos = {{CODE_LEN_MAX{1'b0}}, code_pos}
-                  | ({{CODE_LEN_MAX{1'b0}}, code_pos} << reg_code_rx_cfg.code.len);
-  assign wrap_neg = {{CODE_LEN_MAX{1'b0}}, code_neg}
-                  | ({{CODE_LEN_MAX{1'b0}}, code_neg} << reg_code_rx_cfg.code.len);
+  logic                                           armed_q;
+  pass_cfg_t                                      pass_q;
+  chips_t                                         rotate_q;
+  logic        [      STEP_W-1:0]                 step_q;
+  step_t                                          step_s1;
+  logic        [CHIP_COUNT_W-1:0]                 chips_q;
 
-  // chip products by lag and group
-  for (genvar lag = 1; lag <= LAGS; lag++) begin : g_lag
-    logic [CHIP_GROUPS-1:0][GROUP_SUM_W-1:0] group_sum;
+  logic signed [    FRACTION_W:0]                 fraction_margin;
+  logic signed [       LEVEL_W:0]                 peak_level;
+  logic        [   STEP_LAGS-1:0]                 lag_reaches;
+  logic                                           refused_q;
+  logic                                           done_q;
 
-    always_comb begin
-      int unsigned chip;
-      logic        agree;
-      logic        differ;
-      group_sum = '0;
-      for (int g = 0; g < CHIP_GROUPS; g++) begin
-        for (int k = 0; k < CHIP_GROUP; k++) begin
-          chip = g * CHIP_GROUP + k;
-          if (chip < CODE_LEN_MAX) begin
-            agree  = (code_pos[chip] && wrap_pos[chip+lag]) || (code_neg[chip] && wrap_neg[chip+lag]);
-            differ = (code_pos[chip] && wrap_neg[chip+lag]) || (code_neg[chip] && wrap_pos[chip+lag]);
-            group_sum[g] = group_sum[g] + GROUP_SUM_W'(agree) - GROUP_SUM_W'(differ);
-          end
-        end
-      end
-    end
-
-    assign lag_group_sum[lag-1] = group_sum;
-  end
-
-  // nonzero chips
-  always_comb begin
-    int unsigned chip;
-    group_chips = '0;
+  function automatic logic [CHIP_COUNT_W-1:0] chip_count(input logic [CODE_LEN_MAX-1:0] chips);
+    logic [CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0] group;
+    logic [ CHIP_COUNT_W-1:0]                  count;
+    int unsigned                               chip;
+    group = '0;
     for (int g = 0; g < CHIP_GROUPS; g++) begin
       for (int k = 0; k < CHIP_GROUP; k++) begin
         chip = g * CHIP_GROUP + k;
         if (chip < CODE_LEN_MAX) begin
-          group_chips[g] = group_chips[g] + GROUP_COUNT_W'(code_pos[chip] || code_neg[chip]);
+          group[g] = group[g] + GROUP_COUNT_W'(chips[chip]);
         end
       end
     end
-  end
-
-  // lag k reaches into a window W = min(FPD_CFG1, 4L - 1) once W >= 8k - 7
-  always_comb begin
-    for (int lag = 1; lag <= LAGS; lag++) begin
-      lag_used[lag-1] = WINDOW_W'(reg_code_rx_cfg.fpd.sb_window) + WINDOW_W'(7) >= WINDOW_W'(8 * lag)
-                     && {1'b0, reg_code_rx_cfg.code.len} + 8'd1 >= 8'(2 * lag);
+    count = '0;
+    for (int g = 0; g < CHIP_GROUPS; g++) begin
+      count = count + CHIP_COUNT_W'(group[g]);
     end
-  end
+    return count;
+  endfunction
 
-  // the 8·R(0) margin is taken off b here to keep one product in the second stage
-  assign fraction_margin = signed'({1'b0, reg_code_rx_cfg.fpd.peak_frac})
-                         - signed'((FRACTION_W + 1)'(SIDELOBE_MARGIN));
+  // one chip of rotation modulo L, chips from L on stay zero
+  function automatic chips_t rotate_one(input chips_t chips, input logic [CODE_LEN_MAX-1:0] last);
+    chips_t result;
+    result.pos = (chips.pos >> 1) | (last & {CODE_LEN_MAX{chips.pos[0]}});
+    result.neg = (chips.neg >> 1) | (last & {CODE_LEN_MAX{chips.neg[0]}});
+    return result;
+  endfunction
+
+  // pass restart on any change of the fields it reads
+  assign stage_cfg.code     = reg_code_rx_cfg.code;
+  assign stage_cfg.window   = reg_code_rx_cfg.fpd.sb_window;
+  assign stage_cfg.fraction = reg_code_rx_cfg.fpd.peak_frac;
+
+  assign pass_start         = !armed_q || stage_cfg != pass_q;
+  assign step_run           = step_q != STEP_W'(STEPS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lag_group_sum_s1   <= '0;
-      group_chips_s1     <= '0;
-      lag_used_s1        <= '0;
-      fraction_margin_s1 <= '0;
-    end else begin
-      lag_group_sum_s1   <= lag_group_sum;
-      group_chips_s1     <= group_chips;
-      lag_used_s1        <= lag_used;
-      fraction_margin_s1 <= fraction_margin;
+      armed_q <= 1'b0;
+      pass_q  <= '0;
+    end else if (pass_start) begin
+      armed_q <= 1'b1;
+      pass_q  <= stage_cfg;
     end
   end
 
-  // peak level (b - 8)·R(0)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= '0;
+      step_q   <= '0;
+    end else if (pass_start) begin
+      rotate_q.pos <= stage_cfg.code.pos;
+      rotate_q.neg <= stage_cfg.code.neg;
+      step_q       <= '0;
+    end else if (step_run) begin
+      rotate_q <= lag_chips[STEP_LAGS];
+      step_q   <= step_q + 1'b1;
+    end
+  end
+
+  // eight lags a step
+  assign last_chip = CODE_LEN_MAX'(1) << (pass_q.code.len - 1'b1);
+
+  assign lag_chips[0] = rotate_q;
+
+  for (genvar j = 1; j <= STEP_LAGS; j++) begin : g_rotate
+    assign lag_chips[j] = rotate_one(lag_chips[j-1], last_chip);
+  end
+
   always_comb begin
-    code_chips = '0;
-    for (int g = 0; g < CHIP_GROUPS; g++) begin
-      code_chips = code_chips + CHIP_COUNT_W'(group_chips_s1[g]);
+    logic [LAG_W-1:0] lag;
+    step_eval.valid = step_run && !pass_start;
+    step_eval.last  = step_q == STEP_W'(STEPS - 1);
+    for (int j = 0; j < STEP_LAGS; j++) begin
+      lag = LAG_W'(STEP_LAGS) * LAG_W'(step_q) + LAG_W'(j + 1);
+      step_eval.used[j] = WINDOW_W'(pass_q.window) + WINDOW_W'(LAG_TAPS - 1)
+                          >= WINDOW_W'(LAG_TAPS) * WINDOW_W'(lag)
+                       && {1'b0, pass_q.code.len} + 8'd1 >= 8'(2) * 8'(lag);
+      step_eval.agree[j] = chip_count((pass_q.code.pos & lag_chips[j+1].pos)
+                                      | (pass_q.code.neg & lag_chips[j+1].neg));
+      step_eval.differ[j] = chip_count((pass_q.code.pos & lag_chips[j+1].neg)
+                                       | (pass_q.code.neg & lag_chips[j+1].pos));
     end
   end
 
-  assign peak_level = (LEVEL_W + 1)'(fraction_margin_s1) * signed'((LEVEL_W + 1)'(code_chips));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_s1 <= '0;
+      chips_q <= '0;
+    end else begin
+      step_s1 <= step_eval;
+      chips_q <= chip_count(pass_q.code.pos | pass_q.code.neg);
+    end
+  end
+
+  // the 8·R(0) margin is taken off b to keep one product
+  assign fraction_margin = signed'({1'b0, pass_q.fraction})
+                         - signed'((FRACTION_W + 1)'(SIDELOBE_MARGIN));
+  assign peak_level = (LEVEL_W + 1)'(fraction_margin) * signed'((LEVEL_W + 1)'(chips_q));
 
   // a sidelobe counts when 256·|R(k)| + 8·R(0) exceeds b·R(0)
   always_comb begin
     logic signed [SUM_W-1:0] sum;
     logic [CHIP_COUNT_W-1:0] size;
-    for (int lag = 0; lag < LAGS; lag++) begin
-      sum = '0;
-      for (int g = 0; g < CHIP_GROUPS; g++) begin
-        sum = sum + SUM_W'(signed'(lag_group_sum_s1[lag][g]));
-      end
+    for (int j = 0; j < STEP_LAGS; j++) begin
+      sum = signed'(SUM_W'(step_s1.agree[j])) - signed'(SUM_W'(step_s1.differ[j]));
       size = sum < 0 ? CHIP_COUNT_W'(-sum) : CHIP_COUNT_W'(sum);
-      lag_reaches[lag] = lag_used_s1[lag] && signed'((LEVEL_W + 1)'({size, 8'd0})) > peak_level;
+      lag_reaches[j] = step_s1.used[j] && signed'((LEVEL_W + 1)'({size, 8'd0})) > peak_level;
     end
   end
 
-  assign code_chk_ok = !(|lag_reaches);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+      done_q    <= 1'b0;
+    end else if (pass_start) begin
+      refused_q <= 1'b0;
+      done_q    <= 1'b0;
+    end else if (step_s1.valid) begin
+      refused_q <= refused_q || |lag_reaches;
+      done_q    <= step_s1.last;
+    end
+  end
+
+  assign code_chk_ok      = !refused_q;
+  assign code_chk_current = done_q && !pass_start;
 
 endmodule

@@ -9,13 +9,16 @@ module itc_ctl_code_check_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input rx_cfg_t reg_code_rx_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    code_chk_ok
+    input logic    code_chk_ok,
+    input logic    code_chk_current
 );
 
   localparam int unsigned SIDELOBE_SCALE = 256;
   localparam int unsigned SIDELOBE_MARGIN = 8;
   localparam int unsigned FRACTION_MAX = 255;
   localparam int unsigned CHIP_COUNT_W = $clog2(CODE_LEN_MAX + 1);
+  localparam int unsigned PASS_CYCLES = 10;
+  localparam int unsigned QUIET_W = $clog2(PASS_CYCLES + 1);
 
   code_cfg_t                    code;
   tap_t                         window;
@@ -28,6 +31,9 @@ module itc_ctl_code_check_chk
   logic      [CHIP_COUNT_W-1:0] sidelobe_q;
   logic                         lag_examined_q;
   int                           fraction_q;
+  logic                         changed;
+  logic      [     QUIET_W-1:0] quiet;
+  logic      [     QUIET_W-1:0] quiet_q;
 
   int                           peak_level;
   int                           sidelobe_level;
@@ -103,7 +109,21 @@ module itc_ctl_code_check_chk
     end
   end
 
-  // rule figures one sample back
+  // cycles since the last change, the first cycle out of reset counting as one
+  assign changed = code != code_q || window != window_q || fraction != fraction_q;
+  assign quiet = changed ? '0 : quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (quiet != QUIET_W'(PASS_CYCLES)) begin
+      quiet_q <= quiet + 1'b1;
+    end else begin
+      quiet_q <= quiet;
+    end
+  end
+
+  // rule figures one sample back, which equal the present ones whenever the result is current
   assign peak_level = fraction_q * int'(peak_q);
   assign sidelobe_level = int'(SIDELOBE_SCALE) * int'(sidelobe_q) + int'(SIDELOBE_MARGIN) * int'(peak_q);
   assign refused = lag_examined_q && sidelobe_level > peak_level;
@@ -124,15 +144,24 @@ module itc_ctl_code_check_chk
   a_accept_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> code_chk_ok);
 
-  // sidelobe rule
+  // sidelobe rule, from the end of a pass that started with the present fields
   a_rule :
-  assert property (code_chk_ok == !refused);
+  assert property (code_chk_current |-> code_chk_ok == !refused);
+
+  a_pass_length :
+  assert property (code_chk_current == (quiet == QUIET_W'(PASS_CYCLES)));
+
+  c_restart_in_pass :
+  cover property (changed && quiet_q != '0 && quiet_q != QUIET_W'(PASS_CYCLES));
+
+  c_refused_current :
+  cover property (code_chk_current && !code_chk_ok);
 
   c_refused_at_limit :
-  cover property (refused && fraction_q < int'(FRACTION_MAX) && sidelobe_level <= peak_level + int'(peak_q));
+  cover property (code_chk_current && refused && fraction_q < int'(FRACTION_MAX) && sidelobe_level <= peak_level + int'(peak_q));
 
   c_accepted_at_limit :
-  cover property (!refused && lag_examined_q && sidelobe_q != '0 && sidelobe_level > peak_level - int'(peak_q));
+  cover property (code_chk_current && !refused && lag_examined_q && sidelobe_q != '0 && sidelobe_level > peak_level - int'(peak_q));
 
 endmodule
 

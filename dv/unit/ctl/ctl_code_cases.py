@@ -15,6 +15,12 @@ CODE_LEN_MIN = 8
 CODE_LEN_MAX = 127
 WINDOW_MAX = 1023
 RANDOM_CASES = 400
+# cycles from the first cycle with a changed field to the first with its result current (control interface,
+# Register port)
+PASS_CYCLES = 10
+
+# the configuration driven last, None when the next one counts as a change
+DRIVEN: dict[str, tuple | None] = {"configuration": None}
 
 # the code sidelobe example: R(0) = 5, R(1) = -3
 SIDELOBE_CODE = (1, 0, -1, 1, 0, 0, 1, -1)
@@ -63,21 +69,45 @@ async def reset(dut):
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
+    # the first cycle out of reset starts a pass, like a change
+    DRIVEN["configuration"] = None
 
 
-async def judge(dut, code, fraction: int, window: int) -> bool:
-    """Drive one configuration and read the result one clock edge later."""
+async def drive(dut, code, fraction: int, window: int) -> None:
     pos, neg = fields(code)
     dut.code_len.value = len(code)
     dut.code_pos.value = pos
     dut.code_neg.value = neg
     dut.peak_frac.value = fraction
     dut.sb_window.value = window
-    await RisingEdge(dut.clk)
-    await ReadOnly()
+
+
+async def pass_result(dut, changed: bool) -> bool:
+    """Wait for the result of the pass over the fields driven in this cycle. After a change it is current from
+    the PASS_CYCLES-th clock edge on and not before, without one it stays current."""
+    for edge in range(1, PASS_CYCLES + 1):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        current = bool(dut.code_current.value)
+        if not changed:
+            assert current, f"result not current {edge} cycles after a cycle without a change"
+            break
+        if edge < PASS_CYCLES:
+            assert not current, f"result current {edge} cycles after a change"
+        else:
+            assert current, f"result not current {edge} cycles after a change"
     result = bool(dut.code_ok.value)
     await FallingEdge(dut.clk)
     return result
+
+
+async def judge(dut, code, fraction: int, window: int) -> bool:
+    """Drive one configuration and read the result once its pass has ended."""
+    key = (tuple(code), fraction, window)
+    changed = DRIVEN["configuration"] != key
+    DRIVEN["configuration"] = key
+    await drive(dut, code, fraction, window)
+    return await pass_result(dut, changed)
 
 
 async def expect(dut, failures: list[str], code, fraction: int, window: int) -> None:
@@ -183,3 +213,65 @@ async def random_configurations(dut):
         code = random_code(rng, length, rng.choice((0.2, 0.5, 0.8, 1.0)))
         await expect(dut, failures, code, rng.randrange(256), rng.randrange(WINDOW_MAX + 1))
     report(failures, RANDOM_CASES)
+
+
+@cocotb.test()
+async def pass_end(dut):
+    """Results that flip between refused and accepted, each read in the first cycle of its pass in which it is
+    current, and held current while the fields stay."""
+    await reset(dut)
+    cases = [
+        (SIDELOBE_CODE, 0xA1, 16),
+        (SIDELOBE_CODE, 0xA2, 16),
+        ((1,) * CODE_LEN_MAX, 0xFF, WINDOW_MAX),
+        ((-1,) + (1,) * (CODE_LEN_MAX - 1), 0xFF, WINDOW_MAX),
+        (ZERO_SIDELOBE_CODE, 0x07, 1),
+        (ZERO_SIDELOBE_CODE, 0x08, 1),
+    ]
+    for code, fraction, window in cases:
+        want = accepted(code, fraction, window)
+        seen = await judge(dut, code, fraction, window)
+        assert seen == want, f"{code} {fraction:#04x} {window}: {'accepted' if seen else 'refused'}"
+        for _ in range(3):
+            again = await pass_result(dut, changed=False)
+            assert again == want, f"{code} {fraction:#04x} {window}: result changed without a change"
+
+
+@cocotb.test()
+async def restart_mid_pass(dut):
+    """A second configuration that differs in one field (L, one chip, b or W) from the first, driven 1 to 9 cycles
+    into the pass of the first: the result becomes current only PASS_CYCLES cycles after the second change and is
+    that of the second configuration."""
+    await reset(dut)
+    longer = SIDELOBE_CODE + (0,)
+    flipped = (1, 0, -1, 1, 0, 0, 1, 1)
+    pairs = [
+        ((SIDELOBE_CODE, 0xA1, 16), (SIDELOBE_CODE, 0xA2, 16)),
+        ((SIDELOBE_CODE, 0xA2, 16), (SIDELOBE_CODE, 0xA1, 16)),
+        ((SIDELOBE_CODE, 0xA1, 16), (SIDELOBE_CODE, 0xA1, 0)),
+        ((SIDELOBE_CODE, 0xA1, 0), (SIDELOBE_CODE, 0xA1, 16)),
+        ((SIDELOBE_CODE, 0xA1, 16), (flipped, 0xA1, 16)),
+        ((flipped, 0xA1, 16), (SIDELOBE_CODE, 0xA1, 16)),
+        ((SIDELOBE_CODE, 0xA1, 16), (longer, 0xA1, 16)),
+        ((longer, 0xA1, 16), (SIDELOBE_CODE, 0xA1, 16)),
+    ]
+    failures = []
+    count = 0
+    for first, second in pairs:
+        assert accepted(*first) != accepted(*second), f"{first} and {second} do not differ in the rule"
+        for delay in range(1, PASS_CYCLES):
+            # settle on an unrelated configuration so that the first one is a change
+            await judge(dut, (1,) * 8, 0xFF, 8)
+            await drive(dut, *first)
+            for edge in range(delay):
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                assert not dut.code_current.value, f"{first}: current {edge + 1} cycles after a change"
+            await FallingEdge(dut.clk)
+            DRIVEN["configuration"] = None
+            seen = await judge(dut, *second)
+            count += 1
+            if seen != accepted(*second):
+                failures.append(f"{second} after {first} restarted at cycle {delay}: "
+                                f"{'accepted' if seen else 'refused'}")
+    report(failures, count)

@@ -8,7 +8,8 @@ module itc_ctl_code_unit_tb
     input  logic [CODE_LEN_MAX-1:0] code_neg,
     input  logic [             7:0] peak_frac,
     input  tap_t                    sb_window,
-    output logic                    code_ok
+    output logic                    code_ok,
+    output logic                    code_current
 );
 
   rx_cfg_t rx_cfg;
@@ -23,10 +24,11 @@ module itc_ctl_code_unit_tb
   end
 
   itc_ctl_code_check u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_code_rx_cfg(rx_cfg),
-      .code_chk_ok    (code_ok)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_code_rx_cfg (rx_cfg),
+      .code_chk_ok     (code_ok),
+      .code_chk_current(code_current)
   );
 
 endmodule
