@@ -75,6 +75,8 @@ module itc_ctl
   logic                                 chk_seq_rx_ok;
   logic                                 chk_seq_tx_ok;
   logic                                 chk_seq_led_ok;
+  logic                                 chk_apb_code_current;
+  logic                                 reg_apb_cmd;
   logic         [        LED_IDX_W-1:0] chk_seq_led_last_index;
   logic         [         LED_TS_W-1:0] chk_seq_led_last_phase;
   led_cfg_t                             stg_led_cfg;
@@ -108,28 +110,33 @@ module itc_ctl
   logic                                 seq_res_led_commit;
   logic         [          FRAME_W-1:0] seq_res_led_frame;
 
+  // CMD of the request, the two low address bits ignored
+  assign reg_apb_cmd = paddr[APB_ADDR_W-1:2] == REG_CMD[APB_ADDR_W-1:2];
+
   // apb completer
   itc_ctl_apb u_apb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .reg_apb_err  (reg_apb_err),
-      .reg_apb_cir  (reg_apb_cir),
-      .reg_apb_ade  (reg_apb_ade),
-      .reg_apb_rdata(reg_apb_rdata),
-      .apb_reg_addr (apb_reg_addr),
-      .apb_reg_read (apb_reg_read),
-      .apb_reg_write(apb_reg_write),
-      .ctl_cir_rd   (ctl_cir_rd),
-      .cir_ctl_rd   (cir_ctl_rd),
-      .ctl_led_rd   (ctl_led_rd),
-      .led_ctl_rd   (led_ctl_rd)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .reg_apb_err         (reg_apb_err),
+      .reg_apb_cmd         (reg_apb_cmd),
+      .reg_apb_cir         (reg_apb_cir),
+      .reg_apb_ade         (reg_apb_ade),
+      .reg_apb_rdata       (reg_apb_rdata),
+      .chk_apb_code_current(chk_apb_code_current),
+      .apb_reg_addr        (apb_reg_addr),
+      .apb_reg_read        (apb_reg_read),
+      .apb_reg_write       (apb_reg_write),
+      .ctl_cir_rd          (ctl_cir_rd),
+      .cir_ctl_rd          (cir_ctl_rd),
+      .ctl_led_rd          (ctl_led_rd),
+      .led_ctl_rd          (led_ctl_rd)
   );
 
   // registers, staging configuration and windows
@@ -178,6 +185,7 @@ module itc_ctl
       .chk_seq_rx_ok         (chk_seq_rx_ok),
       .chk_seq_tx_ok         (chk_seq_tx_ok),
       .chk_seq_led_ok        (chk_seq_led_ok),
+      .chk_apb_code_current  (chk_apb_code_current),
       .chk_seq_led_last_index(chk_seq_led_last_index),
       .chk_seq_led_last_phase(chk_seq_led_last_phase)
   );

@@ -13,9 +13,11 @@ module itc_ctl_apb
     output logic                  pslverr,
 
     input  logic                          reg_apb_err,
+    input  logic                          reg_apb_cmd,
     input  cir_apb_req_t                  reg_apb_cir,
     input  led_rd_req_t                   reg_apb_ade,
     input  logic         [APB_DATA_W-1:0] reg_apb_rdata,
+    input  logic                          chk_apb_code_current,
     output logic         [APB_ADDR_W-1:0] apb_reg_addr,
     output logic                          apb_reg_read,
     output logic                          apb_reg_write,
@@ -32,7 +34,8 @@ module itc_ctl_apb
   typedef enum logic [1:0] {
     APB_IDLE   = 2'd0,
     APB_WINDOW = 2'd1,
-    APB_DONE   = 2'd2
+    APB_DONE   = 2'd2,
+    APB_HOLD   = 2'd3
   } apb_state_e;
 
   apb_state_e                  state_q;
@@ -45,6 +48,7 @@ module itc_ctl_apb
   logic                        pslverr_q;
   logic                        transfer_start;
   logic                        window_read;
+  logic                        command_hold;
   logic                        window_answer;
   logic                        window_err;
   logic       [APB_DATA_W-1:0] window_data;
@@ -54,6 +58,9 @@ module itc_ctl_apb
   // across the reset release is still answered
   assign transfer_start = psel && state_q == APB_IDLE;
   assign window_read    = !pwrite && !reg_apb_err && (reg_apb_cir.req || reg_apb_ade.req);
+
+  // a command waits for the code sidelobe result of the present staging fields
+  assign command_hold   = pwrite && !reg_apb_err && reg_apb_cmd && !chk_apb_code_current;
 
   assign window_answer  = window_cir_q ? cir_ctl_rd.valid : led_ctl_rd.valid;
   assign window_err     = window_cir_q ? cir_ctl_rd.err : led_ctl_rd.err;
@@ -74,7 +81,13 @@ module itc_ctl_apb
       unique case (state_q)
         APB_IDLE: begin
           if (transfer_start) begin
-            state_q      <= window_read ? APB_WINDOW : APB_DONE;
+            if (window_read) begin
+              state_q <= APB_WINDOW;
+            end else if (command_hold) begin
+              state_q <= APB_HOLD;
+            end else begin
+              state_q <= APB_DONE;
+            end
             addr_q       <= paddr;
             write_q      <= pwrite;
             window_q     <= window_read;
@@ -91,14 +104,16 @@ module itc_ctl_apb
             pslverr_q     <= !window_answer || window_err;
           end
         end
+        APB_HOLD: begin
+          if (chk_apb_code_current) begin
+            state_q <= APB_DONE;
+          end
+        end
         APB_DONE: begin
           state_q       <= APB_IDLE;
           window_q      <= 1'b0;
           window_data_q <= '0;
           pslverr_q     <= 1'b0;
-        end
-        default: begin
-          state_q <= APB_IDLE;
         end
       endcase
     end

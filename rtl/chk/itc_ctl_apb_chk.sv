@@ -15,6 +15,8 @@ module itc_ctl_apb_chk
     input logic                          pready,
     input logic                          pslverr,
     input logic                          reg_apb_err,
+    input logic                          reg_apb_cmd,
+    input logic                          chk_apb_code_current,
     input cir_apb_req_t                  reg_apb_cir,
     input led_rd_req_t                   reg_apb_ade,
     input logic         [APB_DATA_W-1:0] reg_apb_rdata,
@@ -76,6 +78,12 @@ module itc_ctl_apb_chk
 
   a_no_data_idle :
   assert property (!pready |-> prdata == '0);
+
+  // a command completes only on a current code sidelobe result
+  a_command_current :
+  assert property (transfer_end && pwrite && reg_apb_cmd && !reg_apb_err |-> $past(
+      chk_apb_code_current
+  ));
 
   // one request per window read
   a_request_decoded :

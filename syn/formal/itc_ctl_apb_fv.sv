@@ -10,6 +10,8 @@ module itc_ctl_apb_fv
     input logic [APB_ADDR_W-1:0] paddr,
 
     input logic                          reg_apb_err,
+    input logic                          reg_apb_cmd,
+    input logic                          code_current,
     input cir_apb_req_t                  reg_apb_cir,
     input led_rd_req_t                   reg_apb_ade,
     input logic         [APB_DATA_W-1:0] reg_apb_rdata,
@@ -26,6 +28,9 @@ module itc_ctl_apb_fv
   localparam int unsigned AGE_W = 7;
   localparam logic [AGE_W-1:0] ANSWER_AGE_MAX = 7'd63;
   localparam logic [AGE_W-1:0] READY_BOUND = 7'd65;
+
+  // the code sidelobe result is never out of date for more than one pass
+  localparam logic [AGE_W-1:0] PASS_CYCLES = 7'd10;
 
   logic         [APB_DATA_W-1:0] prdata;
   logic                          pready;
@@ -48,17 +53,19 @@ module itc_ctl_apb_fv
       .prdata       (prdata),
       .pready       (pready),
       .pslverr      (pslverr),
-      .reg_apb_err  (reg_apb_err),
-      .reg_apb_cir  (reg_apb_cir),
-      .reg_apb_ade  (reg_apb_ade),
-      .reg_apb_rdata(reg_apb_rdata),
-      .apb_reg_addr (apb_reg_addr),
-      .apb_reg_read (apb_reg_read),
-      .apb_reg_write(apb_reg_write),
-      .ctl_cir_rd   (ctl_cir_rd),
-      .cir_ctl_rd   (cir_ctl_rd),
-      .ctl_led_rd   (ctl_led_rd),
-      .led_ctl_rd   (led_ctl_rd)
+      .reg_apb_err         (reg_apb_err),
+      .reg_apb_cmd         (reg_apb_cmd),
+      .reg_apb_cir         (reg_apb_cir),
+      .reg_apb_ade         (reg_apb_ade),
+      .reg_apb_rdata       (reg_apb_rdata),
+      .chk_apb_code_current(code_current),
+      .apb_reg_addr        (apb_reg_addr),
+      .apb_reg_read        (apb_reg_read),
+      .apb_reg_write       (apb_reg_write),
+      .ctl_cir_rd          (ctl_cir_rd),
+      .cir_ctl_rd          (cir_ctl_rd),
+      .ctl_led_rd          (ctl_led_rd),
+      .led_ctl_rd          (led_ctl_rd)
   );
 
   logic                  init_q = 1'b1;
@@ -75,6 +82,9 @@ module itc_ctl_apb_fv
   logic                  answer_err_q;
   logic [APB_DATA_W-1:0] answer_data_q;
   logic                  transfer_end;
+  logic                  decode_command;
+  logic [     AGE_W-1:0] stale_q;
+  logic                  current_q;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -91,6 +101,7 @@ module itc_ctl_apb_fv
   end
 
   assign decode_window = !pwrite && !reg_apb_err && (reg_apb_cir.req || reg_apb_ade.req);
+  assign decode_command = pwrite && !reg_apb_err && reg_apb_cmd;
 
   always_comb begin
     assume (!penable || psel);
@@ -104,6 +115,7 @@ module itc_ctl_apb_fv
   logic         [APB_ADDR_W-1:0] paddr_q;
   logic                          pwrite_q;
   logic                          err_q;
+  logic                          cmd_q;
   cir_apb_req_t                  cir_q;
   led_rd_req_t                   ade_q;
 
@@ -111,13 +123,14 @@ module itc_ctl_apb_fv
     paddr_q  <= paddr;
     pwrite_q <= pwrite;
     err_q    <= reg_apb_err;
+    cmd_q    <= reg_apb_cmd;
     cir_q    <= reg_apb_cir;
     ade_q    <= reg_apb_ade;
   end
 
   always_comb begin
     if (!init_q && (setup_q || waiting_q)) begin
-      assume (paddr == paddr_q && pwrite == pwrite_q && reg_apb_err == err_q);
+      assume (paddr == paddr_q && pwrite == pwrite_q && reg_apb_err == err_q && reg_apb_cmd == cmd_q);
       assume (reg_apb_cir == cir_q && reg_apb_ade == ade_q);
     end
   end
@@ -160,6 +173,22 @@ module itc_ctl_apb_fv
   assign led_ctl_rd.valid = led_answer;
   assign led_ctl_rd.err = led_err;
   assign led_ctl_rd.data = led_data;
+
+  // no staging write completes during a CMD write, so the code sidelobe result is out of date
+  // for at most PASS_CYCLES of its cycles, and it is free in every other cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q   <= '0;
+      current_q <= 1'b0;
+    end else begin
+      stale_q   <= (psel && decode_command && !code_current) ? stale_q + 7'd1 : '0;
+      current_q <= code_current;
+    end
+  end
+
+  always_comb begin
+    if (psel && decode_command && stale_q == PASS_CYCLES) assume (code_current);
+  end
 
   // transfer bookkeeping
   assign transfer_end = psel && penable && pready;
@@ -229,14 +258,23 @@ module itc_ctl_apb_fv
         if (!pwrite && !reg_apb_err) assert (prdata == reg_apb_rdata);
       end
       if (apb_reg_write || apb_reg_read) assert (transfer_end && !decode_window);
+
+      // a command completes only after a cycle with a current code sidelobe result
+      if (transfer_end && decode_command) assert (current_q);
     end
   end
 
   // state of the port against the bookkeeping, which makes the proof inductive
   always_comb begin
     if (rst_n && !init_q) begin
+      assert (stale_q <= PASS_CYCLES);
       if (u_dut.state_q == 2'd0) assert (wait_count_q == '0 && requests_q == '0 && !answered_q);
       if (u_dut.state_q != 2'd1) assert (!cir_open_q && !led_open_q);
+      if (u_dut.state_q == 2'd3) begin
+        assert (psel && penable && wait_count_q != '0 && wait_count_q <= stale_q);
+        assert (u_dut.write_q && !u_dut.window_q && u_dut.addr_q == paddr && decode_command);
+        assert (requests_q == '0 && !answered_q && !u_dut.pslverr_q);
+      end
       if (u_dut.state_q == 2'd1) begin
         assert (wait_count_q == 7'(u_dut.wait_q) + 7'd1 && !answered_q);
         assert (psel && u_dut.window_q && !u_dut.write_q && u_dut.window_cir_q == reg_apb_cir.req);
@@ -259,6 +297,7 @@ module itc_ctl_apb_fv
           assert (u_dut.window_data_q == ((answered_q && !answer_err_q) ? answer_data_q : '0));
         end else begin
           assert (requests_q == '0 && !answered_q && u_dut.pslverr_q == reg_apb_err);
+          if (decode_command) assert (current_q);
         end
       end
     end
@@ -283,6 +322,8 @@ module itc_ctl_apb_fv
       cover (transfer_end && pwrite && !reg_apb_err);
       cover (transfer_end && !pwrite && reg_apb_err);
       cover (transfer_end && reset_pending_q);
+      cover (transfer_end && decode_command && wait_count_q == 7'd2);
+      cover (transfer_end && decode_command && wait_count_q == PASS_CYCLES + 7'd1);
     end
   end
 
