@@ -17,7 +17,7 @@ Structure
    * - itc_ctl_pkg
      - Register offsets, STATUS bit positions, writable masks of the configuration words, command and phase encodings
    * - itc_ctl_apb
-     - APB4 completer, window read requests and their time-out
+     - APB4 completer, window read requests and their time-out, the wait of a CMD write for the sidelobe check
    * - itc_ctl_regs
      - Control registers, STATUS and IRQ_EN, staging configuration, CODE window, command register, read multiplexer
    * - itc_ctl_key
@@ -28,6 +28,8 @@ Structure
      - Configuration checks and the listen position count, registered
    * - itc_ctl_pattern
      - Pattern rule of the receive checks, in itc_ctl_check
+   * - itc_ctl_code_check
+     - Code sidelobe rule of the receive checks, in itc_ctl_check
    * - itc_ctl_seq
      - Timebase register and check, pending start, operation flags, timeouts, active configuration, unit commands, STATUS events, STATE
    * - itc_ctl_res
@@ -36,7 +38,7 @@ Structure
 Register port
 -------------
 
-The completer has three states. In the idle state a transfer starts in any cycle with psel high, so the setup phase is not required to be seen. The start registers the address and the direction and decides the response. A register access moves straight to the done state, in which pready is high for one cycle. A window read moves to the window state and sends one request, a single-cycle pulse on ctl_cir_rd or ctl_led_rd registered from the address of the setup cycle. The unit answers with exactly one valid pulse, and the completer moves to the done state in the cycle after that pulse. If no answer arrives within 64 cycles, the access ends with an error.
+The completer has four states. In the idle state a transfer starts in any cycle with psel high, so the setup phase is not required to be seen. The start registers the address and the direction and decides the response. A register access moves straight to the done state, in which pready is high for one cycle. A write to CMD while the code sidelobe result is not current (chk_apb_code_current low) moves to the hold state instead, and from there to the done state in the cycle after the result is current. The address decode of CMD (reg_apb_cmd) is taken from paddr in itc_ctl. A window read moves to the window state and sends one request, a single-cycle pulse on ctl_cir_rd or ctl_led_rd registered from the address of the setup cycle. The unit answers with exactly one valid pulse, and the completer moves to the done state in the cycle after that pulse. If no answer arrives within 64 cycles, the access ends with an error.
 
 .. list-table::
    :header-rows: 1
@@ -229,9 +231,11 @@ The staging words map onto the fields of rx_cfg_t, tx_cfg_t and led_cfg_t as nam
 
 code.pos and code.neg are decoded from the CODE window, chip k being 01 for pos and 11 for neg, and every chip from L on is passed as zero. The transmit configuration shares the code, the start-of-frame, the sequence and the payload fields with the receive configuration.
 
-The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Five checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The pattern rule is described below. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on. The sidelobe check (itc_ctl_code_check) repeats the code from chip L on with a shift by L, so that every lag from 1 to 64 wraps by fixed indices. The first stage sums the chip products of each lag in eight groups of 16 and registers them with the nonzero chip counts, the lags that reach into the clamped window (8·k − 7 ≤ W) and b − 8. The second stage sums the groups, takes |R(k)| and refuses when 256·|R(k)| exceeds (b − 8)·R(0) for some such lag, which is the rule with its 8·R(0) margin moved onto b. The peak fraction floor is a compare of b alone. The payload layout check is one stage, and so is the lock check, which compares the lock count plus 2 with the accumulation count in 12 bits so that neither wraps. The delay-lock loop check is one stage as well. It takes ⌈log2 N⌉ as 3 plus the bit length of L − 1, adds twice the proportional shift and 3 in 7 bits, and compares the rate shift with the sum.
+The check results are registered every cycle. A command is judged at least three cycles after the access cycle of the last staging write, so a check may take two register stages from the staging copy and still be current. Four checks use both stages. The listen position count divides Ts − 1 by tstep by restoring division, five quotient bits per stage, and gives N − 1 as the quotient and (N − 1)·tstep as Ts − 1 minus the remainder. The values are meaningless for a configuration that the listen checks refuse. The counter checks add K to each 128-bit staging counter in the first stage and compare in the second. The pattern rule is described below. The chip check of a receive counts the nonzero chips of code.pos | code.neg in eight groups of 16 in the first stage. The second stage sums the group counts and compares acc_symbols with the smallest count that gives 8 accumulated chips, taken from a table for 1 to 7 chips (8, 4, 3, 2, 2, 2 and 2) and 1 from 8 chips on. The sidelobe check runs a pass of its own, described below. The peak fraction floor is a compare of b alone. The payload layout check is one stage, and so is the lock check, which compares the lock count plus 2 with the accumulation count in 12 bits so that neither wraps. The delay-lock loop check is one stage as well. It takes ⌈log2 N⌉ as 3 plus the bit length of L − 1, adds twice the proportional shift and 3 in 7 bits, and compares the rate shift with the sum.
 
 itc_ctl_pattern takes the staging sfd field (M, pos, neg, match_min) and evaluates the pattern rule of the interface specification for all windows at once. The pattern is decoded with 0 from symbol M on, which stands for the silence after it. A window of the preamble running into the pattern is the pattern delayed by M − j symbols behind +1 symbols, and a window of the pattern running into silence is the pattern advanced by j symbols, so 16 shifts of each kind cover every window for M up to 16. Shifts above M are not masked, because their windows repeat W_0 and V_M. A window V_j is one step off only at m < M − j, where it holds a pattern symbol, so its step is taken only where symbol m + j lies below M. The first stage compares every window with the pattern for m < M, counts the agreements of each window, adds one to the count of a window with a position one step off, and compares the 32 counts with match_min. It registers one flag per window, set when the count is below match_min. The second stage is the AND of the 32 flags, taken into the registered receive result, which also judges a transmit with TURN. A match_min of 0 is always refused.
+
+itc_ctl_code_check evaluates the sidelobe rule in a pass over the lags 1 to 64, eight lags a cycle. A pass starts in every cycle in which the code (pos, neg and L), the peak fraction b or the searchback window differs from the copy that the pass holds, and in the first cycle out of reset. The start loads the copy and a rotation register with the staging code and drops the figures of the previous pass, so a change in the middle of a pass restarts it. In each of the next eight cycles the rotation register passes through eight single-chip rotations modulo L, each an OR per bit with chip 0 taken into chip L − 1, which the length selects. The eight rotations are the code at the eight lags of that cycle, and the last is loaded back. For every lag the first stage counts the chips in which the code and the rotated code agree and those in which they differ (127 bits each, in groups of 16), and registers the counts with the lags that reach into the clamped window (8·k − 7 ≤ W and 2·k ≤ L + 1). R(0) is counted from the copy into a register of its own. The second stage takes |R(k)| as the difference of the two counts, refuses when 256·|R(k)| exceeds (b − 8)·R(0) for one of the lags, which is the rule with its 8·R(0) margin moved onto b, and collects the refusals of the pass. The pass then stops until the next start. The result is current from the cycle after the second stage of the last eight lags, ten cycles after the start, for as long as the staging fields equal the copy. chk_apb_code_current is this flag without a register, so it falls in the very cycle in which a changed staging field first appears. The register port holds a CMD write until it is high, and because no staging write can complete during that wait, the registered receive result that the sequencer reads in cycle a + 1 is that of the finished pass. No other logic reads the result, and the transmit with TURN is judged in the same cycle.
 
 KEY window and high-water mark
 ------------------------------
@@ -343,4 +347,4 @@ itc_ctl_chk is bound to itc_ctl. It checks the APB completer (PSLVERR only with 
 
 The rules of Ends and restarts are checked at the command outputs. The checker forms the end of a receive from the STATUS events and the group commits, and asserts that every such end is followed by a receive abort and that every receive abort follows such an end (a_rx_end_abort, a_rx_abort_cause). A transmit or listen is aborted exactly in the cycle after an ending event other than its own report (a_tx_stop_abort, a_tx_abort_cause and the like). No unit is started before its last operation has ended (a_rx_start_ended, a_tx_start_ended, a_led_start_ended), no start pulse comes in the cycle of an abort pulse or in the cycle after it (a_start_after_abort), and a transmit or listen start comes at least three cycles after the done report of its unit (a_tx_start_after_end, a_led_start_after_end). The checker counts the reset as an abort in the first cycle after the release. The cover c_rx_restart_shortest is reached by a receive start two cycles after a receive abort.
 
-itc_ctl_apb_chk is bound to itc_ctl_apb and itc_ctl_key_chk to itc_ctl_key. They carry the properties that make formal proves on the same modules: PREADY within 65 cycles and never in reset, one window request per window read, a failed window read completing with PSLVERR and zero data, and for the key window that the counter checks follow the table of doc/interface.rst and that no counter value is used twice between key writes.
+itc_ctl_apb_chk is bound to itc_ctl_apb and itc_ctl_key_chk to itc_ctl_key. They carry the properties that make formal proves on the same modules: PREADY within 65 cycles and never in reset, a CMD write completing only after a cycle with a current sidelobe result, one window request per window read, a failed window read completing with PSLVERR and zero data, and for the key window that the counter checks follow the table of doc/interface.rst and that no counter value is used twice between key writes.

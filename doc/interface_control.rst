@@ -1,9 +1,11 @@
 Register port
 -------------
 
-The register port is an APB4 completer. A register access completes without wait states, so PREADY is high in the first cycle of the access phase. A read of the CIR or ADE window is passed to the unit that holds the data, and PREADY stays low until that unit answers. A window read that is not answered within 64 wait states completes with PSLVERR and zero data.
+The register port is an APB4 completer. A register access other than a CMD write completes without wait states, so PREADY is high in the first cycle of the access phase. A read of the CIR or ADE window is passed to the unit that holds the data, and PREADY stays low until that unit answers. A window read that is not answered within 64 wait states completes with PSLVERR and zero data.
 
-Read data are taken from the register in the cycle in which PREADY is high. A write takes effect at the end of that cycle, so the next transfer already sees it. The two low address bits are ignored.
+Every write to CMD, an abort included, waits for the code sidelobe check (receive checks below). The check starts again whenever a write changes L (CODE_CFG[6:0]), a chip below L in the CODE window, the peak fraction (FPD_CFG0[15:8]) or the searchback window (FPD_CFG1[9:0]). With w the cycle in which PREADY is high for the last such write, PREADY of a CMD write is high in the first cycle of its access phase or in cycle w + 12, whichever is later, so it waits at most 10 cycles. A write that leaves these fields unchanged, such as a write to a chip from L on, does not start the check again. The check also starts in the first cycle out of reset, which then takes the place of cycle w + 1.
+
+Read data are taken from the register in the cycle in which PREADY is high, called the access cycle. A write takes effect at the end of that cycle, so the next transfer already sees it. The two low address bits are ignored.
 
 .. list-table::
    :header-rows: 1
