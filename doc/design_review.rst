@@ -1169,3 +1169,68 @@ A reader who had no part in U1 to U4 was given the requirements and their change
      - low
      - The rate shift must be at least 2·dll_prop_shift + ⌈log2 N⌉ + 3, one step above the damping bound that was suggested, because an accumulation of 32 symbols at (2, 16) and L = 127 still gave one receive 3.26 units off on the model.
      - test_loop_and_interpolation.py test_loop_boundary_model
+
+Layouts of the receive repairs
+------------------------------
+
+The layouts of the units that the receive repairs changed found the faults below. The serial sidelobe check went to a reader who had no part in it and was given only the requirements and the changed plan, and its faults are rows L3 to L10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - make pnr UNIT=itc_ctl mapped itc_ctl to 180,590 cells. The sidelobe check formed the chip products of all 64 lags every cycle and took about 120,000 cells of the whole block's 766,870, more than the 24 GB of the layout machine can route.
+     - high
+     - The check runs a pass of eight lags a cycle, starts again on any change of the fields it reads and is current ten cycles after the change. A CMD write waits for it, at most 10 wait states. itc_ctl maps to 62,218 cells.
+     - dv/unit/ctl test_ctl_code (pass_end, restart_mid_pass and the rule cases), a_rule and a_pass_length of itc_ctl_code_check_chk, make formal (ctl_apb, ctl_apb_cover), make synth UNIT=itc_ctl
+   * - L2
+     - The itc_dem layout had −17.1 ps of hold at BC at the write data of a Viterbi survivor macro (wdata_in[44]), because the flow repairs hold at WC only and the macro asks 50 ps.
+     - medium
+     - itc_dem is laid out with a hold margin of 40 ps (HOLD_SLACK_MARGIN in syn/config.mk).
+     - make pnr UNIT=itc_dem, make pnr-report
+   * - L3
+     - A start of a new pass in the cycle in which the second stage judges the last lags of the pass before could let that judgement set the result of the new pass.
+     - medium
+     - A start clears the refusal and the done flag with priority over the second stage, and the stage-one figures of the start cycle carry no valid bit.
+     - dv/unit/ctl restart_mid_pass at offsets 1 to 9
+   * - L4
+     - From an unknown state out of reset the done flag could be high with a random result, and a CMD write in the first cycle would be judged on it.
+     - medium
+     - Every register of the pass is reset, and the first cycle out of reset starts a pass.
+     - dv/unit/ctl pass_end, a_pass_length
+   * - L5
+     - Comparing the raw CODE window with a masked copy would start a pass in every cycle when a chip from L on is nonzero, and hold a CMD write without bound.
+     - medium
+     - The copy and the compare both take the decoded code with the chips from L on passed as zero, and the interface text says that only a chip below L starts the check again.
+     - dv/unit/ctl rule cases, interface specification, Register port
+   * - L6
+     - The start rules count from the access cycle, which a wait moves away from the first cycle of the access phase.
+     - medium
+     - The access cycle is named as the cycle in which PREADY is high.
+     - interface specification, Register port
+   * - L7
+     - The wait was first stated as a lower bound only, and after reset it is one cycle shorter.
+     - low
+     - PREADY of a CMD write is high in the first cycle of its access phase or in cycle w + 12, whichever is later, and the first cycle out of reset takes the place of cycle w + 1.
+     - dv/unit/ctl pass_end
+   * - L8
+     - A check with a reset of its own would hold a CMD write across that reset and past 64 wait states.
+     - low
+     - Does not apply. The check and the completer share one reset.
+     - None needed
+   * - L9
+     - A formal assumption that the result is current again within 11 cycles at all times would remove traces of back-to-back CODE writes from every APB proof.
+     - low
+     - The assumption holds only while a CMD write is in its setup phase or held, and a proof asserts that no other transfer is held.
+     - make formal (ctl_apb, ctl_apb_cover)
+   * - L10
+     - Every CMD write waits, an abort included, so an abort right after a change of the code comes up to 10 cycles later.
+     - low
+     - None. The register port states it.
+     - interface specification, Register port
