@@ -243,7 +243,7 @@ Reset from an unknown state
 
 Any unknown output bit fails the check, except in the fields that it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. The whole block's netlist leaves out nothing. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails the check with rf_tx_on unknown in reset, although that flop is known again after one clock edge.
 
-The synthesized netlists of itc_ctl, itc_cir, itc_dem, itc_fpd, itc_rxin, itc_sfd, itc_trk and the whole block are of this state. Those of itc_cir, itc_rxin and itc_trk come from ``make synth UNIT=<unit>``, and the others from the synthesis step of ``make pnr``, which runs the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed netlists of itc_tx and itc_led are of their layouts on the present constraints, which have the RTL of this state, and those of itc_sfd and itc_dem are of their layouts of this state. The routed netlists of the other units were not run.
+The synthesized netlists of itc_cir, itc_dem, itc_fpd, itc_rxin, itc_sfd, itc_trk are of this state. The itc_ctl rows and those of the whole block are of netlists from before the code sidelobe check was made serial, which changed the RTL of itc_ctl, and the netlists of this state of both were not run. Each netlist comes from the synthesis step of ``make synth`` or ``make pnr``, which run the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed netlists of itc_tx and itc_led are of their layouts on the present constraints, which have the RTL of this state, and that of itc_sfd is of its layout of this state. The routed netlists of the other units were not run.
 
 Compile and run times are wall-clock on the shared machine, at a load average of 4 to 9 for the runs of this state and about 20 for those of the earlier state, and the memory is the peak of the compile.
 
@@ -329,21 +329,21 @@ Compile and run times are wall-clock on the shared machine, at a load average of
      - 1.2 GB
      - every control output known
    * - itc_ctl
-     - synthesized
+     - synthesized, before the serial sidelobe check
      - 180,590
      - 14 s
      - 14 s
      - 2.0 GB
      - every control output known
    * - itc_top (whole block)
-     - synthesized with ABC_AREA=1, mapped module by module
+     - synthesized with ABC_AREA=1, mapped module by module, before the serial sidelobe check
      - 766,870
      - 64 s
      - 53 s
      - 8.3 GB
      - every control output known
    * - itc_top, inputs unknown in reset
-     - synthesized with ABC_AREA=1
+     - synthesized with ABC_AREA=1, before the serial sidelobe check
      - 766,870
      - 68 s
      - 50 s
@@ -370,13 +370,6 @@ Compile and run times are wall-clock on the shared machine, at a load average of
      - 4.3 s
      - 547 MB
      - every control output known
-   * - itc_dem
-     - routed
-     - —
-     - 4.9 s
-     - 6.5 s
-     - 635 MB
-     - every control output known
 
 ``make gate-reset`` runs units only. On the sub-module netlists it stops for want of a clock or reset port, a package constant or a source file, and on itc_acq_seq it finds the block code outputs (cur_plus, cur_minus, cur_n_minus and their staged copies) unknown in reset. They are registers without a reset, and the synthesized netlist of itc_acq, which contains them, has every control output known.
 
@@ -385,7 +378,7 @@ Top-level cases on a unit netlist
 
 ``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist in all four instances of the top-level testbench and runs the unit's cases of dv/gate/gate_top.py. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The memory is the peak of one process, which is Verilator's translation of the netlist.
 
-The rows of itc_ctl, itc_cir, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 followed by a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. The build and run of the largest, itc_ctl with 180,590 cells, took 33 minutes, of which Verilator's translation took 14 minutes at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
+The rows of itc_cir, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table, and the itc_ctl row its netlist from before the serial sidelobe check. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 followed by a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. The build and run of the largest, itc_ctl with 180,590 cells, took 33 minutes, of which Verilator's translation took 14 minutes at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +451,7 @@ The rows of itc_ctl, itc_cir, itc_fpd and itc_sfd run the synthesized netlists o
      - 1,686 s
      - 8.9 GB
    * - itc_ctl
-     - synthesized
+     - synthesized, before the serial sidelobe check
      - test_regs.py read_write_strobes, test_rx.py single_path, test_loop_and_interpolation.py loop_rate_boundary_l127, test_receive_faults.py code_sidelobe_quarter
      - passed
      - 2,943 s
