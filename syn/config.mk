@@ -44,10 +44,6 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(DESIGN_NAME),itc_acq_line)
 export CORE_UTILIZATION ?= 35
 endif
-# at 45% the register read and code check of itc_ctl overflowed 64,136 routing resources
-ifeq ($(DESIGN_NAME),itc_ctl)
-export CORE_UTILIZATION ?= 30
-endif
 # the flow repairs hold at WC only, and at BC the write data of the survivor macros fell 17 ps short
 ifeq ($(DESIGN_NAME),itc_dem)
 export HOLD_SLACK_MARGIN ?= 40
