@@ -51,7 +51,7 @@ The whole block is mapped module by module, because ABC ran past an hour on the 
 
 Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,702 ps of slack, because the reset net drives about 13,000 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair.
 
-The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corner before placement. The figures in parentheses are earlier states of the design.
+The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corner before placement, with the worst setup slack of the clk path group. The figures of itc_ctl, itc_dem, itc_fpd and itc_sfd come from the same synthesis and floorplan steps run by ``make pnr UNIT=<unit>``. The figures in parentheses are earlier states of the design.
 
 .. list-table::
    :header-rows: 1
@@ -64,26 +64,26 @@ The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corne
      - 99,100 (96,621 before the skip flag of the early slip, 132,532 before the correlator's clock gate)
      - +274 ps
    * - itc_trk
-     - 74,152 (79,032 before the shared DLL multiplier and the iterated CORDIC)
-     - +267 ps
+     - 73,649 (74,152 before the stepped carrier gain, 79,032 before the shared DLL multiplier and the iterated CORDIC)
+     - +247 ps
    * - itc_dem
      - 55,996 (49,841 before the flop enables of the combining pipeline, 54,418 before the add-compare-select was shared over four cycles)
-     - +990 ps
+     - +982 ps
    * - itc_fpd
-     - 48,798 (47,559 before the reset of the searchback flag, 64,206 before the shared upsampling and threshold multipliers)
-     - +669 ps
+     - 53,838 (48,798 before the first-path offset from the peak, the near sequence taps and the matched upsampling filter, 64,206 before the shared upsampling and threshold multipliers)
+     - +627 ps
    * - itc_sfd
-     - 43,137 (43,161 before the start-of-frame run, 56,570 before its multipliers were shared and its dividers trimmed)
-     - +87 ps (+224 ps before the start-of-frame run)
+     - 49,578 (43,137 before the accumulation carried at the carrier rate, the searchback limit and the shortened run head, 56,570 before its multipliers were shared and its dividers trimmed)
+     - +144 ps
    * - itc_cir
-     - 41,087 (39,694 before the owed lanes of tap p − 1 and the start flush)
-     - +653 ps
+     - 42,951 (41,087 before the slip taps p − 2 and p − 1, 39,694 before the owed lanes of tap p − 1 and the start flush)
+     - +803 ps
    * - itc_ctl
-     - 42,870 (37,775 before the pattern, lock and chip checks, 37,943 before the DE sample delay bound)
-     - +727 ps
+     - 62,218 (180,590 with the sidelobe check of all lags in parallel, 42,870 before the sidelobe, peak-fraction and delay-lock loop checks)
+     - +704 ps
    * - itc_rxin
-     - 20,622
-     - +661 ps
+     - 21,113 (20,622 before a gain pulse after the end of a receive was cancelled)
+     - +702 ps
    * - itc_sts
      - 19,653
      - +997 ps

@@ -16,6 +16,9 @@ Tests in place
    * - Registers and APB
      - reset values, read and write with byte strobes, access types, reserved bits, unmapped addresses, KEY window and PPROT, W1C against a hardware set, irq, four independent instances
      - dv/tests/test_regs.py
+   * - Wait of a CMD write for the sidelobe check
+     - a refused and an accepted code written just before CMD at lags 1, 60 and 63, a chip changed again 2 to 5 cycles into the pass, writes that leave the checked fields unchanged, the peak fraction, the searchback window or L alone flipping the result, a CMD set up 1 to 14 cycles after the change, an abort, and a CMD in the first cycle out of reset. PREADY in the cycle that the register port gives, and the start or CFG_ERR of the model
+     - dv/tests/test_code_check_wait.py
    * - Commands and errors
      - starts immediately, at a time and on tb_sync, start while busy, abort in each state, reserved WHEN, timebase jump, tb_sync during an operation, every configuration check, the pattern rule on both sides of each of its bounds (a preamble window agreeing in 7 symbols at SFD_MATCH 8 and 7, also with TURN, +1 +1 0 0 one step off at SFD_MATCH 4 and accepted at 5, eight −1 off only in sign at SFD_MATCH 8, a window into silence agreeing in 5 symbols at SFD_MATCH 6 and 5, +1 −1 +1 0 0 with a window into silence one step off on a pattern symbol at SFD_MATCH 4 and accepted at 5, SFD_MATCH 0), the lock count at 14 and 15 with RX_ACC[10:0] = 16 and an accumulation of 2, timeouts, frame numbers, shadow and active copies, turnaround delay
      - dv/tests/test_control.py
@@ -274,8 +277,8 @@ Formal properties
      - Harness and sizes
      - Mode and depth
      - Left out
-   * - APB port (checker itc_ctl_apb_chk). PREADY comes at most 65 cycles after the setup cycle, never in reset and only in an access phase. PSLVERR comes only with PREADY and with zero data. Every window read issues exactly one window request, and other transfers issue none. A window read returns the answer's data, or PSLVERR and zero data after an error answer or when no answer comes within 63 cycles. Register read and write strobes come only at the completing edge, with the transfer's address
-     - itc_ctl_apb_fv, itc_ctl_apb alone. The requester follows APB (setup, access held until PREADY, address, direction and decode stable). Each window answers once, 1 to 63 cycles after its request, or never. Reset may come at any time, and an access phase may be pending across its release
+   * - APB port (checker itc_ctl_apb_chk). PREADY comes at most 65 cycles after the setup cycle, never in reset and only in an access phase. PSLVERR comes only with PREADY and with zero data. Every window read issues exactly one window request, and other transfers issue none. A window read returns the answer's data, or PSLVERR and zero data after an error answer or when no answer comes within 63 cycles. Register read and write strobes come only at the completing edge, with the transfer's address. A CMD write completes only after a cycle in which the sidelobe result is current
+     - itc_ctl_apb_fv, itc_ctl_apb alone. The requester follows APB (setup, access held until PREADY, address, direction and decode stable). Each window answers once, 1 to 63 cycles after its request, or never. Reset may come at any time, and an access phase may be pending across its release. The sidelobe result is a free input, which a CMD write finds current again within 10 cycles of its setup phase
      - prove, k-induction depth 8, cover depth 72
      - Address decode and PPROT (itc_ctl_regs), and the latency of the real window responders
    * - Key window (checker itc_ctl_key_chk). At every judged command the three counter results equal the table of the sequence counters, evaluated against a reference mark, and the block's mark equals that reference. No counter value is loaded twice between key writes, counting both ranges of a turnaround, and no range wraps past 2^128. The active key and counters are the staging words of the accepted start
