@@ -48,11 +48,6 @@ endif
 ifeq ($(DESIGN_NAME),itc_dem)
 export HOLD_SLACK_MARGIN ?= 40
 endif
-# at 45% the hold buffers of the result inputs of itc_ctl did not fit beside the ports, and at 30% its
-# clock tree needed more of them than the repair may insert
-ifeq ($(DESIGN_NAME),itc_ctl)
-export CORE_UTILIZATION ?= 38
-endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
