@@ -42,14 +42,14 @@ Constraints and layout settings
 
 The clock clk is constrained to 3,000 ps, with a setup uncertainty of 50 ps and a hold uncertainty of 20 ps. A sub-module with the gated correlator clock as a port (gclk) gets a second clock of the same period. Every port delay is counted from the ideal clock edge at the port. A unit port has an input delay of 900 ps and an output delay of 900 ps for setup, and every port of a unit, a sub-module or the whole block has the hold budget below. led_de and agc_gain_settled are false paths, because they enter through two-flop synchronizers. The ports of a sub-module have their own setup budget (Sub-module port budget below). Every input but the clock is driven by a BUFx2_ASAP7_75t_R, and every output carries 4 fF, about the load that the platform gives synthesis.
 
-The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every layout is placed at 45% core utilization and a placement density of 0.60, except itc_acq_line, which is placed at 35%, because its 5,768 ports need a longer die edge than 45% gives (5,252 pins).
+The RAM macros are fakeram7_128x64 and fakeregfile_128x64 of the platform. Every layout is placed at 45% core utilization and a placement density of 0.60, except itc_acq_line, which is placed at 35%, because its 5,768 ports need a longer die edge than 45% gives (5,252 pins). itc_dem is laid out with a hold margin of 40 ps (HOLD_SLACK_MARGIN), which covers the fast corner at the write data of its survivor macros, because the flow repairs hold at WC only.
 
 Synthesis
 ---------
 
-The whole block is mapped module by module, because ABC ran past an hour on the flattened block. In the state before the receive-fault changes ``make synth`` stopped in ABC, whose speed script fails an internal assertion (Aig_ManDupDfs in aigDup.c) while it maps the module itc_ctl_check, and so did not complete. make synth was not run on the present state. The unit netlists of itc_ctl map without it, flat and with SYNTH_HIERARCHICAL=1. With ABC_AREA=1, which maps with the flow's area script, the whole block completes in 38 minutes with +878 ps of setup slack on the data paths at the slow corner before placement, 636,161 cells (83,348 µm²), and the same two figures not counted as below (−1,737 ps recovery, −22 ps hold at the survivor macro). The fast corner was not read. Before placement, ``make synth`` on the state before the start-of-frame run and the new configuration checks gave the whole block +877 ps of setup slack on the data paths (clk path group) at the slow corner. The worst path ends at record_sym[15] of itc_trk and runs from the receive command of itc_ctl through the early-slip decision. Yosys maps 492,513 cells (70,400 µm²), of which the floorplan keeps 484,808, in 37 minutes of synthesis on one core. The fast corner and the hold at flop data pins were not read from this run. An earlier state gave +1,644 ps at the fast corner and +11 ps of hold at flop data pins.
+The whole block is mapped module by module, because ABC ran past an hour on the flattened block, and with the flow's area script (ABC_AREA=1), because the speed script fails an internal assertion (Aig_ManDupDfs in aigDup.c) while it maps the module itc_ctl_check in the hierarchical flow. Every unit and sub-module maps with the speed script, which maps itc_ctl flat and hierarchically. ``make synth`` of the whole block of this state took 9.6 minutes of synthesis on one core at a peak of 1.8 GB and maps 670,009 cells (87,346 µm²). Before placement it has +843 ps of setup slack on the data paths (clk path group) at the slow corner, on a path from the code copy of itc_ctl_code_check through its rotation and chip counts. The fast corner was not read. Before the sidelobe check was made serial, the same run mapped 766,870 cells, of which the check took 119,690.
 
-Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,702 ps of slack, because the reset net drives about 13,000 endpoints from one unbuffered inverter before placement. The write data of a Viterbi survivor macro has −22 ps of hold (the macro's 50 ps hold time) before clock-tree synthesis and hold repair.
+Two figures are not counted. The reset recovery paths (asynchronous path group) have −1,962 ps of slack, because the reset net drives every reset flop from one unbuffered cell before placement. The worst hold, −71 ps at the output led_dump[0], is a flop and an inverter against the port hold budget of 100 ps with an ideal clock, before clock-tree synthesis and hold repair.
 
 The next table gives each unit from ``make synth UNIT=<unit>`` at the slow corner before placement, with the worst setup slack of the clk path group. The figures of itc_ctl, itc_dem, itc_fpd and itc_sfd come from the same synthesis and floorplan steps run by ``make pnr UNIT=<unit>``. The figures in parentheses are earlier states of the design.
 
@@ -159,7 +159,9 @@ itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraint
 
 itc_cir is laid out whole from this state, with its detailed routing on three cores and no other layout beside it, and meets every target. Its detailed routing took seven passes, from 18,413 violations after the first to none. The least hold slack at BC is +5 ps.
 
-itc_ctl, itc_dem, itc_fpd and itc_sfd have no layout of this state on the present constraints. itc_fpd of this state reached the first pass of detailed routing on four cores with no other layout beside it, and was killed for memory at 16.6 GB beside a CI run and a simulation, with 6,753 violations left at 80% of the pass. Two attempts of an earlier state were killed for memory in detailed routing, at 12.9 and 14.2 GB, beside other layouts. It needs the machine alone. itc_ctl of an earlier state failed global routing with congestion at 45% utilization in its first attempt (overflow of 64,136 resources, mostly on M2 to M4), and after clock-tree synthesis it had −16.8 ps of setup at WC on the APB read path from the register address to prdata. It was not laid out again after the new configuration checks. The itc_sfd layout reached detailed routing and was stopped to leave the memory to itc_cir. itc_dem (55,996 cells) is about the most that routes in 24 GB and is laid out alone on four cores.
+itc_sfd, itc_fpd and itc_dem are laid out whole from this state, each routed with no other detailed routing beside it. itc_sfd and itc_fpd meet every target. The detailed routing of itc_sfd took 27 minutes on six cores at a peak of 15.2 GB, and that of itc_fpd 44 minutes on five cores at 16.9 GB, from 17,682 violations after its first pass. The first itc_dem layout, without the hold margin, met every target except the hold at BC, −17.1 ps at the write data of a Viterbi survivor macro (wdata_in[44]), which asks 50 ps, and its detailed routing took 36 minutes on six cores at 17.6 GB. DEM_SECOND_LAYOUT
+
+itc_ctl of this state has no layout. Its sidelobe check of all lags in parallel mapped to about 120,000 cells and was made serial (design review, L1), and the 62,218 cells of the serial version then failed in clock-tree synthesis at three utilizations. Hold repair at WC must delay every result and status input that goes straight to a flop by the whole insertion delay of the unit's tree less the 100 ps of the port hold budget, and the worst hold before repair was −355 ps at 30% and −313 ps at 45%. At 30% the repair stopped at its buffer limit after 14,737 buffers with −119 ps left. At 45% and 38% it met hold with 11,619 and 13,770 buffers, but detailed placement could not place 203 and 435 cells, most of them hold and input buffers beside the ports. A port hold budget that follows the clock latency of each side at WC, or hold repair against the latency of the driving unit's tree, would remove most of these buffers, and neither was tried.
 
 Port hold budget
 ----------------
@@ -243,7 +245,7 @@ Reset from an unknown state
 
 Any unknown output bit fails the check, except in the fields that it leaves out. Those are the data fields that travel under a valid or request bit of the same port, are read only while that bit is asserted and are not cleared by the unit's reset rule: the samples and tags of the streams, the result figures under their valid bit, the addresses of the read requests and the data of the read answers. The check prints each of them with the section of the specification that allows it, and prints those that are unknown. The whole block's netlist leaves out nothing. A copy of the itc_tx netlist with the reset of the rf_tx_on flop tied off fails the check with rf_tx_on unknown in reset, although that flop is known again after one clock edge.
 
-The synthesized netlists of itc_cir, itc_dem, itc_fpd, itc_rxin, itc_sfd, itc_trk are of this state. The itc_ctl rows and those of the whole block are of netlists from before the code sidelobe check was made serial, which changed the RTL of itc_ctl, and the netlists of this state of both were not run. Each netlist comes from the synthesis step of ``make synth`` or ``make pnr``, which run the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed netlists of itc_tx and itc_led are of their layouts on the present constraints, which have the RTL of this state, and that of itc_sfd is of its layout of this state. The routed netlists of the other units were not run.
+The synthesized netlists of itc_cir, itc_ctl, itc_dem, itc_fpd, itc_rxin, itc_sfd and itc_trk are of this state. The rows of the whole block are of its netlist from before the code sidelobe check was made serial, which changed the RTL of itc_ctl, and the whole block's netlist of this state was not run, because its run needs about 8.3 GB beside the layouts. Each netlist comes from the synthesis step of ``make synth`` or ``make pnr``, which run the same configuration. The rows marked as of an earlier state are netlists of itc_tx, itc_led, itc_sts and itc_acq from before the receive-fault changes. The RTL of these four units has changed since only in its comments, and the shared package has only gained constants and a function that they do not read, so ``make synth`` gives them the same design in this state. The routed netlists of itc_tx and itc_led are of their layouts on the present constraints, which have the RTL of this state, and that of itc_sfd is of its layout of this state. The routed netlists of the other units were not run.
 
 Compile and run times are wall-clock on the shared machine, at a load average of 4 to 9 for the runs of this state and about 20 for those of the earlier state, and the memory is the peak of the compile.
 
@@ -329,11 +331,11 @@ Compile and run times are wall-clock on the shared machine, at a load average of
      - 1.2 GB
      - every control output known
    * - itc_ctl
-     - synthesized, before the serial sidelobe check
-     - 180,590
-     - 14 s
-     - 14 s
-     - 2.0 GB
+     - synthesized
+     - 62,218
+     - 5.2 s
+     - 5.4 s
+     - 825 MB
      - every control output known
    * - itc_top (whole block)
      - synthesized with ABC_AREA=1, mapped module by module, before the serial sidelobe check
@@ -378,7 +380,7 @@ Top-level cases on a unit netlist
 
 ``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist in all four instances of the top-level testbench and runs the unit's cases of dv/gate/gate_top.py. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The memory is the peak of one process, which is Verilator's translation of the netlist.
 
-The rows of itc_cir, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table, and the itc_ctl row its netlist from before the serial sidelobe check. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 followed by a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. The build and run of the largest, itc_ctl with 180,590 cells, took 33 minutes, of which Verilator's translation took 14 minutes at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
+The rows of itc_cir, itc_ctl, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table. For itc_ctl the cases add the refusal of three delay-lock loop settings at L = 127 followed by a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. Before its sidelobe check was made serial, the itc_ctl netlist of 180,590 cells took 33 minutes to build and run the same four cases, 14 minutes of it in Verilator's translation at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
 
 .. list-table::
    :header-rows: 1
@@ -451,11 +453,11 @@ The rows of itc_cir, itc_fpd and itc_sfd run the synthesized netlists of this st
      - 1,686 s
      - 8.9 GB
    * - itc_ctl
-     - synthesized, before the serial sidelobe check
-     - test_regs.py read_write_strobes, test_rx.py single_path, test_loop_and_interpolation.py loop_rate_boundary_l127, test_receive_faults.py code_sidelobe_quarter
+     - synthesized
+     - test_regs.py read_write_strobes, test_rx.py single_path, test_loop_and_interpolation.py loop_rate_boundary_l127, test_receive_faults.py code_sidelobe_quarter, and in a second run the 8 cases of test_code_check_wait.py
      - passed
-     - 2,943 s
-     - 12.9 GB
+     - 909 s and 247 s
+     - 5.1 GB
 
 The netlist builds were run with the default seed only.
 
