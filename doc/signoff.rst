@@ -484,6 +484,15 @@ CI run time
      - Coverage
      - Formal
      - Mutants
+   * - Eight cores shared with layouts and gate-level runs, TEST_JOBS=3, this state before its last documentation, config and coverage-exclusion commits (673 cases). make coverage failed on an exclusion row whose line the CMD wait had removed, and passed on the same build once the row was dropped
+     - 35.6 min
+     - 102 min
+     - 7 s
+     - 23.2 min
+     - 5 s
+     - 6 s
+     - 1.4 min
+     - 10.7 min
    * - Eight cores shared with one layout in detailed routing and model runs, this state of the design before its last case changes (662 cases, one of them a strict xfail that passed and so failed the run, 38 mutant rows)
      - 43.7 min
      - 176 min
