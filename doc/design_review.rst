@@ -1193,7 +1193,7 @@ The layouts of the units that the receive repairs changed found the faults below
      - The itc_dem layout had −17.1 ps of hold at BC at the write data of a Viterbi survivor macro (wdata_in[44]), because the flow repairs hold at WC only and the macro asks 50 ps.
      - medium
      - itc_dem is laid out with a hold margin of 40 ps (HOLD_SLACK_MARGIN in syn/config.mk).
-     - make pnr UNIT=itc_dem, make pnr-report
+     - make pnr UNIT=itc_dem, make pnr-report (README known issue 8)
    * - L3
      - A start of a new pass in the cycle in which the second stage judges the last lags of the pass before could let that judgement set the result of the new pass.
      - medium
@@ -1234,3 +1234,8 @@ The layouts of the units that the receive repairs changed found the faults below
      - low
      - None. The register port states it.
      - interface specification, Register port
+   * - L11
+     - The itc_ctl layout of the serial check fails in clock-tree synthesis. Its result and status inputs go straight to flops, so hold repair at WC must delay each by the insertion delay of the unit's tree less the 100 ps of the port hold budget (−355 ps at 30%, −313 ps at 45% before repair). At 30% the repair stops at its buffer limit, and at 45% and 38% 203 and 435 of the 11,619 and 13,770 hold and input buffers cannot be placed beside the ports.
+     - high
+     - None. A port hold budget that follows the clock latency of each side at WC, or registered result inputs placed away from the ports, would remove most of the buffers. README known issue 8
+     - make pnr UNIT=itc_ctl (fails)
