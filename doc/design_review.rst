@@ -1237,5 +1237,5 @@ The layouts of the units that the receive repairs changed found the faults below
    * - L11
      - The itc_ctl layout of the serial check fails in clock-tree synthesis. Its result and status inputs go straight to flops, so hold repair at WC must delay each by the insertion delay of the unit's tree less the 100 ps of the port hold budget (−355 ps at 30%, −313 ps at 45% before repair). At 30% the repair stops at its buffer limit, and at 45% and 38% 203 and 435 of the 11,619 and 13,770 hold and input buffers cannot be placed beside the ports.
      - high
-     - None. A port hold budget that follows the clock latency of each side at WC, or registered result inputs placed away from the ports, would remove most of the buffers. README known issue 8
+     - None. A port hold budget that follows the clock latency of the driving side at WC would remove most of the buffers. README known issue 8
      - make pnr UNIT=itc_ctl (fails)
