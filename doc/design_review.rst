@@ -1193,7 +1193,7 @@ The layouts of the units that the receive repairs changed found the faults below
      - The itc_dem layout had −17.1 ps of hold at BC at the write data of a Viterbi survivor macro (wdata_in[44]), because the flow repairs hold at WC only and the macro asks 50 ps.
      - medium
      - itc_dem is laid out with a hold margin of 40 ps (HOLD_SLACK_MARGIN in syn/config.mk).
-     - make pnr UNIT=itc_dem, make pnr-report (README known issue 8)
+     - make pnr UNIT=itc_dem, make pnr-report
    * - L3
      - A start of a new pass in the cycle in which the second stage judges the last lags of the pass before could let that judgement set the result of the new pass.
      - medium

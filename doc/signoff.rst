@@ -159,7 +159,7 @@ itc_trk (74,152 cells) is laid out by its sub-modules. On the present constraint
 
 itc_cir is laid out whole from this state, with its detailed routing on three cores and no other layout beside it, and meets every target. Its detailed routing took seven passes, from 18,413 violations after the first to none. The least hold slack at BC is +5 ps.
 
-itc_sfd, itc_fpd and itc_dem are laid out whole from this state, each routed with no other detailed routing beside it. itc_sfd and itc_fpd meet every target. The detailed routing of itc_sfd took 27 minutes on six cores at a peak of 15.2 GB, and that of itc_fpd 44 minutes on five cores at 16.9 GB, from 17,682 violations after its first pass. The first itc_dem layout, without the hold margin, met every target except the hold at BC, −17.1 ps at the write data of a Viterbi survivor macro (wdata_in[44]), which asks 50 ps, and its detailed routing took 36 minutes on six cores at 17.6 GB. The layout with the hold margin has not completed, because its first detailed routing was killed for memory at 12.9 GB beside a gate-level build.
+itc_sfd, itc_fpd and itc_dem are laid out whole from this state, each routed with no other detailed routing beside it. itc_sfd and itc_fpd meet every target. The detailed routing of itc_sfd took 27 minutes on six cores at a peak of 15.2 GB, and that of itc_fpd 44 minutes on five cores at 16.9 GB, from 17,682 violations after its first pass. The first itc_dem layout, without the hold margin, met every target except the hold at BC, −17.1 ps at the write data of a Viterbi survivor macro (wdata_in[44]), which asks 50 ps, and its detailed routing took 36 minutes on six cores at 17.6 GB. With the hold margin of 40 ps itc_dem meets every target, with +16 ps of hold at BC, and its detailed routing took 30 minutes on five cores at 17.8 GB.
 
 itc_ctl of this state has no layout. Its sidelobe check of all lags in parallel mapped to about 120,000 cells and was made serial (design review, L1), and the 62,218 cells of the serial version then failed in clock-tree synthesis at three utilizations. Hold repair at WC must delay every result and status input that goes straight to a flop by the whole insertion delay of the unit's tree less the 100 ps of the port hold budget, and the worst hold before repair was −355 ps at 30% and −313 ps at 45%. At 30% the repair stopped at its buffer limit after 14,737 buffers with −119 ps left. At 45% and 38% it met hold with 11,619 and 13,770 buffers, but detailed placement could not place 203 and 435 cells, most of them hold and input buffers beside the ports. A port hold budget that follows the clock latency of each side at WC, or hold repair against the latency of the driving unit's tree, would remove most of these buffers, and neither was tried.
 

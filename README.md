@@ -106,13 +106,13 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus: itc_rxin, itc_trk, itc_cir, itc_fpd, itc_sfd, itc_dem and itc_ctl of this state, and itc_tx, itc_led, itc_sts and itc_acq of an earlier state with the same RTL. The whole block's netlist only of the state before the serial sidelobe check (known issue 26), with the inputs at zero and with them unknown in reset, and the routed netlists of itc_sfd of this state and of itc_tx and itc_led on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
 | Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path, loop_rate_boundary_l127, code_sidelobe_quarter and the 8 cases of test_code_check_wait.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 26). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd and itc_fpd whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. itc_dem met every target except −17.1 ps of hold at BC in its layout without the hold margin, and its layout with the margin did not complete (known issue 8). Not met by itc_ctl, which failed in clock-tree synthesis at 30%, 38% and 45% utilization, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd and itc_dem whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. Not met by itc_ctl, which failed in clock-tree synthesis at 30%, 38% and 45% utilization, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,503 of 1,518), 98.6% of branches (1,667 of 1,690), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 1.4 minutes on three jobs beside layouts, most of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
 | CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | Not met in this state: 35.6 minutes and 102 CPU-minutes on eight cores with three test jobs (TEST_JOBS=3) beside layouts and gate-level runs, of which make test COVERAGE=1 23.2 minutes for 673 cases, make formal 1.4 minutes and make mutants 10.7 minutes. In that run make coverage failed on an exclusion row whose line the CMD wait removed, and it passed on the same build with the row dropped. The run was of the state before the last documentation, config and exclusion commits, and .ci/run was not run again on the final commit. Not timed on idle cores or on two cores in this state | .ci/run |
 
-The layouts below were made with `make pnr UNIT=<unit>` on the present constraints (one hold figure of 100 ps at every port) and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization. Units and sub-modules without a row have no layout on these constraints (known issue 8).
+The layouts below were made with `make pnr UNIT=<unit>` on the present constraints (one hold figure of 100 ps at every port) and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization, and itc_dem has a hold margin of 40 ps. Units and sub-modules without a row have no layout on these constraints (known issue 8).
 
 | Unit | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Area | Target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -123,6 +123,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 | itc_cir | 47,193 of 47,193 | 0 | +497 ps | +38 ps | +1,386 ps | +5 ps | 48,338 | 10,094 µm² | make pnr UNIT=itc_cir |
 | itc_sfd | 53,299 of 53,299 | 0 | +255 ps | +52 ps | +1,245 ps | +12 ps | 54,836 | 6,926 µm² | make pnr UNIT=itc_sfd |
 | itc_fpd | 54,634 of 54,634 | 0 | +338 ps | +64 ps | +782 ps | +18 ps | 56,178 | 6,796 µm² | make pnr UNIT=itc_fpd |
+| itc_dem (hold margin of 40 ps) | 64,825 of 64,825 | 0 | +677 ps | +87 ps | +1,458 ps | +16 ps | 67,013 | 8,635 µm² | make pnr UNIT=itc_dem |
 | itc_acq_stat_gated (sub-module with the clock gate) | 16,172 of 16,172 | 0 | +16 ps | +21 ps | +204 ps | +15 ps | 16,783 | 1,992 µm² | make pnr UNIT=itc_acq_stat_gated |
 | itc_acq_tree (sub-module, one of three) | 18,846 of 18,846 | 0 | +122 ps | +19 ps | +260 ps | +8 ps | 17,524 | 1,901 µm² | make pnr UNIT=itc_acq_tree |
 | itc_acq_tl (sub-module) | 11,947 of 11,947 | 0 | +252 ps | +14 ps | +1,234 ps | +13 ps | 12,247 | 1,455 µm² | make pnr UNIT=itc_acq_tl |
@@ -143,7 +144,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. The first itc_dem layout of this state met every target except the hold at BC, −17.1 ps at the write data of a Viterbi survivor macro, because the flow repairs hold at WC only. itc_dem is therefore laid out with a hold margin of 40 ps, and that layout has not completed: its first detailed routing was killed for memory at 12.9 GB beside a gate-level build. itc_ctl has no layout. After its sidelobe check was made serial (design review, L1) it has 62,218 cells, and its layout failed in clock-tree synthesis in three attempts of this state, at 30%, 45% and 38% utilization. Hold repair at WC must delay every result and status input that goes straight to a flop by the insertion delay of the unit's tree less the 100 ps of the port hold budget, with −355 ps and −313 ps of hold before repair. At 30% the repair stopped at its buffer limit with −119 ps left after 14,737 buffers, and at 45% and 38% it met hold with 11,619 and 13,770 buffers, of which detailed placement could not place 203 and 435 cells beside the ports (sign-off chapter, Layouts). The best figure is the 45% attempt, with hold met and 203 cells unplaced. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd, itc_dem, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_ctl has no layout. After its sidelobe check was made serial (design review, L1) it has 62,218 cells, and its layout failed in clock-tree synthesis in three attempts of this state, at 30%, 45% and 38% utilization. Hold repair at WC must delay every result and status input that goes straight to a flop by the insertion delay of the unit's tree less the 100 ps of the port hold budget, with −355 ps and −313 ps of hold before repair. At 30% the repair stopped at its buffer limit with −119 ps left after 14,737 buffers, and at 45% and 38% it met hold with 11,619 and 13,770 buffers, of which detailed placement could not place 203 and 435 cells beside the ports (sign-off chapter, Layouts). The best figure is the 45% attempt, with hold met and 203 cells unplaced. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state killed the other 37 rows and left no survivor. Rows 11, 12, 13 and 28 follow their lines of itc_fpd and itc_fpd_word to the line numbers of this state. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
