@@ -30,6 +30,10 @@ module itc_ctl_check
   localparam int unsigned LED_CAPTURE_NS = 3;
   localparam int unsigned GAP_W = LED_TS_W + 2;
   localparam int unsigned HALF_W = PAY_SYM_W + 1;
+  localparam int unsigned SPACING_SYMBOLS = 3;
+  localparam int unsigned SPACING_REACHES = 4;
+  localparam int unsigned PULSE_REACH_NS = 8;
+  localparam int unsigned SILENT_SYMBOLS = 2;
   localparam int unsigned SEQ_NS_W = PAY_GAP_W + 3;
   localparam int unsigned SPLIT = LED_TS_W / 2;
   localparam int unsigned STS_CODE_LEN_MIN = 16;
@@ -69,8 +73,8 @@ module itc_ctl_check
   logic                          tx_pay_ok;
   logic        [   SEQ_NS_W-1:0] rx_sequence_ns;
   logic        [   SEQ_NS_W-1:0] tx_sequence_ns;
-  logic        [     HALF_W-2:0] rx_half_need;
-  logic        [     HALF_W-2:0] tx_half_need;
+  logic        [     HALF_W-1:0] rx_spacing_need;
+  logic        [     HALF_W-1:0] tx_spacing_need;
 
   // listen position count
   logic        [   LED_TS_W-1:0] led_dividend;
@@ -168,6 +172,9 @@ module itc_ctl_check
   assign rx_sidelobe_ok = rx_code_sidelobe_ok && rx_pulse_sidelobe_ok;
 
   // sequence blocks and payload layout
+  // A payload that reaches every framing symbol can be made to pass for a preamble by its data.
+  // Bursts at least three symbols and four burst reaches apart leave two of every twelve framing
+  // symbols untouched, and two silent symbols after the sequence end a run begun in the pattern.
   assign rx_block_chips = STS_CHIPS_W'(reg_chk_rx_cfg.sts.blocks) * STS_CHIPS_W'(reg_chk_rx_cfg.code.len);
   assign rx_blocks_ok = reg_chk_rx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX)
                      && (reg_chk_rx_cfg.sts.blocks == '0
@@ -175,26 +182,33 @@ module itc_ctl_check
                              && rx_block_chips >= STS_CHIPS_W'(STS_CHIPS_MIN)));
   assign rx_sequence_ns = SEQ_NS_W'(reg_chk_rx_cfg.code.len) * SEQ_NS_W'(reg_chk_rx_cfg.sts.blocks)
                           * SEQ_NS_W'(CHIP_NS);
-  assign rx_half_need = PAY_SYM_W'(reg_chk_rx_cfg.pay.burst) * PAY_SYM_W'(CHIP_NS)
-                        - PAY_SYM_W'(CHIP_NS) + PAY_SYM_W'(reg_chk_rx_cfg.fpd.chan_window)
-                        + PAY_SYM_W'(DEM_PIPE_NS);
+  assign rx_spacing_need = HALF_W'(SPACING_SYMBOLS * CHIP_NS) * HALF_W'(reg_chk_rx_cfg.code.len)
+                         + HALF_W'(SPACING_REACHES * CHIP_NS) * HALF_W'(reg_chk_rx_cfg.pay.burst)
+                         + HALF_W'(SPACING_REACHES * (2 * PULSE_REACH_NS - CHIP_NS));
   assign rx_pay_ok = reg_chk_rx_cfg.pay.sym_ns == '0
                   || (reg_chk_rx_cfg.pay.burst != '0
                       && reg_chk_rx_cfg.pay.burst <= BURST_W'(BURST_MAX)
                       && reg_chk_rx_cfg.fpd.chan_window != '0
-                      && HALF_W'(reg_chk_rx_cfg.pay.sym_ns) >= {rx_half_need, 1'b0}
+                      && HALF_W'(reg_chk_rx_cfg.pay.sym_ns) >= rx_spacing_need
                       && SEQ_NS_W'(reg_chk_rx_cfg.pay.gap_ns)
-                         >= rx_sequence_ns + SEQ_NS_W'(FP_LATENCY_NS));
+                         >= rx_sequence_ns + SEQ_NS_W'(FP_LATENCY_NS)
+                      && SEQ_NS_W'(reg_chk_rx_cfg.pay.gap_ns)
+                         >= rx_sequence_ns + SEQ_NS_W'(SILENT_SYMBOLS * CHIP_NS)
+                            * SEQ_NS_W'(reg_chk_rx_cfg.code.len) + SEQ_NS_W'(PULSE_REACH_NS));
 
   assign tx_blocks_ok = reg_chk_tx_cfg.sts.blocks <= STS_BLOCKS_W'(STS_BLOCKS_MAX);
   assign tx_sequence_ns = SEQ_NS_W'(reg_chk_tx_cfg.code.len) * SEQ_NS_W'(reg_chk_tx_cfg.sts.blocks)
                           * SEQ_NS_W'(CHIP_NS);
-  assign tx_half_need = PAY_SYM_W'(reg_chk_tx_cfg.pay.burst) * PAY_SYM_W'(CHIP_NS);
+  assign tx_spacing_need = HALF_W'(SPACING_SYMBOLS * CHIP_NS) * HALF_W'(reg_chk_tx_cfg.code.len)
+                         + HALF_W'(SPACING_REACHES * CHIP_NS) * HALF_W'(reg_chk_tx_cfg.pay.burst)
+                         + HALF_W'(SPACING_REACHES * (2 * PULSE_REACH_NS - CHIP_NS));
   assign tx_pay_ok = reg_chk_tx_cfg.pay.sym_ns == '0
                   || (reg_chk_tx_cfg.pay.burst != '0
                       && reg_chk_tx_cfg.pay.burst <= BURST_W'(BURST_MAX)
-                      && HALF_W'(reg_chk_tx_cfg.pay.sym_ns) >= {tx_half_need, 1'b0}
-                      && SEQ_NS_W'(reg_chk_tx_cfg.pay.gap_ns) >= tx_sequence_ns);
+                      && HALF_W'(reg_chk_tx_cfg.pay.sym_ns) >= tx_spacing_need
+                      && SEQ_NS_W'(reg_chk_tx_cfg.pay.gap_ns)
+                         >= tx_sequence_ns + SEQ_NS_W'(SILENT_SYMBOLS * CHIP_NS)
+                            * SEQ_NS_W'(reg_chk_tx_cfg.code.len) + SEQ_NS_W'(PULSE_REACH_NS));
 
   // transmit
   assign tx_code_ok = reg_chk_tx_cfg.code.len >= CODE_LEN_W'(CODE_LEN_MIN)

@@ -42,34 +42,36 @@ module itc_ctl_code_check
     logic                                   valid;
     logic                                   last;
     logic [STEP_LAGS-1:0]                   used;
+    logic [STEP_LAGS-1:0]                   in_code;
     logic [STEP_LAGS-1:0][CHIP_COUNT_W-1:0] agree;
     logic [STEP_LAGS-1:0][CHIP_COUNT_W-1:0] differ;
   } step_t;
 
-  pass_cfg_t                                      stage_cfg;
-  logic                                           pass_start;
-  logic                                           step_run;
-  logic        [CODE_LEN_MAX-1:0]                 last_chip;
-  chips_t                                         lag_chips        [STEP_LAGS+1];
-  step_t                                          step_eval;
+  pass_cfg_t                      stage_cfg;
+  logic                           pass_start;
+  logic                           step_run;
+  logic        [CODE_LEN_MAX-1:0] last_chip;
+  chips_t                         lag_chips       [STEP_LAGS+1];
+  step_t                          step_eval;
 
-  logic                                           armed_q;
-  pass_cfg_t                                      pass_q;
-  chips_t                                         rotate_q;
-  logic        [      STEP_W-1:0]                 step_q;
-  step_t                                          step_s1;
-  logic        [CHIP_COUNT_W-1:0]                 chips_q;
+  logic                           armed_q;
+  pass_cfg_t                      pass_q;
+  chips_t                         rotate_q;
+  logic        [      STEP_W-1:0] step_q;
+  step_t                          step_s1;
+  logic        [CHIP_COUNT_W-1:0] chips_q;
 
-  logic signed [    FRACTION_W:0]                 fraction_margin;
-  logic signed [       LEVEL_W:0]                 peak_level;
-  logic        [   STEP_LAGS-1:0]                 lag_reaches;
-  logic                                           refused_q;
-  logic                                           done_q;
+  logic signed [    FRACTION_W:0] fraction_margin;
+  logic signed [       LEVEL_W:0] peak_level;
+  logic        [   STEP_LAGS-1:0] lag_reaches;
+  logic        [   STEP_LAGS-1:0] lag_repeats;
+  logic                           refused_q;
+  logic                           done_q;
 
   function automatic logic [CHIP_COUNT_W-1:0] chip_count(input logic [CODE_LEN_MAX-1:0] chips);
-    logic [CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0] group;
-    logic [ CHIP_COUNT_W-1:0]                  count;
-    int unsigned                               chip;
+    logic        [ CHIP_GROUPS-1:0][GROUP_COUNT_W-1:0] group;
+    logic        [CHIP_COUNT_W-1:0]                    count;
+    int unsigned                                       chip;
     group = '0;
     for (int g = 0; g < CHIP_GROUPS; g++) begin
       for (int k = 0; k < CHIP_GROUP; k++) begin
@@ -141,13 +143,14 @@ module itc_ctl_code_check
     step_eval.last  = step_q == STEP_W'(STEPS - 1);
     for (int j = 0; j < STEP_LAGS; j++) begin
       lag = LAG_W'(STEP_LAGS) * LAG_W'(step_q) + LAG_W'(j + 1);
+      step_eval.in_code[j] = {1'b0, pass_q.code.len} + 8'd1 >= 8'(2) * 8'(lag);
       step_eval.used[j] = WINDOW_W'(pass_q.window) + WINDOW_W'(LAG_TAPS - 1)
                           >= WINDOW_W'(LAG_TAPS) * WINDOW_W'(lag)
-                       && {1'b0, pass_q.code.len} + 8'd1 >= 8'(2) * 8'(lag);
-      step_eval.agree[j] = chip_count((pass_q.code.pos & lag_chips[j+1].pos)
-                                      | (pass_q.code.neg & lag_chips[j+1].neg));
-      step_eval.differ[j] = chip_count((pass_q.code.pos & lag_chips[j+1].neg)
-                                       | (pass_q.code.neg & lag_chips[j+1].pos));
+                       && step_eval.in_code[j];
+      step_eval.agree[j] = chip_count((pass_q.code.pos & lag_chips[j+1].pos) |
+                                      (pass_q.code.neg & lag_chips[j+1].neg));
+      step_eval.differ[j] = chip_count((pass_q.code.pos & lag_chips[j+1].neg) |
+                                       (pass_q.code.neg & lag_chips[j+1].pos));
     end
   end
 
@@ -167,6 +170,7 @@ module itc_ctl_code_check
   assign peak_level = (LEVEL_W + 1)'(fraction_margin) * signed'((LEVEL_W + 1)'(chips_q));
 
   // a sidelobe counts when 256·|R(k)| + 8·R(0) exceeds b·R(0)
+  // |R(k)| = R(0) at any lag makes the code a shift of itself, whose copy ties with the path
   always_comb begin
     logic signed [SUM_W-1:0] sum;
     logic [CHIP_COUNT_W-1:0] size;
@@ -174,6 +178,7 @@ module itc_ctl_code_check
       sum = signed'(SUM_W'(step_s1.agree[j])) - signed'(SUM_W'(step_s1.differ[j]));
       size = sum < 0 ? CHIP_COUNT_W'(-sum) : CHIP_COUNT_W'(sum);
       lag_reaches[j] = step_s1.used[j] && signed'((LEVEL_W + 1)'({size, 8'd0})) > peak_level;
+      lag_repeats[j] = step_s1.in_code[j] && size == chips_q;
     end
   end
 
@@ -185,7 +190,7 @@ module itc_ctl_code_check
       refused_q <= 1'b0;
       done_q    <= 1'b0;
     end else if (step_s1.valid) begin
-      refused_q <= refused_q || |lag_reaches;
+      refused_q <= refused_q || |lag_reaches || |lag_repeats;
       done_q    <= step_s1.last;
     end
   end

@@ -74,7 +74,6 @@ package itc_pkg;
   localparam int unsigned PAY_GAP_W = 20;
   localparam int unsigned CHAN_LEN_W = 6;
   localparam int unsigned CHAN_LEAD = 1;
-  localparam int unsigned DEM_PIPE_NS = 24;
   localparam int unsigned CHAN_TAPS = 63;
   localparam int unsigned DEM_POS_W = 24;
   localparam int unsigned DEM_TAP_W = 8;
