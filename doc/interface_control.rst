@@ -235,7 +235,7 @@ A start whose staging configuration fails any of these checks is refused with CF
    * - Operation
      - Refused when
    * - receive
-     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak fraction FPD_CFG0[15:8] is below 0x30; a code sidelobe comes within 8/256 of the peak fraction inside the searchback window (below); the peak tap p is N = 8·L or more; the delay-lock loop rule below fails; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
+     - L < 8; all chips 0 to L − 1 of the CODE window are 0; M outside 4 to 16; a window of the preamble, of silence, or of either joined to the pattern is too close to the pattern (below); the accumulation count is 0 or above 1,024; the lock count RX_ACC[26:16] is above the accumulation count less 2; RX_ACC[10:0] times the number of nonzero chips among chips 0 to L − 1 of the CODE window is below 8; the peak fraction FPD_CFG0[15:8] is below 0x30; the code equals a nonzero cyclic shift of itself or of its negation (below); a code sidelobe comes within 8/256 of the peak fraction inside the searchback window (below); the peak tap p is N = 8·L or more; the delay-lock loop rule below fails; K above 64; K > 0 with L < 16; K > 0 with K·L < 28; with K > 0, the receive counter fails the high-water mark (sequence counters); with a payload, a payload layout rule below fails
    * - transmit
      - L < 8; all chips 0 to L − 1 are 0; M outside 4 to 16; the preamble length is below 16; K above 64; with K > 0, the transmit counter fails the high-water mark; with a payload, a transmit layout rule below fails. With TURN set, also every receive check, and the counter rule for a turnaround
    * - listen
@@ -256,9 +256,11 @@ The peak fraction rule keeps the searchback off the leading sidelobe of the puls
 
 The sidelobe rule keeps the searchback from taking a code sidelobe as the first path. R(k) is the periodic autocorrelation of chips 0 to L − 1 at a lag of k chips, b is the peak fraction and W is the searchback window FPD_CFG1[9:0] limited to 4·L − 1. A receive is refused when, for some lag k from 1 to ⌈W/8⌉, 256·|R(k)| + 8·R(0) > b·R(0). The margin of 8/256 of the peak covers the ADC rounding, which lifts a sidelobe tap by up to 2.1 % of the peak at the input levels of Timestamp accuracy. For example, the code 1 0 −1 1 0 0 1 −1 has R(0) = 5 and R(1) = −3, so with W = 16 it is refused up to b = 0xA1 and accepted from 0xA2 on.
 
+The shift rule refuses a code that a receive cannot place in its symbol. A receive is refused when |R(k)| = R(0) for some lag k from 1 to ⌊L/2⌋, which covers every lag, because R(L − k) = R(k). That holds exactly when the code equals its own cyclic shift by k chips or the negation of it. The preamble then looks the same at two lags 8·k ns apart, so the CIR holds a copy of the path of equal magnitude 8·k taps away. Acquisition can frame either of them, and the peak pass takes the lower tap, so the timestamp can be early by 8·k ns, or the pattern is never formed. A code whose largest sidelobe is smaller than R(0) leaves the path the largest lag of the preamble. For example, 1 0 0 0 −1 0 0 0 (R(4) = −R(0)) and, at L = 9, 1 0 0 1 0 0 1 0 0 (R(3) = R(0)) are refused, while 1 0 0 0 −1 0 1 0 (R(0) = 3, R(4) = −2) is accepted.
+
 The delay-lock loop rule keeps the loop of the tracking unit stable and damped at every level and phase of the prompt, except for the limit cycle of a proportional shift of 2 at L ≤ 13 that the tracking specification states (DLL, Loop stability). With s_p the proportional shift TRK_CFG0[4:0] and s_r the rate shift TRK_CFG0[12:8], a receive is refused when s_p or s_r is not 0 and s_p < 2, or when s_r is not 0 and s_r < 2·s_p + ⌈log2 N⌉ + 3. ⌈log2 N⌉ is 3 plus the bit length of L − 1, so it is 6 at L = 8 and 10 from L = 65 to 127. A rate integrator needs a proportional step to be stable, and a proportional step of 1/2 oscillates at a strong prompt. A rate integrator whose gain per symbol comes near the square of the proportional gain at the smallest discriminator slope leaves the loop ringing through the accumulation. For example, at L = 127 a rate shift of 16 is refused and 17 accepted with s_p = 2, and 18 is refused and 19 accepted with s_p = 3. The tracking specification gives the loop model and the measurements behind the rule.
 
-A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]), all in ns where they are times, and D_dem = 24 ns, the pipeline allowance of the payload receiver.
+A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout is checked with B the burst length, W the channel window (FPD_CFG0[29:24]), G the gap (PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16]) and N = 8·L, all in ns where they are times.
 
 .. list-table::
    :header-rows: 1
@@ -267,11 +269,13 @@ A payload is configured when the PAY_CFG0 symbol length S is not 0. Its layout i
    * - Operation
      - Refused when
    * - receive
-     - B outside 1 to 16; W = 0; S < 2·(8·(B − 1) + W + D_dem); G < 8·L·K + 1,200
+     - B outside 1 to 16; W = 0; S < 3·N + 32·(B + 1); G < 8·L·K + 1,200; G < 8·L·(K + 2) + 8
    * - transmit
-     - B outside 1 to 16; S < 16·B; G < 8·L·K
+     - B outside 1 to 16; S < 3·N + 32·(B + 1); G < 8·L·(K + 2) + 8
 
-The first receive rule keeps every half-symbol, ⌊S/2⌋, at least as long as the burst spread over the channel window plus the decoder pipeline, so the decoder keeps up with the stream. The gap rule makes the payload begin after the K sequence blocks and at least 1,200 ns (the 400-cycle first-path budget) after them, so the channel window from the first-path search is ready before the first payload symbol. The transmit rules keep every burst at least 8 ns clear of the next half (⌊S/2⌋ ≥ 8·B) and the payload after the sequence. A receive with a sequence needs L ≥ 16, because the correlator cannot load a block code in time for shorter codes, and at least 28 block chips (K·L), because below that no sequence threshold keeps the block sidelobes of a random key off the first path (sequence specification, Sequence threshold).
+The spacing rule (S ≥ 3·N + 32·(B + 1)) and the silence rule (G ≥ 8·L·(K + 2) + 8) keep a payload from passing for a preamble, whatever its data. A payload whose bursts reach every framing symbol can be given data that keeps every prompt on the same side of the reference, and a payload symbol of exactly N ns with a burst that matches the code is a preamble symbol. A receive opened after the frame's own pattern would then take a run in the payload, and later data would complete a window of the pattern, so a marker far behind the real one would be committed. The start-of-frame specification (Why the run) gives the argument. In short, a pulse reaches the prompt samples within 8 ns of it, so a burst reaches a span of 8·(B + 1) ns, and bursts lie at least S − ⌊S/2⌋ apart. The spacing rule then leaves at least two of any twelve framing symbols of a payload untouched, and those are decided 0, so the head of a run begun in a payload always fails. The silence rule leaves the first two framing symbols after the sequence (after the pattern when K = 0) silent, which ends the head of a run begun in the pattern. The rules hold for a single path, because a later path adds its delay to the reach of every burst. For example, at L = 16 with B = 5 a payload needs S ≥ 576 and, with K = 0, G ≥ 264, and at L = 127 with B = 16 it needs S ≥ 3,592.
+
+The spacing rule also keeps every half-symbol, ⌊S/2⌋, longer than the burst spread over the channel window plus the 24 ns pipeline of the payload receiver (8·(B − 1) + W + 24 ns, at most 16·B + 79), so the decoder keeps up with the stream, and every burst clear of the next half. The gap rule of the receive makes the payload begin at least 1,200 ns (the 400-cycle first-path budget) after the K sequence blocks, so the channel window from the first-path search is ready before the first payload symbol. A receive with a sequence needs L ≥ 16, because the correlator cannot load a block code in time for shorter codes, and at least 28 block chips (K·L), because below that no sequence threshold keeps the block sidelobes of a random key off the first path (sequence specification, Sequence threshold).
 
 Collisions
 ----------

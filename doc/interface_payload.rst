@@ -29,7 +29,7 @@ Payload symbol n starts G_ns + n·T_sym ns after the ranging marker in the trans
 
 G_ns = PAY_CFG0[27:24]·65,536 + PAY_CFG1[31:16] is the gap from the ranging marker to the first payload symbol in ns, 0 to 1,048,575. A receive after a long sequence needs the high bits, for example a gap of at least 66,224 ns at L = 127 and K = 64.
 
-A receive combines each half over the W taps of the channel window (FPD_CFG0[29:24], 1 to 63). A layout is accepted only when floor(T_sym/2) ≥ 8·(B − 1) + W + 24 ns, the span of a despread burst plus the pipeline of the payload receiver. The gap must cover the time from the ranging marker to the end of the timestamp and first-path group, which the control unit checks at start.
+A receive combines each half over the W taps of the channel window (FPD_CFG0[29:24], 1 to 63). The layout rules of the control interface (Configuration checks) keep T_sym at least 3·N + 32·(B + 1) ns and the gap at least two code symbols longer than the sequence, so that no payload can pass for a preamble, and they keep floor(T_sym/2) above 8·(B − 1) + W + 24 ns, the span of a despread burst plus the pipeline of the payload receiver. The gap must also cover the time from the ranging marker to the end of the timestamp and first-path group, which the control unit checks at start.
 
 Results
 ~~~~~~~
