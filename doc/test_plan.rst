@@ -189,6 +189,9 @@ Tests in place
    * - Pattern checks
      - the pattern rule of the receive checks, with the examples of the interface specification, match_min at the highest count of every example pattern and one above it for every length from 4 to 16, pattern bits from M on and symbols with both bits set, 20,000 random configurations, and the result refused in reset and following a change after one clock edge
      - dv/unit/ctl
+   * - Code checks
+     - the sidelobe rule and the shift rule of the receive checks, with the examples of the interface specification, the peak fraction at the last refused value and one above it and the searchback window on both sides of the lag of the largest sidelobe for codes of 8 to 127 chips, for every L from 8 to 127 a code that repeats with each period k dividing L up to L/2, also negated, beside the same code with one chip changed to |R(k)| = R(0) − 1, at the largest peak fraction with the window short of k, codes with |R(k)| = R(0) − 1 at the lags just below L/2, every code of 8 and 9 chips, 400 random configurations of which a third repeat with a period, and the result current exactly 10 cycles after a change, also after a change in mid-pass, and held while the fields stay
+     - dv/unit/ctl
    * - Mutants
      - one-line faults from dv/mutants/mutants.tsv, each against its catching test
      - make mutants

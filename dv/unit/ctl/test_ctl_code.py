@@ -1,4 +1,4 @@
-"""Build the testbench of the receive code sidelobe check of itc_ctl on Verilator and run each case on its own."""
+"""Build the testbench of the receive code check of itc_ctl on Verilator and run each case on its own."""
 
 from __future__ import annotations
 
