@@ -695,8 +695,8 @@ A seeded restart inside the start-of-frame pattern, after the frame or on noise 
    * - Q1
      - A restart on pattern symbol 1 of +1 +1 0 0 (SFD_MATCH 4) at L = 16, followed by a payload of zero bytes whose bursts are decided +1 in every framing symbol. The ratio of the whole run qualified after 190 payload decisions, and the marker came 204 symbols late.
      - high
-     - The first 16 decisions of the run must hold at most one other than +1, so a restart that meets the end of the pattern or silence in them never qualifies. A payload that repeats the code at the symbol period is stated as the limit of the rule (start-of-frame specification, Why the run).
-     - run_head in dv/unit/cir (itc_sfd unit bench), test_sfd_screen.py and make sfd-noise (model). The payload limit is known issue 21 of the README
+     - The first 16 decisions of the run must hold at most one other than +1, so a restart that meets the end of the pattern or silence in them never qualifies. The spacing and silence rules of the payload layout keep a payload from passing for a preamble (interface specification, Configuration checks).
+     - run_head in dv/unit/cir (itc_sfd unit bench), test_sfd_screen.py and make sfd-noise (model), test_payload_spacing.py and test_payload_pass_model.py
    * - Q2
      - A correctly seeded frame with +1 +1 0 0 at SFD_MATCH 4 and 12 dB per prompt. One 0 decision of pattern symbol 1 made the window that ends on pattern symbol 2 match, one symbol early (5.4e-3 of frames on the reader's model).
      - high
@@ -711,7 +711,7 @@ A seeded restart inside the start-of-frame pattern, after the frame or on noise 
      - A false detection on noise with both timeouts at 0 ran past 65,536 decisions, where wrapping and saturating counters of the run give different answers.
      - medium
      - R and X stop at 2^16 − 1, and a run is not qualified once either has stopped.
-     - test_sfd_restart.py test_run_stop_model (model only, known issue 25 of the README)
+     - test_sfd_restart.py test_run_stop_model (model only, known issue 23 of the README)
    * - Q5
      - A restart in noise followed by two gain steps before lock gives three chances of a wrong marker, not one.
      - low
@@ -781,12 +781,12 @@ The items below were worked after the run was built. Each names what was found a
    * - V3
      - Noiseless receives with an accumulation of one symbol committed 8 units from the arrival. The cause is the first-path interpolation of a small CIR, which errs by up to 3.2 units for a quantized pulse off tap p, and the rounding of the filter, not the loops or the seed.
      - medium
-     - An accumulation of fewer than 8 chips (RX_ACC times the nonzero chips) is refused, the lock check refuses RX_ACC 1, and the receive interface states the input level at which the bound holds. Normalizing the taps ahead of the filter is not built (known issue 23 of the README).
+     - An accumulation of fewer than 8 chips (RX_ACC times the nonzero chips) is refused, the lock check refuses RX_ACC 1, and the receive interface states the input level at which the bound holds. Normalizing the taps ahead of the filter is not built (known issue 21 of the README).
      - test_control.py accumulation_chip_minimum and test_chip_minimum_levels_model (make test)
    * - V4
      - With a 1,024-symbol preamble at the acquisition SNR, 6 of 400 model packets were lost. With the run in place 8 of 400 were, 3 to pattern symbols that noise takes past a threshold and 5 to a reference that turns over after a carrier seed with a frequency error of 6° per symbol or more.
      - medium
-     - The noise losses are within the specification. The carrier seed fault is not fixed, and a seed from the sum of 16 products is proposed. A later run of the same setting lost one packet at L = 8 on the head of the run, whose first two decisions after the seed came out 0, which is a fault of the head and is not fixed either (known issue 24 of the README).
+     - The noise losses are within the specification. The carrier seed fault is not fixed, and a seed from the sum of 16 products is proposed. A later run of the same setting lost one packet at L = 8 on the head of the run, whose first two decisions after the seed came out 0, which is a fault of the head and is not fixed either (known issue 22 of the README).
      - make sfd-long-preamble (test_lost_only_to_pattern_noise is an expected failure)
    * - V5
      - The model of a whole receive did not end the owed lanes of tap p − 1 at a sequence cycle.
@@ -947,7 +947,7 @@ The cases below were found at the ports of the block, each breaking a rule of th
    * - V5
      - L = 127, +40 ppm, RX_ACC 8 to 16 from the first seeded symbol, an early slip in the accumulation. The slipped symbol's tap p − 1 is taken from a later symbol that the loop, still pulling in, samples at another delay, and its lags ahead of the slip point take most chips at the next lag. RX_TS is up to 4.88 units late.
      - medium
-     - Bank 0 leaves out the lane of tap p − 2 ahead of the lead sample, which straddles the slip, and gives taps p − 2 and p − 1 of every symbol without a clean lane the mean of the clean lanes in the symbols on either side (itc_cir_slip), so OWE takes at most the symbol after the accumulation. The rule was reviewed before it was built (rows Z1 to Z4). The other straddling lags remain (README known issue 27).
+     - Bank 0 leaves out the lane of tap p − 2 ahead of the lead sample, which straddles the slip, and gives taps p − 2 and p − 1 of every symbol without a clean lane the mean of the clean lanes in the symbols on either side (itc_cir_slip), so OWE takes at most the symbol after the accumulation. The rule was reviewed before it was built (rows Z1 to Z4). The other straddling lags remain (README known issue 25).
      - test_rx_slip.py test_short_accumulation_invariant_model, test_short_accumulation_ideal_model, test_slip_tap_rule_model, short_early_acc8 and short_early_acc8_late, test_receive_faults.py early_slip_short_accumulation, the owed-tap cases of dv/unit/cir
    * - V6
      - A gain step decided in the last cycle of a receive, or a receive that ends in its start cycle, changes agc_gain with a pulse after rf_rx_on has fallen.
@@ -982,12 +982,12 @@ A reader who had no part in V1 to V4 worked cases through their specifications w
    * - W2
      - The carry to the marker uses the marker record's NCO word, so with the carrier loop off an NCO_FREQ that differs from the clock offset, or TRK_CFG1 left at 0 with the loop on (104 units at +40 ppm, L = 127, 40 symbols), misses the 3-unit bound although every check accepts the setting.
      - medium
-     - The receive interface (Timestamp accuracy) now states that the bound needs TRK_CFG1 and, with the carrier loop off, NCO_FREQ to give the rate. No check refuses such a setting, because the block cannot see the true offset. README known issue 30
+     - The receive interface (Timestamp accuracy) now states that the bound needs TRK_CFG1 and, with the carrier loop off, NCO_FREQ to give the rate. No check refuses such a setting, because the block cannot see the true offset. README known issue 28
      - test_rate_shift.py and test_receive_faults.py rate_integrator_settling cover the loop on. No case with a wrong TRK_CFG1
    * - W3
      - L = 8, CODE 1 0 −1 1 0 0 1 −1, peak fraction 0x9F (accepted by the sidelobe rule), 30 dB accumulated peak-to-noise: 213 of 1,000 receives take the sidelobe one chip early, because the margin of 264/256 is 3.1% of the peak against a noise of about 2.2% per component.
      - medium
-     - None. The receive interface (Timestamp accuracy) now states that the rule is set for noiseless input. README known issue 23
+     - None. The receive interface (Timestamp accuracy) now states that the rule is set for noiseless input. README known issue 21
      - Noiseless boundary cases only (test_receive_faults.py code_sidelobe_at_limit)
    * - W4
      - L = 127, p = 600, FPD_CFG1 1023, paths at p − 4 (strongest), p and p − 510. The peak tap lies four taps ahead of p, and the window of N/2 − 1 from the peak reaches the path 506 taps ahead of it, which gives d = +506 and a timestamp one symbol late.
@@ -997,7 +997,7 @@ A reader who had no part in V1 to V4 worked cases through their specifications w
    * - W5
      - At K·L = 32 the floor times the block chips is exactly 30, which a block sidelobe can equal, so a sidelobe at the threshold gives a bound of 1.9e-6 per frame instead of 1e-6 if it is taken.
      - low
-     - None. README known issue 28
+     - None. README known issue 26
      - No case
    * - W6
      - The TRK_CFG0 row and the tracking specification said that the timestamp keeps its accuracy at the unstable DLL shifts. At dll_prop_shift 3 or more the proportional step cannot follow a rate integrator at its limit, and the model gives no timestamp at some such shifts.
@@ -1092,7 +1092,7 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - M1
      - A later path 8m − 5.5 to 8m + 0.5 ns behind the sequence peak puts its own block sidelobe at m chips on the near taps, where the floor would have held it. At K·L = 28 with a later path 6 dB below the peak, 4 to 6 % of noiseless frames move the sequence searchback tap at least 2 taps ahead.
      - medium
-     - The sequence specification (Sequence threshold) states the band and the rates, and limits the noiseless tolerance of 3 at K = 1 to L = 127. README known issue 28
+     - The sequence specification (Sequence threshold) states the band and the rates, and limits the noiseless tolerance of 3 at K = 1 to L = 127. README known issue 26
      - test_first_path_window.py test_two_path_screen[32] (xfail)
    * - M2
      - The bound on a near tap of a single path was summed as 0.134 + 0.06·f, which reaches 0.190 at f = 0xF0.
@@ -1107,12 +1107,12 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - M4
      - N = 1016, p = 40, two near-equal paths at lags −506 and −510. The preamble peak lies on one side of p − N/2 and the sequence peak on the other, so d0 = −510, d1 = 506 and diff = 1016 on a consistent frame.
      - low
-     - None. Comparing D(d1 − d0) with the tolerance in itc_sts would remove it. README known issue 29
+     - None. Comparing D(d1 − d0) with the tolerance in itc_sts would remove it. README known issue 27
      - No case
    * - M5
      - p = 40, peak tap 24, W = 32, N = 1016. The searchback window wraps through tap 0, but the CIR-short rule of itc_sfd sets wrap from p < W + 4 only, so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps.
      - medium
-     - None. README known issue 29
+     - None. README known issue 27
      - No case
    * - M6
      - p of 10 bits sign-extended would read p = 600 as −424 and move the timestamp by 1,024 ns.
@@ -1137,7 +1137,7 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - N1
      - The 3-unit bound is stated for a pulse peak of 29 to 31 ADC steps, and the gain loop is not shown to settle a noiseless input inside that band for every code density.
      - high
-     - None. The receive interface (Timestamp accuracy) states the bound at 29 to 31 steps. A sweep of the interpolation alone on the model, not a make target, holds it from about 19 to 35 steps with the matched filter. Where the gain loop settles was not measured. README known issue 23
+     - None. The receive interface (Timestamp accuracy) states the bound at 29 to 31 steps. A sweep of the interpolation alone on the model, not a make target, holds it from about 19 to 35 steps with the matched filter. Where the gain loop settles was not measured. README known issue 21
      - dv/unit/fpd quantized_pulse_levels
    * - N2
      - A peak fraction below 0x30 passed the checks, and on noiseless input the searchback took the rounded leading sidelobe of the pulse about 3 ns early (19 to 43 of 3,000 draws at 0x28).
@@ -1152,7 +1152,7 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - N4
      - The matched lobe merges a later path 2.5 to 3 ns behind with the first path (about 24 % of draws at 3 ns and 10 dB), where the text said a later path cannot pull the lobe search away.
      - low
-     - The first-path specification limits the claim to later paths at least 3.5 ns behind. README known issue 23
+     - The first-path specification limits the claim to later paths at least 3.5 ns behind. README known issue 21
      - dv/unit/fpd sequence_near_whole_window (xfail)
    * - N5
      - The sequence tolerance table was measured with the earlier filter and threshold.
@@ -1162,7 +1162,7 @@ A reader who had no part in U1 to U4 was given the requirements and their change
    * - D1
      - At L ≤ 13 the loop acts three symbols after the prompt, and the recommended setting (2, 0, 4) is linearly unstable at a discriminator slope above 2.47, where the loop holds a limit cycle of 0.27 to 0.47 sample.
      - medium
-     - None. The tracking specification (Loop stability) states the limit cycle and the timestamp bound measured with it, and the recommended setting stays accepted. README known issue 30
+     - None. The tracking specification (Loop stability) states the limit cycle and the timestamp bound measured with it, and the recommended setting stays accepted. README known issue 28
      - No case at the highest slope
    * - D2
      - The first rule, a rate shift of at least dll_prop_shift + ⌈log2 N⌉ + 4, bounded stability but not damping. At (8, 22) and L = 127 the loop rings for about 7,900 symbols.

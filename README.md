@@ -24,7 +24,7 @@ Itchen-UWB is an impulse-radio ultra-wideband ranging baseband for one transmit 
 - Payload: CRC-32, rate-1/2 convolutional code (133, 171) and burst-position BPSK in the transmitter, and channel combining, decision-directed carrier phase, soft values, 64-state soft Viterbi decoding and the CRC check in the receiver.
 - Transmit: start of the first pulse at an exact time to 1/64 ns with a late check that never sends late, immediate start, preamble, start-of-frame, sequence and payload chips, fine delay, the TX timestamp, and a turnaround receive at an exact delay.
 - Listen: serpentine sweep of the differential energy detector with strobes on a 1 ns grid, taking exactly 2·PG·N·Ts at every PG, ADE counts, maximum and searchback, a late check for a timed start, and a hand-off of the found phase to acquisition that a timebase step drops.
-- Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, configuration checks that refuse a start-of-frame pattern close to the preamble or to silence, a late lock, an accumulation of fewer than 8 chips, a peak fraction below 0x30 or within 8/256 of a code sidelobe, and delay-lock loop shifts at which the loop is unstable or underdamped, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
+- Control: APB4 register port with windows for both CIR banks, the ADE counts, the code, the key and the payload buffers, shadowed configuration, configuration checks that refuse a start-of-frame pattern close to the preamble or to silence, a late lock, an accumulation of fewer than 8 chips, a peak fraction below 0x30 or within 8/256 of a code sidelobe, a code equal to a cyclic shift of itself or of its negation, a payload whose bursts lie closer than three code symbols and four burst reaches or begin less than two code symbols after the sequence, and delay-lock loop shifts at which the loop is unstable or underdamped, starts immediately, at a time or on tb_sync, abort, timeouts, result groups for the timestamp, the sequence and the payload with frame numbers, and a timebase continuity check.
 
 The register map and the port behaviour are given in the [Interface](doc/interface.rst) specification, and each unit has a specification of its own in doc/. Synthesis, layout and gate-level simulation are described in [Synthesis, layout and gate-level sign-off](doc/signoff.rst).
 
@@ -88,7 +88,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 163.2 ps, mean +11.6 ps, worst +474.7 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
-| Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 24) | make sfd-long-preamble (sfd_long_preamble.py, model) |
+| Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 22) | make sfd-long-preamble (sfd_long_preamble.py, model) |
 | Start-of-frame through itc_top with a 1,024-symbol preamble at the acquisition-target SNR, L = 127, RX_ACC 64, packet 84 of make sfd-long-preamble (pattern 'alternating', +27.45 ppm, carrier seed 14.97° per symbol off, reference turned by 173.8° between the seed and the pattern), the same samples into four instances | a right timestamp, bit-exact with the model | the true marker on 4 of 4 instances, +17.7 units (277 ps) from the arrival, bit-exact with the model in STATUS, the timestamp group, CIR0, the rf_rx_on and irq edges, the gain pulses, 1,029 symbol records and 1,018 changes each of the NCO word and CLOCK_OFFSET. On the model the same packet without the stepped carrier gain is refused on the negated pattern. 2.3 minutes and 2.3 CPU-minutes with the testbench built | make turnover-packet |
 | Timestamp latency from the end of the start-of-frame pattern, widest first-path window (N/2 − 1 taps), first path found through tap 0 | at most 600 cycles | 88.6 cycles at L = 8 (last accumulated symbol one symbol ahead of the last preamble symbol, the latest that commits with a searchback through tap 0), 202.9 cycles at L = 127 (first path 506 taps, just under half a symbol, ahead of the peak), and 202.2 cycles at L = 127 and +40 ppm with the owed slip taps taken from the latest symbol that still commits, equal to the model on every instance | make test (test_ts_latency.py) |
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst 0.450 ppm. Worst per offset +0.400 ppm at 0, +0.335 at +10, +0.419 at −10, −0.450 at +40 and −0.385 at −40 ppm, RMS 0.138 to 0.147 ppm, mean within 0.012 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm, known issue 2) | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
@@ -100,11 +100,11 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an early ghost clears it | 99.9% point of \|diff\| 3 to 4 at K = 64 and 21 to 24 at K = 1 with noise, 2 to 3 without. With a tolerance of 4 at K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 15 of 100 at 4 ns and every frame from 6 ns on. At K = 1 with noise a tolerance of 4 fails 4 to 9 of 1,000 consistent frames, and 32 flags none of the ghost frames from 2 to 12 ns (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
 | Payload loop-back, 0, 1 and 127 bytes, bursts of 1 and 16 pulses, a noisy channel and a CRC failure | bytes and groups bit-exact with the model | met | make test (test_payload.py) |
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
-| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, on this state. In the state before the receive repairs the same run had 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 ended by the abort at the end of the stimulus, and these counts were not taken again. One of the CIR-short receives acquires on the frame before and was committed by the state before the start-of-frame run (known issue 24). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
+| Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, on this state. In the state before the receive repairs the same run had 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 ended by the abort at the end of the stimulus, and these counts were not taken again. One of the CIR-short receives acquires on the frame before and was committed by the state before the start-of-frame run (known issue 22). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +843 ps setup on the data paths at the slow corner, 670,009 cells (87,346 µm²), mapped with the area script because ABC's speed script fails on itc_ctl_check in the hierarchical flow. Not counted: the reset recovery paths (−1,962 ps) with the reset net unbuffered before placement, and −71 ps of hold at the output led_dump[0] before hold repair. The fast corner was not read | make synth |
-| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus: itc_rxin, itc_trk, itc_cir, itc_fpd, itc_sfd, itc_dem and itc_ctl of this state, and itc_tx, itc_led, itc_sts and itc_acq of an earlier state with the same RTL. The whole block's netlist only of the state before the serial sidelobe check (known issue 26), with the inputs at zero and with them unknown in reset, and the routed netlists of itc_sfd of this state and of itc_tx and itc_led on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
-| Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path, loop_rate_boundary_l127, code_sidelobe_quarter and the 8 cases of test_code_check_wait.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 26). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
+| Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus: itc_rxin, itc_trk, itc_cir, itc_fpd, itc_sfd, itc_dem and itc_ctl of this state, and itc_tx, itc_led, itc_sts and itc_acq of an earlier state with the same RTL. The whole block's netlist only of the state before the serial sidelobe check (known issue 24), with the inputs at zero and with them unknown in reset, and the routed netlists of itc_sfd of this state and of itc_tx and itc_led on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
+| Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path, loop_rate_boundary_l127, code_sidelobe_quarter and the 8 cases of test_code_check_wait.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 24). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd and itc_dem whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. Not met by itc_ctl, which failed in clock-tree synthesis at 30%, 38% and 45% utilization, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
@@ -135,7 +135,7 @@ The layouts below were made with `make pnr UNIT=<unit>` on the present constrain
 
 ## Known issues
 
-Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a payload that repeats the code and a code that repeats itself within a symbol can still give a wrong timestamp (known issues 21 and 22), a receive that acquires on the frame before can miss the 3-unit invariant (known issue 31), and itc_ctl and itc_acq_line have no layout that meets the targets (known issue 8).
+Features not built yet, targets not met, checks skipped or waived, and weaknesses, each with its reason. This is version 0.9 and not 1.0, because a receive that acquires on the frame before can miss the 3-unit invariant (known issue 29), and itc_ctl and itc_acq_line have no layout that meets the targets (known issue 8).
 
 1. At K = 1 and the SNR of the ranging target no tolerance tells a consistent frame from one with an early ghost, because the sequence CIR lies 15 dB below the preamble CIR, so noise crosses the sequence threshold inside the searchback window, and an early slip leaves tap p − 1 of the sequence CIR one block short (sequence specification, Setting the tolerance). The SNR at which one block separates the two was not measured, and the up to 4 of 1,000 frames at 30 dB that end without a timestamp or a sequence result (CIR short or no pattern match) were not examined. The tolerance table comes from make sts-tolerance on this state, with the sequence floor away from the six near taps and the matched first-path filter, and make test runs its quick subset.
 2. One packet of the 200 at +40 ppm in the CLOCK_OFFSET run (number 170) gives no timestamp, because noise of 3.7 and 4.1 times its standard deviation decides its sixth pattern symbol 0 (the prompt at −0.479 of the mean prompt amplitude against a threshold of ±0.5), as the start-of-frame specification allows, and only the timeout ends the receive (test_offset_lost_packet.py). Three packets of the two-path ranging target keep an early slip in a pattern symbol and commit 6.1 to 9.9 units (95 to 154 ps) ahead of the first path, bit-exact with the model through the RTL (test_rx_twopath.py).
@@ -157,14 +157,12 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 18. The abort-and-restart test checks the fall of rf_rx_on after a committed payload only against the specification's bound, compares no result group of a receive that locks onto the rest of an aborted frame, and would miss a lost ABORTED when a restart follows the abort by fewer than 12 cycles and the last receive also ends by an abort. Its random sequences use L = 8 and 16, two sequence blocks and at most two payload bytes.
 19. make test runs the cases of its short files in groups of up to six per pytest process, so state that one case leaves in Python could reach the next case of its group. A new long file has to be added to SLOW_TESTS in the Makefile to run one case per process.
 20. A synchronized reset that is low at time 0 never falls, so the flops it resets, the enables of the checkers among them, hold random start values until the first clock edge, and the testbench therefore turns the assertions on at the falling clock edge after the first rising edge, inside the reset. Start-up with other Verilator seeds was run on the RTL (test_startup_seeds.py with the seeds 1 to 4, test_smoke.py with 1 to 8 and 20261220) and on the itc_ctl netlist only, and the other netlist builds were not run with other seeds.
-21. Data corruption: the start-of-frame run cannot tell a payload from a preamble when the payload repeats the code at the symbol period (start-of-frame specification, Why the run). A payload of constant data whose bursts, summed over one framing symbol and despread with the preamble code, project onto the reference by more than half as much as a code symbol can give a qualified run to a restart on one of the last pattern symbols before a short gap, or to a restart inside the payload, and the data that follows then decides whether a window matches. Two readers of the rule built such frames on their own symbol-level models (a marker 204 symbols late at L = 16 with a 5-pulse burst that repeats five of the eight nonzero chips, and 25 symbols late at L = 120 with one-pulse bursts of 64 ns symbols). No configuration check refuses such a layout, and no test runs one through itc_top.
-22. Data corruption: a code that equals one of its nonzero cyclic shifts or the negation of one, such as 1 0 0 0 −1 0 0 0, has correlation peaks of equal magnitude at two lags, so acquisition and the first-path search cannot tell them apart. On the model, four noiseless instances with that code at L = 8 (RX_ACC 4, the pattern 1 −1 1 1 −1 −1 1 −1 with SFD_MATCH 8) gave one timestamp half a symbol early (−2,051 units) and two SFD timeouts. The configuration check does not refuse such codes, and no test runs one through itc_top.
-23. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), and a sweep of the interpolation alone on the model, which is not a make target, holds it from about 19 to 35 steps. Without noise the ADC rounds every accumulated chip alike, so the interpolation error does not shrink with the accumulation. The upsampling filter is matched to the pulse, and at 29 to 31 steps the worst error over the sub-sample positions and carrier phases of the model is 2.25 units at every accumulation down to one chip (dv/unit/fpd quantized_pulse_levels). Whether the gain loop settles a noiseless input inside 19 to 35 steps for every code density was not measured (design review, N1). The chip rule (8 accumulated chips) is kept although the interpolation no longer needs it. The matched lobe merges a later path 2.5 to 3 ns behind a weaker first path (about a quarter of the draws at 3 ns and 10 dB), so the first path of such a channel is refined up to 1.4 taps late, and dv/unit/fpd sequence_near_whole_window (a path three taps ahead of one twice as strong) is a listed failure (xfail). The sidelobe rule is set for noiseless input: with the code 1 0 −1 1 0 0 1 −1 at a peak fraction just above the rule, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in about a fifth of the receives (design review, W3), and no noisy case runs on the model or the RTL.
-24. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model of the state before the matched first-path filter. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The three packets of the first 400-packet version of make sfd-long-preamble that are still lost (packet 70 at L = 8, packets 115 and 179 at L = 127) are each lost to one pattern symbol that noise takes past a threshold at 3.2 to 3.7 sigma, as the start-of-frame specification allows. One receive of make abort-soak (player start 0x348f3b40) is restarted by an abort while waiting for the pattern and acquires on the pattern of the frame before. Its accumulation lies in preamble symbols 6 to 21 of the next frame, but its carrier seed takes a product across the gap and is 43.8° per symbol off, so the run refuses it as CIR short, where the state before the run committed it 29.3 units from the arrival (design review, Y8). test_sfd_seed_cases.py runs such receives through itc_top. On the model at 17 dB, 38 of 126 such refusals would have committed within 3 units, and of 1,680 restarts across the end of a frame 32 committed 8.3 to 27.3 units from the arrival because their seed was 14° to 27° per symbol off and the run still qualified.
-25. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
-26. The whole block maps only with ABC's area script (ABC_AREA=1, set for itc_top in syn/config.mk), because the speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. Every unit maps with the speed script, itc_ctl flat and hierarchically, and the ABC fault was not reduced to a smaller case. The whole block's netlist of this state was not run through reset at gate level, because its Icarus run needs about 8.3 GB beside the layouts, and only that of the state before the serial sidelobe check was (sign-off chapter, Reset from an unknown state). The top-level cases on the netlists of itc_trk and itc_rxin of this state were not run, because their builds were stopped for memory beside a layout.
-27. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
-28. The sequence floor applies to the searchback taps more than five ahead of the sequence peak and keeps the flag on a noiseless consistent single-path frame with a probability of 1 − 1e-6 per frame for a peak fraction of 0x30 or more, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A later path 3 to 5 ns (and 8m − 5.5 to 8m + 0.5 ns) behind the sequence peak puts its own block sidelobe on the near taps. A sketch of the rules gives \|diff\| > 3 in 6 to 7% of noiseless frames at K·L = 28 with such a path 3 dB below the peak, and test_first_path_window.py test_two_path_screen[32] (L = 32, K = 1, a later path 3 ns behind an equal first path, d0 0 and d1 −5) is a listed failure (xfail). The noiseless tolerance of 3 at K = 1 is therefore stated for L = 127 only (design review, M1). At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). The refusal below 28 block chips is tested on the model and through itc_top only.
-29. The offset d is counted from the peak (first-path specification, Result), so two CIRs whose peaks lie on either side of p ± N/2 give a sequence difference near N on a consistent frame (N = 1016, p = 40, near-equal paths at lags −506 and −510, design review M4), and no case runs it. The CIR-short rule of the start-of-frame unit moves its boundary by one symbol when p < W + 4, but a peak far ahead of p can also wrap the searchback window through tap 0 (p = 40, peak tap 24, W = 32), so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps (M5). No case runs it.
-30. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The delay-lock loop rule refuses the unstable and underdamped shifts, but at L ≤ 13 the recommended dll_prop_shift of 2 holds a limit cycle of up to ±0.5 sample at the strongest prompts, where the model keeps the timestamps within 2.2 units, and no case runs the highest discriminator slope (design review, D1). The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and is the worst path of itc_sfd before placement (+144 ps at WC), which its layout meets.
-31. A receive that acquires on the pattern of the frame before keeps that frame's lattice, and the next frame can lie up to two samples away from it. The delay-lock loop then pulls the lattice in during the accumulation. Without noise the timestamp of such a frame 112 units ahead of the lattice of frame 1 lies 6.7 units before the arrival (L = 8), and test_sfd_seed_cases.py test_lattice_ahead_of_frame_before_model is a listed failure (xfail). Of 18 such offsets and antenna delays from −112 to +112 units on the model, that is the only one that misses the 3-unit invariant with the matched filter. No case runs it through itc_top.
+21. The 3-unit invariant is stated for a pulse whose peak lies between 29 and 31 ADC steps (interface specification, Timestamp accuracy), and a sweep of the interpolation alone on the model, which is not a make target, holds it from about 19 to 35 steps. Without noise the ADC rounds every accumulated chip alike, so the interpolation error does not shrink with the accumulation. The upsampling filter is matched to the pulse, and at 29 to 31 steps the worst error over the sub-sample positions and carrier phases of the model is 2.25 units at every accumulation down to one chip (dv/unit/fpd quantized_pulse_levels). Whether the gain loop settles a noiseless input inside 19 to 35 steps for every code density was not measured (design review, N1). The chip rule (8 accumulated chips) is kept although the interpolation no longer needs it. The matched lobe merges a later path 2.5 to 3 ns behind a weaker first path (about a quarter of the draws at 3 ns and 10 dB), so the first path of such a channel is refined up to 1.4 taps late, and dv/unit/fpd sequence_near_whole_window (a path three taps ahead of one twice as strong) is a listed failure (xfail). The sidelobe rule is set for noiseless input: with the code 1 0 −1 1 0 0 1 −1 at a peak fraction just above the rule, a sketch of the first-path rules at 30 dB accumulated peak-to-noise took the sidelobe one chip early in about a fifth of the receives (design review, W3), and no noisy case runs on the model or the RTL.
+22. The carrier loop steps its gain down after the seed (products 5 to 15 update with an eighth of the step, taken unweighted), and the head of the start-of-frame run leaves out decisions 1 to 4, in the model and the RTL. The long-preamble figures (make sfd-long-preamble: 199 of 200 packets at L = 8 and 200 of 200 at L = 127 with a right timestamp) come from the model of the state before the matched first-path filter. Through itc_top only packet 84 at L = 127, whose reference turns over, runs at the acquisition-target SNR (make turnover-packet), and it does not exercise the head of the run. The six packets that an earlier 400-packet probe lost cannot be named, because its script and seeds were not kept. The three packets of the first 400-packet version of make sfd-long-preamble that are still lost (packet 70 at L = 8, packets 115 and 179 at L = 127) are each lost to one pattern symbol that noise takes past a threshold at 3.2 to 3.7 sigma, as the start-of-frame specification allows. One receive of make abort-soak (player start 0x348f3b40) is restarted by an abort while waiting for the pattern and acquires on the pattern of the frame before. Its accumulation lies in preamble symbols 6 to 21 of the next frame, but its carrier seed takes a product across the gap and is 43.8° per symbol off, so the run refuses it as CIR short, where the state before the run committed it 29.3 units from the arrival (design review, Y8). test_sfd_seed_cases.py runs such receives through itc_top. On the model at 17 dB, 38 of 126 such refusals would have committed within 3 units, and of 1,680 restarts across the end of a frame 32 committed 8.3 to 27.3 units from the arrival because their seed was 14° to 27° per symbol off and the run still qualified.
+23. The counters of the start-of-frame run stop at 2^16 − 1, which refuses a run that long. The stop is tested on the model only (test_sfd_restart.py test_run_stop_model), because a run through the RTL would need about 1.4 million cycles of stimulus.
+24. The whole block maps only with ABC's area script (ABC_AREA=1, set for itc_top in syn/config.mk), because the speed script fails an internal assertion (Aig_ManDupDfs) while it maps the module itc_ctl_check in the hierarchical flow. Every unit maps with the speed script, itc_ctl flat and hierarchically, and the ABC fault was not reduced to a smaller case. The whole block's netlist of this state was not run through reset at gate level, because its Icarus run needs about 8.3 GB beside the layouts, and only that of the state before the serial sidelobe check was (sign-off chapter, Reset from an unknown state). The top-level cases on the netlists of itc_trk and itc_rxin of this state were not run, because their builds were stopped for memory beside a layout.
+25. A symbol with an early slip still leaves straddling lags in the preamble CIR. Its lags from tap 0 to p − 3 and the late lags of the symbol before it take some chips at the next lag (tracking specification, Framing). Only taps p − 2 and p − 1, next to the peak, are taken from the neighbouring symbols, which brought the short accumulations at +40 ppm from up to 4.88 units late to within −1.12 to +1.88 units, the worst case of the same symbols accumulated at their true lags. A first path further ahead of the peak in a short accumulation with an early slip was not measured. When lane 2 of a cycle carries tap p − 2 and the next cycle has no valid, itc_cir decides whether that lane straddled from the register of the earlier cycle while the model reads the lane of the gap, and no case runs it, because such a gap ends the receive. The sequence CIR still has no lane for tap p − 1 of a block with an early slip (known issue 1).
+26. The sequence floor applies to the searchback taps more than five ahead of the sequence peak and keeps the flag on a noiseless consistent single-path frame with a probability of 1 − 1e-6 per frame for a peak fraction of 0x30 or more, a union bound over the lags, so a rare key can still raise a block sidelobe above it. A later path 3 to 5 ns (and 8m − 5.5 to 8m + 0.5 ns) behind the sequence peak puts its own block sidelobe on the near taps. A sketch of the rules gives \|diff\| > 3 in 6 to 7% of noiseless frames at K·L = 28 with such a path 3 dB below the peak, and test_first_path_window.py test_two_path_screen[32] (L = 32, K = 1, a later path 3 ns behind an equal first path, d0 0 and d1 −5) is a listed failure (xfail). The noiseless tolerance of 3 at K = 1 is therefore stated for L = 127 only (design review, M1). At K·L = 32 the floor times the block chips is exactly 30, so a block sidelobe at the threshold gives 1.9e-6 per frame if it is taken (W5). The refusal below 28 block chips is tested on the model and through itc_top only.
+27. The offset d is counted from the peak (first-path specification, Result), so two CIRs whose peaks lie on either side of p ± N/2 give a sequence difference near N on a consistent frame (N = 1016, p = 40, near-equal paths at lags −506 and −510, design review M4), and no case runs it. The CIR-short rule of the start-of-frame unit moves its boundary by one symbol when p < W + 4, but a peak far ahead of p can also wrap the searchback window through tap 0 (p = 40, peak tap 24, W = 32), so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps (M5). No case runs it.
+28. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The delay-lock loop rule refuses the unstable and underdamped shifts, but at L ≤ 13 the recommended dll_prop_shift of 2 holds a limit cycle of up to ±0.5 sample at the strongest prompts, where the model keeps the timestamps within 2.2 units, and no case runs the highest discriminator slope (design review, D1). The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and is the worst path of itc_sfd before placement (+144 ps at WC), which its layout meets.
+29. A receive that acquires on the pattern of the frame before keeps that frame's lattice, and the next frame can lie up to two samples away from it. The delay-lock loop then pulls the lattice in during the accumulation. Without noise the timestamp of such a frame 112 units ahead of the lattice of frame 1 lies 6.7 units before the arrival (L = 8), and test_sfd_seed_cases.py test_lattice_ahead_of_frame_before_model is a listed failure (xfail). Of 18 such offsets and antenna delays from −112 to +112 units on the model, that is the only one that misses the 3-unit invariant with the matched filter. No case runs it through itc_top.
