@@ -30,6 +30,7 @@ module itc_ctl_code_check_chk
   logic      [CHIP_COUNT_W-1:0] peak_q;
   logic      [CHIP_COUNT_W-1:0] sidelobe_q;
   logic                         lag_examined_q;
+  logic                         repeats_q;
   int                           fraction_q;
   logic                         changed;
   logic      [     QUIET_W-1:0] quiet;
@@ -79,6 +80,31 @@ module itc_ctl_code_check_chk
     return largest;
   endfunction
 
+  // some |R(k)| = R(0) over lags 1 to ceil(L/2), the lags that the pass forms
+  function automatic logic shift_repeats(input code_cfg_t code_cfg);
+    int value[CODE_LEN_MAX];
+    int length;
+    int sum;
+    int peak;
+    logic repeats;
+    for (int chip = 0; chip < CODE_LEN_MAX; chip++) begin
+      value[chip] = int'(code_cfg.pos[chip]) - int'(code_cfg.neg[chip]);
+    end
+    length  = int'(code_cfg.len);
+    peak    = peak_chips(code_cfg);
+    repeats = 1'b0;
+    for (int lag = 1; lag <= (length + 1) / 2; lag++) begin
+      sum = 0;
+      for (int chip = 0; chip < length; chip++) begin
+        sum += value[chip] * value[(chip+lag)%length];
+      end
+      if (sum == peak || sum == -peak) begin
+        repeats = 1'b1;
+      end
+    end
+    return repeats;
+  endfunction
+
   assign code         = reg_code_rx_cfg.code;
   assign window       = reg_code_rx_cfg.fpd.sb_window;
   assign fraction     = int'(reg_code_rx_cfg.fpd.peak_frac);
@@ -92,12 +118,14 @@ module itc_ctl_code_check_chk
       peak_q         <= '0;
       sidelobe_q     <= '0;
       lag_examined_q <= 1'b0;
+      repeats_q      <= 1'b0;
     end else if (code != code_q || window != window_q) begin
       code_q         <= code;
       window_q       <= window;
       peak_q         <= CHIP_COUNT_W'(peak_chips(code));
       sidelobe_q     <= CHIP_COUNT_W'(largest_sidelobe(code, window));
       lag_examined_q <= window != '0 && code.len != '0;
+      repeats_q      <= shift_repeats(code);
     end
   end
 
@@ -111,7 +139,7 @@ module itc_ctl_code_check_chk
 
   // cycles since the last change, the first cycle out of reset counting as one
   assign changed = code != code_q || window != window_q || fraction != fraction_q;
-  assign quiet = changed ? '0 : quiet_q;
+  assign quiet   = changed ? '0 : quiet_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +154,7 @@ module itc_ctl_code_check_chk
   // rule figures one sample back, which equal the present ones whenever the result is current
   assign peak_level = fraction_q * int'(peak_q);
   assign sidelobe_level = int'(SIDELOBE_SCALE) * int'(sidelobe_q) + int'(SIDELOBE_MARGIN) * int'(peak_q);
-  assign refused = lag_examined_q && sidelobe_level > peak_level;
+  assign refused = lag_examined_q && sidelobe_level > peak_level || repeats_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -144,7 +172,7 @@ module itc_ctl_code_check_chk
   a_accept_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> code_chk_ok);
 
-  // sidelobe rule, from the end of a pass that started with the present fields
+  // sidelobe and shift rules, from the end of a pass that started with the present fields
   a_rule :
   assert property (code_chk_current |-> code_chk_ok == !refused);
 
