@@ -210,16 +210,28 @@ module itc_ctl_chk
   a_key_run :
   assert property (rx_run_q || tx_run_q |=> $stable(ctl_sts_key));
 
-  // payload gap of an accepted start, all 20 bits
+  // payload layout of an accepted start, gap in all 20 bits
   a_rx_gap_rule :
   assert property (ctl_rx_cmd.start && ctl_rx_cfg.pay.sym_ns != '0 |->
                    32'(ctl_rx_cfg.pay.gap_ns)
                    >= 32'(ctl_rx_cfg.sts.blocks) * 32'(ctl_rx_cfg.code.len) * CHIP_NS
                       + FP_LATENCY_NS);
-  a_tx_gap_rule :
+  a_rx_silence_rule :
+  assert property (ctl_rx_cmd.start && ctl_rx_cfg.pay.sym_ns != '0 |->
+                   32'(ctl_rx_cfg.pay.gap_ns)
+                   >= (32'(ctl_rx_cfg.sts.blocks) + 2) * 32'(ctl_rx_cfg.code.len) * CHIP_NS + 8);
+  a_rx_spacing_rule :
+  assert property (ctl_rx_cmd.start && ctl_rx_cfg.pay.sym_ns != '0 |->
+                   32'(ctl_rx_cfg.pay.sym_ns)
+                   >= 24 * 32'(ctl_rx_cfg.code.len) + 32 * (32'(ctl_rx_cfg.pay.burst) + 1));
+  a_tx_silence_rule :
   assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
                    32'(ctl_tx_cfg.pay.gap_ns)
-                   >= 32'(ctl_tx_cfg.sts.blocks) * 32'(ctl_tx_cfg.code.len) * CHIP_NS);
+                   >= (32'(ctl_tx_cfg.sts.blocks) + 2) * 32'(ctl_tx_cfg.code.len) * CHIP_NS + 8);
+  a_tx_spacing_rule :
+  assert property (ctl_tx_cmd.start && ctl_tx_cfg.pay.sym_ns != '0 |->
+                   32'(ctl_tx_cfg.pay.sym_ns)
+                   >= 24 * 32'(ctl_tx_cfg.code.len) + 32 * (32'(ctl_tx_cfg.pay.burst) + 1));
 
   // the start-of-frame search never gets a pattern that silence or the preamble can match
   a_rx_pattern_rule :
