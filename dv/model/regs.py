@@ -300,7 +300,6 @@ def nonzero_chips(code_words, length: int) -> int:
     return sum(chip_field(code_words, index) in (0b01, 0b11) for index in range(length))
 
 
-DEM_PIPE_NS = 24
 CIR_CHIPS_MIN = 8
 FIRST_PATH_BUDGET_NS = 1200
 MAX_BLOCKS = 64
@@ -351,22 +350,31 @@ def mark_after(op: int, values: dict[str, int], key_words, mark: int, turn: bool
     return transmit_counter(key_words) + blocks
 
 
+def payload_spacing_limit(values: dict[str, int]) -> int:
+    return 3 * 8 * field(values, "L") + 32 * (field(values, "BURST") + 1)
+
+
+def payload_silence_limit(values: dict[str, int]) -> int:
+    return 8 * field(values, "L") * (field(values, "K") + 2) + 8
+
+
 def receive_payload_errors(values: dict[str, int]) -> list[str]:
     symbol = field(values, "SYMBOL")
     if symbol == 0:
         return []
     errors = []
     burst = field(values, "BURST")
-    window = field(values, "WINDOW")
+    gap = field(values, "GAP")
     if not 1 <= burst <= 16:
         errors.append("burst length outside 1 to 16")
-    if window == 0:
+    if field(values, "WINDOW") == 0:
         errors.append("channel window 0")
-    if symbol < 2 * (8 * (burst - 1) + window + DEM_PIPE_NS):
-        errors.append("payload half-symbol shorter than the despread burst and the decoder pipeline")
-    gap_limit = 8 * field(values, "L") * field(values, "K") + FIRST_PATH_BUDGET_NS
-    if field(values, "GAP") < gap_limit:
+    if symbol < payload_spacing_limit(values):
+        errors.append("payload symbol below 3·N + 32·(B + 1)")
+    if gap < 8 * field(values, "L") * field(values, "K") + FIRST_PATH_BUDGET_NS:
         errors.append("payload gap below the sequence and the first-path budget")
+    if gap < payload_silence_limit(values):
+        errors.append("payload gap below the sequence and two silent symbols")
     return errors
 
 
@@ -375,13 +383,12 @@ def transmit_payload_errors(values: dict[str, int]) -> list[str]:
     if symbol == 0:
         return []
     errors = []
-    burst = field(values, "BURST")
-    if not 1 <= burst <= 16:
+    if not 1 <= field(values, "BURST") <= 16:
         errors.append("burst length outside 1 to 16")
-    if symbol < 16 * burst:
-        errors.append("payload half-symbol shorter than the burst")
-    if field(values, "GAP") < 8 * field(values, "L") * field(values, "K"):
-        errors.append("payload gap below the sequence")
+    if symbol < payload_spacing_limit(values):
+        errors.append("payload symbol below 3·N + 32·(B + 1)")
+    if field(values, "GAP") < payload_silence_limit(values):
+        errors.append("payload gap below the sequence and two silent symbols")
     return errors
 
 
@@ -410,6 +417,8 @@ def receive_errors(values: dict[str, int], code_words) -> list[str]:
         errors.append("fewer than 8 accumulated chips")
     if field(values, "FRACTION") < PEAK_FRACTION_MIN:
         errors.append("peak fraction below 0x30")
+    if shift_lag(code_words, length) is not None:
+        errors.append("code equal to a cyclic shift of itself or of its negation")
     if sidelobe_lag(values, code_words) is not None:
         errors.append("code sidelobe within 8/256 of the peak fraction in the searchback window")
     if field(values, "K") > MAX_BLOCKS:
@@ -438,6 +447,22 @@ def chip_value(code_words, index: int) -> int:
     return {0b01: 1, 0b11: -1}.get(chip_field(code_words, index), 0)
 
 
+def autocorrelation(chips: list[int], lag: int) -> int:
+    return sum(chips[index] * chips[(index + lag) % len(chips)] for index in range(len(chips)))
+
+
+def shift_lag(code_words, length: int) -> int | None:
+    """First lag k from 1 to floor(L/2) with |R(k)| = R(0), for a code with a nonzero chip."""
+    chips = [chip_value(code_words, index) for index in range(length)]
+    peak = autocorrelation(chips, 0)
+    if peak == 0:
+        return None
+    for lag in range(1, length // 2 + 1):
+        if abs(autocorrelation(chips, lag)) == peak:
+            return lag
+    return None
+
+
 def sidelobe_lag(values: dict[str, int], code_words) -> int | None:
     """First chip lag k, up to ceil(W/8) with W the searchback window clamped to 4·L - 1, at which
     256·|R(k)| + 8·R(0) > b·R(0) for the periodic autocorrelation R of the code."""
@@ -445,11 +470,11 @@ def sidelobe_lag(values: dict[str, int], code_words) -> int | None:
     if length < 8:
         return None
     chips = [chip_value(code_words, index) for index in range(length)]
-    peak = sum(chip * chip for chip in chips)
+    peak = autocorrelation(chips, 0)
     fraction = field(values, "FRACTION")
     window = min(field(values, "SEARCHBACK"), 4 * length - 1)
     for lag in range(1, (window + 7) // 8 + 1):
-        sidelobe = abs(sum(chips[index] * chips[(index + lag) % length] for index in range(length)))
+        sidelobe = abs(autocorrelation(chips, lag))
         if 256 * sidelobe + 8 * peak > fraction * peak:
             return lag
     return None
