@@ -93,6 +93,9 @@ Tests in place
    * - Invariant at other code lengths
      - on the model, the 3-unit invariant at all 64 fractions on three lanes for L = 8, 16 and 64 with the timebase wrapping inside the accumulation; through the RTL, the four grid positions of largest model error at L = 8 and at L = 64 on four instances across the wrap, bit-exact with the model and within 3 units
      - dv/tests/test_invariant_codes.py
+   * - Codes equal to a shift of themselves
+     - receive starts refused with CFG_ERR and without rf_rx_on for 1 0 0 0 −1 0 0 0 and 1 0 0 0 1 0 0 0 at L = 8, a block sent twice at L = 16 and 1 0 0 1 0 0 1 0 0 at L = 9, and transmits with TURN at L = 8 and 16 refused alike, while a plain transmit takes the same code; the boundary code 1 0 0 0 −1 0 1 0 accepted for a receive and with TURN, and received through itc_top at peak taps from 0 to 63 on both sides of 32 and pulse peaks of 29, 30 and 31 steps, four instances to a frame, bit-exact with the model and within 3 units
+     - dv/tests/test_code_shift.py
    * - Chip minimum of the accumulation
      - the receive check of RX_ACC[10:0] times the nonzero chips against 8 for 1 to 8 chips, with a 10 chip, with chips from L on and with TURN; on the model, L = 8 with four, three and two nonzero chips at RX_ACC[10:0] = 2, 3 and 4 within 3 units at 32 fractions on three lanes, four instances to a frame, at pulse peaks of 25, 27 and 29 ADC steps and at 31; through itc_top, RX_ACC[10:0] = 1 refused with CFG_ERR in all four instances, then RX_ACC[10:0] = 2 bit-exact with the model and within 3 units at the four positions of largest model error at a peak of 31 steps
      - dv/tests/test_control.py
@@ -165,6 +168,9 @@ Tests in place
    * - Payload
      - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm, a sequence and payload with the timebase wrapping in the sequence, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
      - dv/tests/test_payload.py
+   * - Payload spacing and silence
+     - a payload of T_sym 128 ns with B = 5 at L = 16, which repeats the code, refused for transmit and receive; the last accepted and first refused symbol length and gap of the spacing, silence and first-path budget rules at L = 8, 16 and 127 with K = 0, 1 and 2, also with TURN; through itc_top, a frame sent by one instance at L = 16, B = 5, T_sym 576 ns and a gap of 264 ns whose bytes 45 and 46 complete the pattern in the payload, and receives without payload in three instances opened at payload symbols 30, 31.5 and 64 after its pattern. No timestamp group commits, every receive runs until it is aborted, and STATUS and the end equal the model
+     - dv/tests/test_payload_spacing.py
    * - Model agreement
      - six frames, each received by the four instances (24 packets), all with a payload and five with a sequence, the 1,024-symbol packet with a 127-chip code; the 20 sweeps are those of test_listen.py twenty_sweeps_bit_exact
      - dv/tests/test_agreement.py
