@@ -25,7 +25,7 @@ TRACKING = {"dll_prop_shift": 2, "dll_rate_shift": 0, "carrier_shift": 4}
 KEY = 0x2B7E_1516_28AE_D2A6_ABF7_1588_09CF_4F3C
 STS_SETTINGS = dict(tolerance=2, pn_floor=0x0800)
 SEQUENCE_BLOCKS = 2
-PAYLOAD_SYMBOL_NS = 64
+PAYLOAD_SYMBOL_NS = 256
 PAYLOAD_GAP_NS = 1232
 CHANNEL_WINDOW = 8
 

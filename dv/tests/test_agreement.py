@@ -8,7 +8,7 @@ import pytest
 
 import test_listen
 from itc_env import run
-from model import channel, sts, tx
+from model import channel, regs, sts, tx
 from test_rx import each
 from test_sts import (
     ANTENNAS,
@@ -31,8 +31,6 @@ from test_sts import (
 )
 
 STS_DEFAULT = dict(tolerance=2, pn_floor=0x0800)
-LAYOUT_PIPE_NS = 24
-LAYOUT_GAP_NS = 1200
 SWEEP_TEST = "twenty_sweeps_bit_exact"
 SWEEPS = 20
 
@@ -69,7 +67,20 @@ def code_of(length: int, rng) -> tuple[int, ...]:
         return CODE_31
     if length == 127:
         return CODE_127
-    return tuple(int(chip) for chip in rng.choice([-1, 1], size=length))
+    # a draw that the shift rule refuses is drawn again
+    while True:
+        code = tuple(int(chip) for chip in rng.choice([-1, 1], size=length))
+        if regs.shift_lag(tx.encode_code_words(code), length) is None:
+            return code
+
+
+def shortest_layout(length: int, blocks: int, burst: int) -> tuple[int, int]:
+    """Shortest payload symbol and gap in ns that the receive and transmit checks accept."""
+    values: dict[str, int] = {}
+    for name, value in (("L", length), ("K", blocks), ("BURST", burst)):
+        regs.put_field(values, name, value)
+    gap = max(8 * length * blocks + regs.FIRST_PATH_BUDGET_NS, regs.payload_silence_limit(values))
+    return regs.payload_spacing_limit(values), gap
 
 
 async def agree(dut, tb, packet: Packet, seed: int, frame_number: int = 1) -> tuple[int, list[str]]:
@@ -78,8 +89,9 @@ async def agree(dut, tb, packet: Packet, seed: int, frame_number: int = 1) -> tu
     code = code_of(packet.length, rng)
     cfg = rx_config(code=code, peak_tap=packet.peak_tap, preamble=packet.preamble, acc_symbols=packet.acc_symbols,
                     lock_symbols=min(16, packet.acc_symbols - 2), chan_window=packet.chan_window)
-    symbol = 2 * (8 * (packet.burst - 1) + packet.chan_window + LAYOUT_PIPE_NS) + int(rng.integers(0, 9))
-    gap = 8 * packet.length * packet.blocks + LAYOUT_GAP_NS + int(rng.integers(0, 100))
+    symbol, gap = shortest_layout(packet.length, packet.blocks, packet.burst)
+    symbol += int(rng.integers(0, 9))
+    gap += int(rng.integers(0, 100))
     pay = tx.PayConfig(sym_ns=symbol, burst=packet.burst, bytes=packet.bytes,
                        burst_code=int(rng.integers(0, 1 << packet.burst)), gap_ns=gap)
     data = bytes(rng.integers(0, 256, packet.bytes, dtype=np.uint8).tolist())

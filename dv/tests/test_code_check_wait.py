@@ -17,7 +17,8 @@ SETTLE_CYCLES = 3 * PASS_CYCLES
 CHIP_FIELDS = {1: 0b01, -1: 0b11, 0: 0b00}
 BASE_CHIPS = (1, 0, -1, 1, 0, 0, 1, -1)
 
-# L 8 base code, R(1) = -3 of R(0) = 5, so lag 1 decides from b = 0xA1 down
+# L 8 base code, R(1) = -3 of R(0) = 5, so lag 1 decides from b = 0xA1 down; chip 5 set to -1 makes R(1) = -4
+# of 6, where chip 4 would also make R(4) = -R(0) and bring in the shift rule
 SHORT = {"L": 8, "FRACTION": 0xA2, "SEARCHBACK": 16}
 SHORT_CODE = dict(enumerate(BASE_CHIPS))
 # L 127, chips 0 and 60: R(60) = R(67) = 1 of R(0) = 2, refused below b = 0x88 once the window reaches lag 60;
@@ -174,9 +175,9 @@ async def refused_code_waits(dut):
 
     # lag 1 at L 8
     await checker.configure(SHORT, SHORT_CODE)
-    write = await checker.chip(4, -1)
-    checker.expect_lag("L 8 chip 4 to -1", 1)
-    await checker.command("L 8 chip 4 to -1", write.cycle)
+    write = await checker.chip(5, -1)
+    checker.expect_lag("L 8 chip 5 to -1", 1)
+    await checker.command("L 8 chip 5 to -1", write.cycle)
 
     # lag 60 at L 127
     await checker.configure(LONG, LONG_CODE)
@@ -196,10 +197,10 @@ async def refused_code_waits(dut):
 async def accepted_code_starts(dut):
     checker = await start(dut)
 
-    await checker.configure(SHORT, {**SHORT_CODE, 4: -1})
-    write = await checker.chip(4, 0)
-    checker.expect_lag("L 8 chip 4 to 0", None)
-    await checker.command("L 8 chip 4 to 0", write.cycle)
+    await checker.configure(SHORT, {**SHORT_CODE, 5: -1})
+    write = await checker.chip(5, 0)
+    checker.expect_lag("L 8 chip 5 to 0", None)
+    await checker.command("L 8 chip 5 to 0", write.cycle)
 
     await checker.configure(LONG, {**LONG_CODE, 120: 1})
     write = await checker.chip(120, 0)
@@ -232,8 +233,8 @@ async def change_during_pass(dut):
     checker = await start(dut)
     # (label, fields, code, chip, settled value, first value and its lag, second value and its lag)
     plans = [
-        ("L 8 accepted to refused", SHORT, SHORT_CODE, 4, 1, (0, None), (-1, 1)),
-        ("L 8 refused to accepted", SHORT, SHORT_CODE, 4, 1, (-1, 1), (0, None)),
+        ("L 8 accepted to refused", SHORT, SHORT_CODE, 5, 1, (0, None), (-1, 1)),
+        ("L 8 refused to accepted", SHORT, SHORT_CODE, 5, 1, (-1, 1), (0, None)),
         ("L 127 accepted to refused", LONG, LONG_CODE, 120, -1, (0, None), (1, 60)),
         ("L 127 refused to accepted", LONG, LONG_CODE, 120, -1, (1, 60), (0, None)),
         # the second code is the settled one, whose pass had ended before the first write

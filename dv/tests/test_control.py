@@ -7,10 +7,10 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from itc_env import CYCLE_STEP, run, time_add, time_difference
 from model import regs
 from model.listen import LedConfig
-from model.receive import RX_ACC
+from model.receive import RX_ACC, msequence
 from model.regs import BY_NAME, RegisterFile, command_word, status
 from model.timebase import LANES
-from model.tx import CHIP_UNITS, TxConfig, frame_chips, immediate_chip0
+from model.tx import CHIP_UNITS, TxConfig, encode_code_words, frame_chips, immediate_chip0
 from test_regs import (
     Instance,
     Trace,
@@ -45,6 +45,9 @@ from test_rx import (
 from test_rx_track import GRID_FRACTIONS, LEAD_SYMBOLS, position_link, position_of, track_config
 
 SEED = 5521
+# codes that no cyclic shift maps onto themselves or their negation, so the shift rule passes them
+FULL_CODE_8 = (1, 1, 1, -1, 1, 1, -1, 1)
+CODE_16 = msequence(4) + (1,)
 LONG_LISTEN = {"period": 100, "step": 5, "width": 30, "gain": 10, "de_delay": 8, "dump": 2, "reset": 2}
 
 
@@ -715,8 +718,8 @@ def pattern_fields(pattern, match: int) -> dict[str, int]:
 def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
     """(label, op, turn, field changes, code words) around every listed check."""
     receive, transmit, listen = regs.OP_RECEIVE, regs.OP_TRANSMIT, regs.OP_LISTEN
-    long_code = code_with({k: 0b01 for k in range(127)})
-    code_16 = code_with({k: 0b01 for k in range(16)})
+    long_code = encode_code_words(msequence(7))
+    code_16 = encode_code_words(CODE_16)
     code_8 = code_with({0: 0b01, 3: 0b01, 4: 0b11, 7: 0b01})
     cases = [
         ("L 7", receive, False, {"L": 7, "PEAK": 0}, None),
@@ -753,7 +756,7 @@ def directed_cases() -> list[tuple[str, int, bool, dict, list[int] | None]]:
         ("accumulate 1024", receive, False, {"ACC": 1024}, None),
         ("accumulate 1025", receive, False, {"ACC": 1025}, None),
         # accumulation count against the nonzero chips of the code
-        ("8 chips accumulate 1", receive, False, {"ACC": 1}, code_with({k: 0b01 for k in range(8)})),
+        ("8 chips accumulate 1", receive, False, {"ACC": 1}, encode_code_words(FULL_CODE_8)),
         ("5 chips accumulate 1", receive, False, {"ACC": 1}, None),
         ("5 chips accumulate 2", receive, False, {"ACC": 2}, None),
         ("4 chips accumulate 1", receive, False, {"ACC": 1}, code_8),
@@ -1095,7 +1098,7 @@ async def key_window_marks(dut):
     regs.put_field(values, "L", 16)
     regs.put_field(values, "PEAK", 0)
     regs.put_field(values, "K", 4)
-    await instance.load(values, code_with({k: 0b01 for k in range(16)}))
+    await instance.load(values, encode_code_words(CODE_16))
     top = 1 << 128
 
     async def start(label: str, op: int, wanted: str, turn: bool = False, tx: int | None = None,
@@ -1154,7 +1157,7 @@ async def key_window_marks(dut):
 
     # reset clears the mark
     await reset_pulse(tb, instance)
-    await instance.load(values, code_with({k: 0b01 for k in range(16)}))
+    await instance.load(values, encode_code_words(CODE_16))
     await write_counter(instance, TX_COUNTER, 0)
     await start("transmit at 0 after reset", regs.OP_TRANSMIT, "accepted", tx=0)
 

@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from itc_env import run
 from model import sts, tx
-from test_agreement import LAYOUT_GAP_NS, LAYOUT_PIPE_NS, STS_DEFAULT
+from test_agreement import STS_DEFAULT, shortest_layout
 from test_rx import check_receive, each, launch, level_edges, make_frame, model_receive, receive_frame, single_link
 from test_rx import configure as configure_receive
 from test_rx import rx_config as receive_config
@@ -41,8 +41,9 @@ CLEARED = ("STATUS", "STATE", "RX_INFO", "STS_INFO", "PAY_INFO")
 def frame_setup(seed: int, counter: int):
     rng = np.random.default_rng(seed)
     cfg = rx_config(code=CODE_31, peak_tap=200, preamble=40, acc_symbols=16, lock_symbols=14, chan_window=8)
-    symbol = 2 * (8 * (BURST - 1) + cfg.chan_window + LAYOUT_PIPE_NS) + 4
-    gap = 8 * cfg.code_len * BLOCKS + LAYOUT_GAP_NS + 20
+    symbol, gap = shortest_layout(cfg.code_len, BLOCKS, BURST)
+    symbol += 4
+    gap += 20
     pay = tx.PayConfig(sym_ns=symbol, burst=BURST, bytes=BYTES, burst_code=0b0110, gap_ns=gap)
     data = bytes(rng.integers(0, 256, BYTES, dtype=np.uint8).tolist())
     sts_cfg = sts.StsConfig(BLOCKS, **STS_DEFAULT)
