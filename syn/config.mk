@@ -48,6 +48,12 @@ endif
 ifeq ($(DESIGN_NAME),itc_dem)
 export HOLD_SLACK_MARGIN ?= 40
 endif
+# Hold repair at the result inputs crowds the cells beside the ports, and global routing at the
+# platform's adjustment of 0.25 ended with 546 overflows there. Detailed routing has the room.
+ifeq ($(DESIGN_NAME),itc_ctl)
+export PRE_GLOBAL_ROUTE_TCL ?= $(SYN_DIR)grt_adjust.tcl
+export GRT_LAYER_ADJUSTMENT ?= 0.10
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
