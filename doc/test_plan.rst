@@ -120,6 +120,9 @@ Tests in place
    * - Start-of-frame noise
      - on the model, receives seeded by a forced detection on a pattern symbol or up to 32 symbols after the frame, with the symbol, L = 8, 16 or 127, the pattern, the accumulation, a clock offset up to ±40 ppm and the carrier phase drawn from a fixed seed, at 12 dB per symbol and at the SNR of the acquisition target (14.96 dB). The SNR per symbol is the power of the prompt correlation of one symbol over the noise power of one of its components, as for the acquisition target. The SFD timeout is M + 64 symbols from the detection, and a receive whose seeded restart the clock offset moves onto the last preamble symbol is seeded three symbols later instead. No receive commits a wrong marker, which is a timestamp further from the arrival than the searchback window plus one tap, because the first-path search cannot place the true marker's timestamp there. The committed, refused (CIR short) and timed-out receives are counted. make test runs 6 receives at each SNR, and make sfd-noise 10,000 at each SNR
      - dv/tests/test_sfd_noise.py
+   * - Payload taken for a preamble
+     - on the model, without noise on a single path, with the code of five +1 chips followed by zeros, RX_ACC 4 with lock 0, p = 5, FPD_CFG1 0, peak fraction 0x40, the loops off, no timeouts and the patterns +1 +1 0 0 −1 0 −1 0 −1 0 +1 −1 0 (SFD_MATCH 13), +1 −1 +1 +1 −1 −1 +1 −1 (SFD_MATCH 8) and sixteen −1 (SFD_MATCH 16). The frame has a 24-symbol preamble and, after the gap, 60 payload bytes with burst code 0: all 0x00, all 0xFF, all 0x55, 0x3C and 0x1F at bytes 45 and 46 among zeros, or random bytes. With 128 ns payload symbols, bursts of five and a gap of 2,000 ns at L = 16, which the spacing rule refuses, a receive opened about 30 payload symbols in commits a marker 388.6 payload symbols behind the frame's own, and restarts seeded on its bursts pass the head of the run with the pair, all-zero and all-one data. At the boundary of the spacing and silence rules, S = 3·N + 32·(B + 1) and G = 16·L + 8, for L = 8, 16 and 31 and B = 1, 5 and 16, no receive opened at payload symbol 30 or halfway through the payload commits a marker, no restart seeded on a burst of nine payload symbols at five prompt positions across the reach of the burst passes the head or commits, and a restart on every pattern symbol commits the true marker within 3 units or none, while a restart 20 symbols ahead of the pattern commits it. A restart is cut 64 symbols after the first window behind its head, and runs to the end of the frame when its head passes. With ITC_PAYLOAD_PASS_FULL=1 the test also opens a receive at every 32nd payload symbol, restarts on each of the first 16 payload symbols and every 37th after them at every second nanosecond of the reach of the burst, repeats every layout with S one above the spacing rule, and runs the opened receives and the restarts on the pattern to the end of the frame
+     - dv/tests/test_payload_pass_model.py
    * - Ranging target
      - 1,000 model packets at 30 dB, 64-symbol preamble, up to ±40 ppm, and with a stronger later path 4 ns behind; a few packets through the RTL
      - dv/tests/test_ranging_target.py
