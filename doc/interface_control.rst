@@ -256,7 +256,7 @@ The peak fraction rule keeps the searchback off the leading sidelobe of the puls
 
 The sidelobe rule keeps the searchback from taking a code sidelobe as the first path. R(k) is the periodic autocorrelation of chips 0 to L − 1 at a lag of k chips, b is the peak fraction and W is the searchback window FPD_CFG1[9:0] limited to 4·L − 1. A receive is refused when, for some lag k from 1 to ⌈W/8⌉, 256·|R(k)| + 8·R(0) > b·R(0). The margin of 8/256 of the peak covers the ADC rounding, which lifts a sidelobe tap by up to 2.1 % of the peak at the input levels of Timestamp accuracy. For example, the code 1 0 −1 1 0 0 1 −1 has R(0) = 5 and R(1) = −3, so with W = 16 it is refused up to b = 0xA1 and accepted from 0xA2 on.
 
-The shift rule refuses a code that a receive cannot place in its symbol. A receive is refused when |R(k)| = R(0) for some lag k from 1 to ⌊L/2⌋, which covers every lag, because R(L − k) = R(k). That holds exactly when the code equals its own cyclic shift by k chips or the negation of it. The preamble then looks the same at two lags 8·k ns apart, so the CIR holds a copy of the path of equal magnitude 8·k taps away. Acquisition can frame either of them, and the peak pass takes the lower tap, so the timestamp can be early by 8·k ns, or the pattern is never formed. A code whose largest sidelobe is smaller than R(0) leaves the path the largest lag of the preamble. For example, 1 0 0 0 −1 0 0 0 (R(4) = −R(0)) and, at L = 9, 1 0 0 1 0 0 1 0 0 (R(3) = R(0)) are refused, while 1 0 0 0 −1 0 1 0 (R(0) = 3, R(4) = −2) is accepted.
+The shift rule refuses a code that a receive cannot place in its symbol. A receive is refused when |R(k)| = R(0) for some lag k from 1 to ⌊L/2⌋, which covers every lag, because R(L − k) = R(k). That holds exactly when the code equals its own cyclic shift by k chips or the negation of it. The preamble then looks the same at two lags 8·k ns apart, so the CIR holds a copy of the path of equal magnitude 8·k taps away. Acquisition can frame either of them, and the peak pass takes the lower tap, so the timestamp can be early by 8·k ns, or the pattern is never formed. A code whose largest sidelobe is smaller than R(0) leaves the path the largest lag of the preamble. For example, 1 0 0 0 −1 0 0 0 (R(4) = −R(0)) and, at L = 9, 1 0 0 1 0 0 1 0 0 (R(3) = R(0)) are refused, while 1 0 0 0 −1 0 1 0 (R(0) = 3, R(4) = −2) passes it. The sidelobe rule still refuses that code for W from 25 on unless b is at least 0xB3.
 
 The delay-lock loop rule keeps the loop of the tracking unit stable and damped at every level and phase of the prompt, except for the limit cycle of a proportional shift of 2 at L ≤ 13 that the tracking specification states (DLL, Loop stability). With s_p the proportional shift TRK_CFG0[4:0] and s_r the rate shift TRK_CFG0[12:8], a receive is refused when s_p or s_r is not 0 and s_p < 2, or when s_r is not 0 and s_r < 2·s_p + ⌈log2 N⌉ + 3. ⌈log2 N⌉ is 3 plus the bit length of L − 1, so it is 6 at L = 8 and 10 from L = 65 to 127. A rate integrator needs a proportional step to be stable, and a proportional step of 1/2 oscillates at a strong prompt. A rate integrator whose gain per symbol comes near the square of the proportional gain at the smallest discriminator slope leaves the loop ringing through the accumulation. For example, at L = 127 a rate shift of 16 is refused and 17 accepted with s_p = 2, and 18 is refused and 19 accepted with s_p = 3. The tracking specification gives the loop model and the measurements behind the rule.
 

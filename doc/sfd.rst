@@ -148,7 +148,7 @@ The run starts again at every held clear, because the new reference is taken fro
 
 A receive opened late in the preamble of one frame can acquire on its pattern and frame the symbols that follow, so that a frame sent after a short gap is seeded and accumulated in its own preamble. The run judges the decisions from the seeded restart on, which is also the first accumulated symbol, and not the symbols where acquisition or the seed of the carrier loop took place. The four seed products of the carrier loop come from the first prompts after framing (tracking specification, Carrier loop), and here they can pair two pattern symbols of the frame before, or a pattern symbol with the gap. A product of a +1 and a −1 pattern symbol lies near half a turn, so the seeded word is off by about a quarter of that per symbol (44° per symbol at L = 8), and the gear products turn it back during the accumulation. The accumulated preamble symbols are then summed at a phase that moves from symbol to symbol, and the decisions after the restart turn to 0 and −1 until the word has settled. The head of the run fails, the window of the true pattern is refused, and firmware sees CIR_SHORT and no timestamp group for that frame. Such a CIR can still place the first path correctly, but the run cannot tell it from one that does not, and a frame is received only when its own preamble holds the acquisition and the seed of the loops (interface specification, Receive, CIR short). Without noise the prompt of a silent gap symbol is 0 and a seed product with both components 0 is skipped, so a receive whose first product pairs the last pattern symbol with the gap takes its seed in the next preamble and commits. With noise that product takes a random angle, and whether such a frame commits depends on the noise of the gap.
 
-A payload can hold data that a run cannot tell from a preamble, for example a symbol of exactly N ns whose burst matches the code, with all-zero data. The payload layout rules of the configuration checks (interface specification, Configuration checks) therefore keep every payload sparse against the framing symbols, and the run then fails in it whatever the data. A noiseless single path is assumed.
+A payload can hold data that a run cannot tell from a preamble, for example a symbol of exactly N ns whose burst matches the code, with all-zero data. The payload layout rules of the configuration checks (interface specification, Configuration checks) therefore keep every payload sparse against the framing symbols, and the run then fails in it whatever the data. A noiseless single path is assumed, and the DC estimate of the front end, which is frozen at lock, is taken to leave silent samples at 0.
 
 A pulse reaches the prompt samples only within 8 ns of its centre, because its ADC samples are 0 beyond 5 ns and the Farrow filter reads two samples on either side. A burst of B pulses 8 ns apart therefore reaches a span of σ + 1 samples, σ = 8·(B + 1), and at most τ = ⌈(σ + 1)/N⌉ + 1 framing symbols. A framing symbol that no burst reaches has the prompt 0, which is decided 0 against any reference because both thresholds are strict. A head that passes needs at least 11 of the 12 framing symbols of decisions 5 to 16 reached, so at least q = ⌈11/τ⌉ bursts must reach a stretch of 12·N ns. Burst j starts at j·S or j·S + ⌊S/2⌋ after the start of the payload, so q consecutive bursts span at least (q − 1)·S − ⌊S/2⌋, and they can all reach the stretch only when that is at most 12·N − 1 + σ. The spacing rule S ≥ 3·N + 4·σ excludes this for every τ:
 
@@ -160,7 +160,7 @@ A pulse reaches the prompt samples only within 8 ns of its centre, because its A
 
 A restart inside a payload therefore never passes the head, and H is final after decision 16, so its run never qualifies. A slip of the framing moves a boundary by one sample, which the 8 ns reach covers with 1 ns to spare.
 
-A restart on pattern symbol j makes its first decision after the pattern at i0 = M − j. The silence rule leaves the first two framing symbols after the sequence, or after the pattern when K = 0, without any reach of a burst, so they are decided 0. For 5 ≤ i0 ≤ 15 both lie in decisions 5 to 16 and the head fails. For i0 ≤ 4 decisions 5 to 16 are twelve consecutive framing symbols after the pattern, silent or in the payload, and the count above applies. For i0 = 16 (j = 0, M = 16) the head can pass only when every pattern symbol equals s(0), because 16·X ≤ R allows one other decision at R = 16 and decision 16 is silent. All +1 is refused by the pattern check, and all −1 is accepted only with SFD_MATCH 16, whose window at R = 16 begins with the second silent symbol and so agrees in at most 15. Every later window has a run with at least two silent decisions and at least two others in every twelve symbols of payload, which 16·X ≤ R never allows again. A restart in the silence builds its reference from prompts of 0, after which every decision is 0. With K > 0 a restart in the pattern meets sequence blocks first, which pass the head only by chance, as above.
+A restart on pattern symbol j makes its first decision after the pattern at i0 = M − j. The silence rule leaves the first two framing symbols after the sequence, or after the pattern when K = 0, without any reach of a burst, so they are decided 0. For 5 ≤ i0 ≤ 15 both lie in decisions 5 to 16 and the head fails. For i0 ≤ 4 decisions 5 to 16 are twelve consecutive framing symbols after the pattern, silent or in the payload, and the count above applies. For i0 = 16 (j = 0, M = 16) the head can pass only when every pattern symbol equals s(0), because 16·X ≤ R allows one other decision at R = 16 and decision 16 is silent. All +1 is refused by the pattern check, and all −1 is accepted only with SFD_MATCH 16, whose window at R = 16 begins with the second silent symbol and so agrees in at most 15. Every later window has a run with at least two silent decisions and at least two others in every twelve symbols of payload, which 16·X ≤ R never allows again. A restart in the silence builds its reference from prompts of 0, after which every decision is 0. With K > 0 a restart in the pattern meets sequence blocks first. When i0 + K ≤ 15 the two silent symbols still lie in decisions 5 to 16 and the head fails, and otherwise the blocks pass the head only by chance, as above. A restart in the last 15 preamble symbols leaves the true window a run shorter than 16, and a search of every pattern up to M = 11 and of 40,000 random patterns at each M from 12 to 16, with every payload decision after the first silent symbol left free, found no accepted pattern whose later window matches over a qualified run.
 
 The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the pattern checks needs neither.
 
