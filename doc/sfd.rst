@@ -160,7 +160,7 @@ A pulse reaches the prompt samples only within 8 ns of its centre, because its A
 
 A restart inside a payload therefore never passes the head, and H is final after decision 16, so its run never qualifies. A slip of the framing moves a boundary by one sample, which the 8 ns reach covers with 1 ns to spare.
 
-A restart on pattern symbol j makes its first decision after the pattern at i0 = M − j. The silence rule leaves the first two framing symbols after the sequence, or after the pattern when K = 0, without any reach of a burst, so they are decided 0. For 5 ≤ i0 ≤ 15 both lie in decisions 5 to 16 and the head fails. For i0 ≤ 4 decisions 5 to 16 are twelve consecutive framing symbols after the pattern, silent or in the payload, and the count above applies. For i0 = 16 (j = 0, M = 16) the head can pass only when every pattern symbol equals s(0), because 16·X ≤ R allows one other decision at R = 16 and decision 16 is silent. All +1 is refused by the pattern check, and all −1 is accepted only with SFD_MATCH 16, whose window at R = 16 begins with the second silent symbol and so agrees in at most 15. Every later window has a run with at least two silent decisions and at least two others in every twelve symbols of payload, which 16·X ≤ R never allows again. A restart in the silence builds its reference from prompts of 0, after which every decision is 0. With K > 0 a restart in the pattern meets sequence blocks first. When i0 + K ≤ 15 the two silent symbols still lie in decisions 5 to 16 and the head fails, and otherwise the blocks pass the head only by chance, as above. A restart in the last 15 preamble symbols leaves the true window a run shorter than 16, and a search of every pattern up to M = 11 and of 40,000 random patterns at each M from 12 to 16, with every payload decision after the first silent symbol left free, found no accepted pattern whose later window matches over a qualified run.
+A restart on pattern symbol j makes its first decision after the pattern at i0 = M − j. The silence rule leaves the first two framing symbols after the sequence, or after the pattern when K = 0, without any reach of a burst, so they are decided 0. For 5 ≤ i0 ≤ 15 both lie in decisions 5 to 16 and the head fails. For i0 ≤ 4 decisions 5 to 16 are twelve consecutive framing symbols after the pattern, silent or in the payload, and the count above applies. For i0 = 16 (j = 0, M = 16) the head can pass only when every pattern symbol equals s(0), because 16·X ≤ R allows one other decision at R = 16 and decision 16 is silent. All +1 is refused by the pattern check, and all −1 is accepted only with SFD_MATCH 16, whose window at R = 16 begins with the second silent symbol and so agrees in at most 15. Every later window has a run with at least two silent decisions and at least two others in every twelve symbols of payload, which 16·X ≤ R never allows again. A restart in the silence builds its reference from prompts of 0, after which every decision is 0. With K > 0 a restart in the pattern meets sequence blocks first. When i0 + K ≤ 15 the two silent symbols still lie in decisions 5 to 16 and the head fails, and otherwise the blocks pass the head only by chance, as above. A restart in the last 15 preamble symbols leaves the true window a run shorter than 16, and its later windows are not covered by this argument (design review, P6).
 
 The other candidates were not taken. A floor on the reference from a noise statistic needs a noise figure on the scale of the prompts before the pattern, and the only one the receive path forms, the noise floor of the CIR, is ready only after the accumulation, which a wrong restart has already taken. A minimum accumulation alone does not stop a reference inverted by a −1 pattern symbol, because the accumulated symbols then lie in the pattern and decide as +1. The run with the pattern checks needs neither.
 
