@@ -1239,3 +1239,55 @@ The layouts of the units that the receive repairs changed found the faults below
      - high
      - None. A port hold budget that follows the clock latency of the driving side at WC would remove most of the buffers. README known issue 8
      - make pnr UNIT=itc_ctl (fails)
+
+Codes and payloads that pass for a preamble
+-------------------------------------------
+
+Rows P1 and P2 are faults found at the ports after the layouts above. Their fixes went to a reader who had no part in them and was given only the requirements and the changed plan, and rows P3 to P6 are that reader's findings. P7 is a finding of the layout that followed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - L = 8, code 1 0 0 0 −1 0 0 0 (R(4) = −R(0)), RX_ACC 4, a noiseless single path. Every receive with p from 32 to 63 that committed gave d = −32 and RX_TS about 2,048 units early, and about one receive in five ended by the SFD timeout. The code equals the negation of its shift by four chips, so the CIR holds a copy of the path of equal magnitude 32 taps away, and the peak pass takes the lower tap.
+     - high
+     - The shift rule of the receive checks refuses a code with |R(k)| = R(0) for some k from 1 to ⌊L/2⌋. The serial sidelobe pass already forms those lags and adds one compare each, so the CMD wait is unchanged.
+     - test_code_shift.py, the shift cases of dv/unit/ctl (test_ctl_code.py)
+   * - P2
+     - L = 16, code 1 1 1 1 1 and eleven zeros, a payload of 128 ns symbols with bursts of five, 60 bytes of zeros but for 0x3C and 0x1F, and a receive without a payload opened after the frame's pattern. The receive took a run in the payload and matched the pattern in the data, committing RX_TS 388.6 payload symbols behind the marker. Every check accepted both sides.
+     - high
+     - The spacing rule S ≥ 3·N + 32·(B + 1) leaves two of any twelve framing symbols of a payload untouched by a burst, so no restart in a payload passes the head of the run whatever the data, and the silence rule G ≥ 8·L·(K + 2) + 8 ends the head of a restart in the pattern. Both apply to the transmit and to a receive with a payload, and they imply the earlier half-symbol rules, which are dropped.
+     - test_payload_spacing.py, test_payload_pass_model.py (model)
+   * - P3
+     - L = 8, the accepted code 1 0 0 0 −1 0 1 0, W = 16 and b = 16 with a noiseless path. The rounded leading lobe of the pulse, 10 % to 15 % of the peak 2 to 3 ns ahead of it, crosses a threshold of b·peak, and the searchback lands about 3 ns early.
+     - high
+     - None needed. The peak fraction rule already refuses b below 0x30, which lies above that lobe at every fractional delay.
+     - test_receive_faults.py, test_control.py config_checks_refuse
+   * - P4
+     - An all −1 pattern of 16 symbols was taken to be refused by the pattern check at every SFD_MATCH, because its window running into silence agrees in 15 and is one step off.
+     - low
+     - Does not apply. The check counts a one-step difference only at pattern positions of that window, and the one here is silence, so the pattern starts with SFD_MATCH 16, as the argument assumes.
+     - dv/unit/ctl boundary_step_into_silence
+   * - P5
+     - 1 0 0 0 −1 0 1 0 was given as accepted, but at W from 25 to 31 the sidelobe rule tests k = 4 and refuses it below b = 0xB3.
+     - low
+     - The example now says that only the shift rule passes it.
+     - dv/unit/ctl shift_example
+   * - P6
+     - A restart in the last 15 preamble symbols has a true window with a run below 16, and the argument did not cover its later windows, which slide into the gap and the payload.
+     - medium
+     - None. The reader searched every pattern up to M = 11 and 40,000 random patterns at each M from 12 to 16, with every payload decision after the first silent symbol free, and found no accepted pattern whose later window matches over a qualified run. The search is not part of the project.
+     - test_payload_pass_model.py restarts ahead of the pattern (model)
+   * - P7
+     - The itc_ctl layout of this state passed clock-tree synthesis at 45 % with 11,168 hold buffers, and global routing at the platform's layer adjustment of 0.25 ended with 546 overflows beside the ports.
+     - medium
+     - Global routing of itc_ctl takes an adjustment of 0.10 (syn/config.mk), set after placement so that the placement is unchanged.
+     - make pnr UNIT=itc_ctl
+
+The reader also found sound the Cauchy-Schwarz argument and the lag range of the shift rule, every inequality of the spacing argument (and a brute force at the least accepted S over ten code lengths and six burst lengths, which touched at most 8 of any 12 framing symbols against the 10 the argument allows), the gap argument, and the costs. The model runs of test_payload_pass_model.py also found that data of zeros, ones and 0x55 pass the head only at S = 128 at L = 16 with B = 5, so the rules are not tight for such data. They are set for the worst data.
