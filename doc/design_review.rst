@@ -1268,7 +1268,7 @@ Rows P1 and P2 are faults found at the ports after the layouts above. Their fixe
      - L = 8, the accepted code 1 0 0 0 −1 0 1 0, W = 16 and b = 16 with a noiseless path. The rounded leading lobe of the pulse, 10 % to 15 % of the peak 2 to 3 ns ahead of it, crosses a threshold of b·peak, and the searchback lands about 3 ns early.
      - high
      - None needed. The peak fraction rule already refuses b below 0x30, which lies above that lobe at every fractional delay.
-     - test_receive_faults.py, test_control.py config_checks_refuse
+     - test_receive_faults.py peak_fraction_floor
    * - P4
      - An all −1 pattern of 16 symbols was taken to be refused by the pattern check at every SFD_MATCH, because its window running into silence agrees in 15 and is one step off.
      - low
