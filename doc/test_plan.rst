@@ -169,7 +169,7 @@ Tests in place
      - model only: the 99.9 % point of \|diff\| on frames without a ghost over random two-path channels at K = 1 and 64, 0 and ±40 ppm, noiseless and at the ranging SNR, and the frames with an early ghost of 2 to 12 ns that the tolerance of each K still flags; make test runs the first 32 frames of three points, make sts-tolerance the full count
      - dv/tests/test_sts_tolerance.py
    * - Payload
-     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a short half-symbol refused, 127 bytes after K = 64 at 40 ppm, a sequence and payload with the timebase wrapping in the sequence, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
+     - 0, 1 and 127 bytes with bursts of 1 and 16, a noisy channel, a CRC failure keeping the earlier groups, a symbol 1 ns short of the spacing rule refused, 127 bytes after K = 64 at 40 ppm, a sequence and payload with the timebase wrapping in the sequence, and a receive aborted in mid-payload, once in the cycle in which the combiner hands a soft pair to the decoder, leaving RX_BUF zero and PAY_INFO unchanged
      - dv/tests/test_payload.py
    * - Payload spacing and silence
      - a payload of T_sym 128 ns with B = 5 at L = 16, which repeats the code, refused for transmit and receive; the last accepted and first refused symbol length and gap of the spacing, silence and first-path budget rules at L = 8, 16 and 127 with K = 0, 1 and 2, also with TURN; through itc_top, a frame sent by one instance at L = 16, B = 5, T_sym 576 ns and a gap of 264 ns whose bytes 45 and 46 complete the pattern in the payload, and receives without payload in three instances opened at payload symbols 30, 31.5 and 64 after its pattern. No timestamp group commits, every receive runs until it is aborted, and STATUS and the end equal the model

@@ -41,9 +41,13 @@ from test_regs import Instance
 
 STS_DEFAULT = dict(tolerance=2, pn_floor=0x0800)
 NO_SEQUENCE = sts.StsConfig(0)
-LAYOUT_PIPE_NS = 24
 LAYOUT_GAP_NS = 1200
+SILENT_SYMBOLS = 2
+PULSE_REACH_NS = 8
 TRACKING = {"dll_prop_shift": 2, "dll_rate_shift": 0, "carrier_shift": 4}
+# a fixed ADC scale where a long payload would otherwise lower the mean power over the frame, from which the
+# generator sets its scale, until the preamble clips
+ADC_GAIN = 44.0
 
 
 def payload_of(rng, count: int) -> bytes:
@@ -52,8 +56,9 @@ def payload_of(rng, count: int) -> bytes:
 
 def receive_layout(cfg, burst: int, blocks: int = 0, margin_ns: int = 0) -> tuple[int, int]:
     """The shortest symbol and gap that itc_ctl accepts for a receive, plus a margin."""
-    symbol = 2 * (8 * (burst - 1) + cfg.chan_window + LAYOUT_PIPE_NS) + margin_ns
-    gap = 8 * cfg.code_len * blocks + LAYOUT_GAP_NS + margin_ns
+    period = 8 * cfg.code_len
+    symbol = 3 * period + 32 * (burst + 1) + margin_ns
+    gap = max(period * blocks + LAYOUT_GAP_NS, period * (blocks + SILENT_SYMBOLS) + PULSE_REACH_NS) + margin_ns
     return symbol, gap
 
 
@@ -200,7 +205,8 @@ async def noisy_payload_is_corrected(dut):
     symbol, gap = receive_layout(cfg, 2, margin_ns=6)
     pay = tx.PayConfig(sym_ns=symbol, burst=2, bytes=48, burst_code=0b01, gap_ns=gap)
     config = tx.TxConfig(code=CODE_31, preamble_symbols=40, pattern=PATTERN, pay=pay, payload=data)
-    expectations = await model_frame_case(dut, cfg, config, [pay] * ANTENNAS, link_of(snr_db=-10.0, seed=68),
+    # the SNR is a mean over the frame, most of which is the sparse payload, so its figure is low
+    expectations = await model_frame_case(dut, cfg, config, [pay] * ANTENNAS, link_of(snr_db=-19.0, seed=68),
                                           want_crc=[True] * ANTENNAS)
     corrected = [raw_errors(item, data) for item in expectations]
     dut._log.info(f"soft-value sign errors corrected per antenna: {corrected}")
@@ -239,8 +245,8 @@ async def payload_after_k64_at_40ppm(dut):
                          key=KEY, counter=0, pay=pay, payload=data)
     for ppm in (40.0, -40.0):
         await model_frame_case(dut, cfg, config, [pay] * ANTENNAS,
-                               link_of(snr_db=15.0, seed=72, clock_offset_ppm=ppm), target_crc=[True] * ANTENNAS,
-                               blocks=64)
+                               link_of(snr_db=15.0, seed=72, clock_offset_ppm=ppm, adc_gain=ADC_GAIN),
+                               target_crc=[True] * ANTENNAS, blocks=64)
 
 
 @cocotb.test()
@@ -280,12 +286,13 @@ async def sequence_and_payload_across_wrap(dut):
 
 @cocotb.test()
 async def short_half_symbol_refused(dut):
-    """A receive whose half-symbol is shorter than 8 (B - 1) + W ns plus the decoder allowance, or whose
-    channel window is empty, or whose gap does not clear the sequence and the first-path budget, is refused."""
+    """A receive whose symbol is shorter than 3 N + 32 (B + 1) ns, or whose channel window is empty, or whose
+    gap does not clear the sequence and the first-path budget, is refused."""
     tb = await boot(dut)
     antenna = tb[0]
     cfg = rx_config(code=CODE_31, chan_window=12)
     shortest, gap = receive_layout(cfg, 5, blocks=2)
+    assert gap == 8 * 31 * 2 + LAYOUT_GAP_NS, "the first-path budget does not set the gap"
     cases = [
         (cfg, tx.PayConfig(sym_ns=shortest, burst=5, bytes=4, gap_ns=gap), 2, True),
         (cfg, tx.PayConfig(sym_ns=shortest - 1, burst=5, bytes=4, gap_ns=gap), 2, False),

@@ -41,8 +41,9 @@ CODE_31 = msequence(5)
 CODE_127 = msequence(7)
 PATTERN = (1, -1, 1, 1, -1, -1, 1, -1)
 STS_DEFAULT = dict(tolerance=2, pn_floor=0x0800)
-DEM_PIPE_NS = 24
 FIRST_PATH_BUDGET_NS = 1200
+SILENT_SYMBOLS = 2
+PULSE_REACH_NS = 8
 
 
 def rx_config(code=CODE_127, **changes) -> RxConfig:
@@ -426,7 +427,7 @@ async def loop_back_l16_k64(dut):
 
 @cocotb.test()
 async def payload_after_k64_at_l127(dut):
-    """A 127-chip code, K = 64 and a payload at the shortest gap the receive rule allows, 66,224 ns, which
+    """A 127-chip code, K = 64 and a payload at the shortest gap the receive rules allow, 67,064 ns, which
     needs PAY_CFG0[27:24]. Sent by itc_tx and decoded by all four instances, bit-exact in the sequence group,
     CIR1, the payload group and RX_BUF. The same layout one ns short of the rule is refused with CFG_ERR."""
     tb = await boot(dut)
@@ -435,9 +436,11 @@ async def payload_after_k64_at_l127(dut):
     blocks = 64
     cfg = rx_config(code=CODE_127, peak_tap=int(rng.integers(0, 8 * 127)))
     burst = 2
-    gap = 8 * 127 * blocks + FIRST_PATH_BUDGET_NS
-    pay = tx.PayConfig(sym_ns=2 * (8 * (burst - 1) + cfg.chan_window + DEM_PIPE_NS) + 4, burst=burst, bytes=6,
-                       burst_code=0b01, gap_ns=gap)
+    # two silent symbols after the sequence need more than the first-path budget at L = 127
+    gap = 8 * 127 * (blocks + SILENT_SYMBOLS) + PULSE_REACH_NS
+    assert gap > 8 * 127 * blocks + FIRST_PATH_BUDGET_NS
+    pay = tx.PayConfig(sym_ns=3 * 8 * 127 + 32 * (burst + 1) + 4, burst=burst, bytes=6, burst_code=0b01,
+                       gap_ns=gap)
     data = bytes(rng.integers(0, 256, pay.bytes, dtype=np.uint8).tolist())
     assert pay.registers()[0] >> 24 & 0xF == 1, "the gap does not reach PAY_CFG0[27:24]"
     sts_cfg = sts.StsConfig(blocks, **STS_DEFAULT)
@@ -461,7 +464,7 @@ async def payload_after_k64_at_l127(dut):
     await run_receive(tb, frame, expectations)
     failures = await check_all(tb, frame, expectations)
 
-    # one ns short of the receive gap rule
+    # one ns short of the silence rule
     antenna = tb[1]
     short = replace(pay, gap_ns=gap - 1)
     values = dict(zip(("PAY_CFG0", "PAY_CFG1"), short.registers()))
@@ -644,7 +647,7 @@ async def short_code_with_sequence_refused(dut):
     threshold, and L = 8 without a sequence is accepted."""
     tb = await boot(dut)
     antenna = tb[0]
-    code_8 = (1, -1, 1, 1, -1, 1, -1, -1)
+    code_8 = (1, -1, 1, 1, -1, 1, 1, 1)
     cases = [(code_8, 1, False), (CODE_16, 2, True), (CODE_16, 1, False), (code_8, 0, True), (code_8, 64, False)]
     failures = []
     for index, (code, blocks, accepted) in enumerate(cases):

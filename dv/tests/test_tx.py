@@ -716,7 +716,7 @@ async def loop_back_into_receivers(dut):
     assert not failures, "; ".join(failures)
 
 
-TURN_CODE = (1, -1, 1, 1, -1, 1, -1, -1)
+TURN_CODE = (1, -1, 1, 1, -1, 1, 1, 1)
 TURN_PATTERN = (1, -1, 1, -1)
 TURN_PRE_TIMEOUT = 120
 
@@ -874,11 +874,14 @@ async def payload_bursts(dut):
     tb, transmitters = await setup(dut)
     rng = np.random.default_rng(38)
     full = bytes(rng.integers(0, 256, 127, dtype=np.uint8).tolist())
+    # the last one at L = 31 and K = 2 lies on the spacing and silence limits, 3 N + 32 (B + 1) and
+    # 8 L (K + 2) + 8 ns
     cases = [
-        (tx.PayConfig(sym_ns=40, burst=1, bytes=0, burst_code=0, gap_ns=0), b""),
-        (tx.PayConfig(sym_ns=257, burst=16, bytes=1, burst_code=0xA5C3, gap_ns=1000), b"\x5a"),
-        (tx.PayConfig(sym_ns=33, burst=2, bytes=127, burst_code=0b10, gap_ns=17), full),
-        (tx.PayConfig(sym_ns=256, burst=16, bytes=3, burst_code=0xFFFF, gap_ns=8 * 31 * 2), b"\x00\xff\x81"),
+        (tx.PayConfig(sym_ns=808, burst=1, bytes=0, burst_code=0, gap_ns=504), b""),
+        (tx.PayConfig(sym_ns=1289, burst=16, bytes=1, burst_code=0xA5C3, gap_ns=1000), b"\x5a"),
+        (tx.PayConfig(sym_ns=841, burst=2, bytes=127, burst_code=0b10, gap_ns=521), full),
+        (tx.PayConfig(sym_ns=3 * 8 * 31 + 32 * 17, burst=16, bytes=3, burst_code=0xFFFF, gap_ns=8 * 31 * 4 + 8),
+         b"\x00\xff\x81"),
     ]
     blocks = [0, 0, 0, 2]
     await all_of(*[long_transmit(transmitter, sequence_config(rng, 31, block, 7 * index, pay, data))
