@@ -240,9 +240,9 @@ The unit arms on sfd_dem_result.valid with cir_short clear when pay.sym_ns and f
 
 .. code-block:: text
 
-   floor(T_sym / 2) >= 8 * (B - 1) + W + DEM_PIPE_NS         DEM_PIPE_NS = 24 (itc_pkg)
+   floor(T_sym / 2) >= 8 * (B - 1) + W + 24
 
-The first two terms are the span of a despread burst. The last one gives the phase loop and the decoder at least 16 cycles per symbol, and ctl refuses any layout below this limit. The arming and the channel window must come before the first sample of half (0, 0) reaches the combining, which the payload gap covers when it holds the first-path and timestamp latencies.
+The first two terms are the span of a despread burst. The last, 24 ns, gives the phase loop and the decoder at least 16 cycles per symbol. The spacing rule of the control checks (interface specification, Configuration checks) keeps every accepted layout above this limit. The arming and the channel window must come before the first sample of half (0, 0) reaches the combining, which the payload gap covers when it holds the first-path and timestamp latencies.
 
 The soft pairs are visible for testbenches on soft_vit_pair inside u_dem (valid, s133, s171), one per symbol in order.
 

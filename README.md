@@ -94,7 +94,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | CLOCK_OFFSET, 30 dB accumulated peak-to-noise, L = 127, 64-symbol preamble, 200 model packets at each of 0, ±10 and ±40 ppm | within 2 ppm of the true offset (tracking specification, Accuracy) | worst 0.450 ppm. Worst per offset +0.400 ppm at 0, +0.335 at +10, +0.419 at −10, −0.450 at +40 and −0.385 at −40 ppm, RMS 0.138 to 0.147 ppm, mean within 0.012 ppm. 999 of 1,000 packets with a timestamp (199 at +40 ppm, known issue 2) | make test (test_clock_offset.py, model, ITC_OFFSET_PACKETS=200) |
 | CLOCK_OFFSET through the RTL, +10 and −40 ppm, four instances each | bit-exact with the model | +9.81 to +10.17 ppm and −40.25 to −39.78 ppm, timestamp group bit-exact on all eight | make test (test_clock_offset.py) |
 | Loops past marker + 2^15 symbols, L = 8, K = 0 | NCO word and CLOCK_OFFSET held from the end of the sequence | held on itc_trk for 64 symbols past the limit, after 92 word changes before the marker. Held on the model in the frame of the design review (no payload decision other than 0 past the limit) and in one with 156 such decisions | make test (dv/unit/trk, test_sequence_end.py) |
-| Loops past marker + 2^15 symbols through itc_top, L = 8, K = 0, 35 payload bytes at 3,968 ns per symbol after a gap of 1,048,512 ns, every burst on the prompt lag, instance 0 | as above, payload bit-exact with the model | held from the last loop update (symbol 63, marker at symbol 64) to the end at symbol 36,140, through 3,309 symbol records and 27 decisions other than 0 past the limit. The 56 changes of the NCO word and the 56 of CLOCK_OFFSET (last −360, −0.084 ppm) match the model in value and cycle, and every symbol record, the groups, CIR0 and RX_BUF are bit-exact. With the sequence end taken from the 16-bit distance alone, the model makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 (DLL rate shift 24). 6.3 minutes and 6.1 CPU-minutes on the shared machine, 5.8 minutes of it simulating 772,000 cycles | make long-receive |
+| Loops past marker + 2^15 symbols through itc_top, L = 8, K = 0, 35 payload bytes at 3,968 ns per symbol after a gap of 1,048,512 ns, every burst on the prompt lag, instance 0 | as above, payload bit-exact with the model | Not met when last run (known issue 30): the model's own receive of this frame now ends with CRC_FAIL, so the case stops before the RTL is compared, on this state and on the state before the shift and payload rules. An earlier run gave: held from the last loop update (symbol 63, marker at symbol 64) to the end at symbol 36,140, through 3,309 symbol records and 27 decisions other than 0 past the limit. The 56 changes of the NCO word and the 56 of CLOCK_OFFSET (last −360, −0.084 ppm) match the model in value and cycle, and every symbol record, the groups, CIR0 and RX_BUF are bit-exact. With the sequence end taken from the 16-bit distance alone, the model makes 27 DLL updates past the limit and moves CLOCK_OFFSET from −360 to −309 (DLL rate shift 24). 6.3 minutes and 6.1 CPU-minutes on the shared machine, 5.8 minutes of it simulating 772,000 cycles | make long-receive |
 | Delayed transmit, all 192 slot and fine-delay values, across the wrap | first pulse on T to the unit, never late | on T in every case | make test (test_tx.py) |
 | Sequence loop-back into four receivers, K = 1 and 4 with a 127-chip code, K = 64 with a 16-chip code, K = 64 with a 127-chip code and a payload at a gap of 66,224 ns | flag set, CIR bank 1 bit-exact | met in every instance | make test (test_sts.py) |
 | Sequence check over two-path channels (later path up to 10 dB stronger, 0 to 4 ns behind), L = 127, K = 1 and 64, 0 and ±40 ppm, noiseless and at 30 dB accumulated peak-to-noise, 1,000 model frames per point, and early ghosts on the sequence alone at +40 ppm, 100 frames per advance | a consistent frame keeps the flag, an early ghost clears it | 99.9% point of \|diff\| 3 to 4 at K = 64 and 21 to 24 at K = 1 with noise, 2 to 3 without. With a tolerance of 4 at K = 64 a ghost is flagged in 0 of 100 frames at 2 and 3 ns, 15 of 100 at 4 ns and every frame from 6 ns on. At K = 1 with noise a tolerance of 4 fails 4 to 9 of 1,000 consistent frames, and 32 flags none of the ghost frames from 2 to 12 ns (known issue 1) | make sts-tolerance (test_sts_tolerance.py, model) |
@@ -102,11 +102,11 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Model agreement | bit-exact on 24 packets, 20 sweeps and a 1,024-symbol packet with a 127-chip code | 24 of 24 packets (20 with a sequence, all with a payload) bit-exact in STATUS, the timestamp group and CIR0, the sequence group and CIR1, and the payload group and RX_BUF. The 1,024-symbol packet on 4 of 4 instances. The 20 sweeps of twenty_sweeps_bit_exact | make test (test_agreement.py, test_listen.py) |
 | Abort and restart, random sequences on four instances (receive after receive, receive then transmit and its turnaround receive, listen with hand-off then receive, listen aborted then receive, transmit then receive), L = 8 and 16 | every operation after an abort gives the model's fresh operation, and an abort leaves no interrupt, strobe, chip or result | 200 operations in 84 sequences, all bit-exact with the model in STATUS, the result groups, CIR0, CIR1, RX_BUF, the gain pulses, the front-end enables, the pulses and the strobes, on this state. In the state before the receive repairs the same run had 68 of the 84 last receives commit a timestamp, 7 end as CIR short and 9 ended by the abort at the end of the stimulus, and these counts were not taken again. One of the CIR-short receives acquires on the frame before and was committed by the state before the start-of-frame run (known issue 22). In an earlier state, with ABORT_OPERATIONS=300 and ABORT_SEED=1701, which restart receives inside the gain settle of an aborted one, 300 of 300 (294 of 300 before the settle fix, design review X1) | make abort-soak (ABORT_OPERATIONS=200, ABORT_SEED=1700) |
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
-| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +843 ps setup on the data paths at the slow corner, 670,009 cells (87,346 µm²), mapped with the area script because ABC's speed script fails on itc_ctl_check in the hierarchical flow. Not counted: the reset recovery paths (−1,962 ps) with the reset net unbuffered before placement, and −71 ps of hold at the output led_dump[0] before hold repair. The fast corner was not read | make synth |
+| Whole block after synthesis, before placement | 3.0 ns at the slow corner | +794 ps setup on the data paths at the slow corner, 677,327 instances in the floorplan (87,129 µm²), mapped with the area script because ABC's speed script fails on itc_ctl_check in the hierarchical flow. Not counted: the reset recovery paths (−1,964 ps) with the reset net unbuffered before placement, and −71 ps of hold at the output led_dump[0] before hold repair. The fast corner was not read | make synth |
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus: itc_rxin, itc_trk, itc_cir, itc_fpd, itc_sfd, itc_dem and itc_ctl of this state, and itc_tx, itc_led, itc_sts and itc_acq of an earlier state with the same RTL. The whole block's netlist only of the state before the serial sidelobe check (known issue 24), with the inputs at zero and with them unknown in reset, and the routed netlists of itc_sfd of this state and of itc_tx and itc_led on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
-| Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path, loop_rate_boundary_l127, code_sidelobe_quarter and the 8 cases of test_code_check_wait.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 24). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
+| Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path and the 5 cases of test_code_shift.py and test_payload_spacing.py, and on the state before the shift and payload rules loop_rate_boundary_l127, code_sidelobe_quarter and the 8 cases of test_code_check_wait.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 24). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
-| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd and itc_dem whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. Not met by itc_ctl, which failed in clock-tree synthesis at 30%, 38% and 45% utilization, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
+| Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd and itc_dem whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. Not met by itc_ctl, whose detailed routing of this state was stopped with 2,310 violations after clock-tree synthesis and global routing had passed, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,503 of 1,518), 98.6% of branches (1,667 of 1,690), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
 | Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 1.4 minutes on three jobs beside layouts, most of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
@@ -144,7 +144,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd, itc_dem, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_ctl has no layout. After its sidelobe check was made serial (design review, L1) it has 62,218 cells, and its layout failed in clock-tree synthesis in three attempts of this state, at 30%, 45% and 38% utilization. Hold repair at WC must delay every result and status input that goes straight to a flop by the insertion delay of the unit's tree less the 100 ps of the port hold budget, with −355 ps and −313 ps of hold before repair. At 30% the repair stopped at its buffer limit with −119 ps left after 14,737 buffers, and at 45% and 38% it met hold with 11,619 and 13,770 buffers, of which detailed placement could not place 203 and 435 cells beside the ports (sign-off chapter, Layouts). The best figure is the 45% attempt, with hold met and 203 cells unplaced. itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd, itc_dem, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_ctl has no layout. Its 62,079 cells of this state passed clock-tree synthesis at 45% utilization, where hold repair at WC met hold with 11,168 buffers, because every result and status input that goes straight to a flop must be delayed by the insertion delay of the unit's tree less the 100 ps of the port hold budget. Global routing then left 546 overflows beside the ports at the platform's layer adjustment of 0.25, and passed at 0.10 (syn/config.mk) with +185 ps of setup and +0.8 ps of hold at WC. Detailed routing was stopped after 8 passes and 76 minutes at a peak of 22.5 GB, with its violations down from 32,411 to 2,310 and falling by about 2% a pass, because the machine had no memory for anything beside it and the session's time was short. That is the best figure, the second attempt of this state. The three attempts of the state before the shift and payload rules (62,218 cells) failed in clock-tree synthesis at 30%, 45% and 38% (sign-off chapter, Layouts). itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state killed the other 37 rows and left no survivor. Rows 11, 12, 13 and 28 follow their lines of itc_fpd and itc_fpd_word to the line numbers of this state. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
@@ -166,3 +166,4 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 27. The offset d is counted from the peak (first-path specification, Result), so two CIRs whose peaks lie on either side of p ± N/2 give a sequence difference near N on a consistent frame (N = 1016, p = 40, near-equal paths at lags −506 and −510, design review M4), and no case runs it. The CIR-short rule of the start-of-frame unit moves its boundary by one symbol when p < W + 4, but a peak far ahead of p can also wrap the searchback window through tap 0 (p = 40, peak tap 24, W = 32), so an accumulation that ends in the last preamble symbol can leave the first pattern symbol in the wrapped taps (M5). No case runs it.
 28. The timestamp carries the accumulation to the marker at the rate of the marker record's NCO word (tracking specification, Marker references). With the carrier loop off that is the rate of NCO_FREQ, so the 3-unit invariant holds only when NCO_FREQ matches the clock offset, about 2.6 units per ppm of mismatch at L = 127 with 40 symbols between the centre of the accumulation and the marker (model, L = 31, carrier loop off, NCO_FREQ 0, −2 ppm: −2.3 to −3.3 units), and no configuration check refuses such a setting. TRK_CFG1 left at 0 with the carrier loop on carries at the nominal period (about 104 units at +40 ppm, L = 127, 40 symbols, design review W2), and the receive interface (Timestamp accuracy) states both conditions. The delay-lock loop rule refuses the unstable and underdamped shifts, but at L ≤ 13 the recommended dll_prop_shift of 2 holds a limit cycle of up to ±0.5 sample at the strongest prompts, where the model keeps the timestamps within 2.2 units, and no case runs the highest discriminator slope (design review, D1). The rate product of itc_sfd multiplies 17 by 32 bits in one stage, beyond the budget of one 16x16 multiply, and is the worst path of itc_sfd before placement (+144 ps at WC), which its layout meets.
 29. A receive that acquires on the pattern of the frame before keeps that frame's lattice, and the next frame can lie up to two samples away from it. The delay-lock loop then pulls the lattice in during the accumulation. Without noise the timestamp of such a frame 112 units ahead of the lattice of frame 1 lies 6.7 units before the arrival (L = 8), and test_sfd_seed_cases.py test_lattice_ahead_of_frame_before_model is a listed failure (xfail). Of 18 such offsets and antenna delays from −112 to +112 units on the model, that is the only one that misses the 3-unit invariant with the matched filter. No case runs it through itc_top.
+30. make long-receive fails. In test_payload_past_sequence_limit the model's own receive of its frame (L = 8, 35 bytes at 3,968 ns per symbol, B = 8, burst code 0x10, a gap of 1,048,512 ns, noiseless) ends with CRC_FAIL, every one of the 318 coded symbols wrong with soft values of 3 to 9, so the case stops before it compares the RTL. It fails the same way on the state before the shift and payload rules, whose layout is unchanged and accepted, and its cause was not looked for. The case is outside make test.
