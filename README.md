@@ -87,6 +87,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Ranging, 1,000 model packets, 30 dB accumulated peak-to-noise, 64-symbol preamble, up to ±40 ppm | RMS at most 60 ps, mean within 20 ps | 1,000 of 1,000 with a timestamp. RMS 25.3 ps, mean +1.1 ps, worst −72.9 ps | make test (test_ranging_target.py, model) |
 | Ranging with a later path up to 10 dB stronger, 4 ns behind | first path chosen in at least 95% of packets | 1,000 of 1,000 (100.0%), all with a timestamp. RMS 163.2 ps, mean +11.6 ps, worst +474.7 ps | make test (test_ranging_target.py, model) |
 | Start-of-frame screen without noise, seeds on every symbol from 20 before the pattern to 32 after the frame and 40 and 88 before it, L = 8, 16 and 127 (every fourth seed after the pattern at L = 127), accumulations of 2, 4, 8, 16 and 64 symbols, every receive pattern of the test plan that the pattern check accepts | no timestamp more than 3 units from the arrival | 9,255 receives, every timestamp within −2 to +2 units. Only seeds 17 or more symbols before the pattern commit, and every seed 17 symbols and the accumulation plus 3 before it commits. The others are refused as CIR short or end by the SFD timeout | make test (test_sfd_screen.py, model) |
+| Codes equal to a cyclic shift of themselves, L = 8, 9 and 16, and the boundary code 1 0 0 0 −1 0 1 0 at L = 8 with peak taps from 0 to 63, noiseless, 29 to 31 steps | a refused code never starts, an accepted one keeps the 3-unit invariant | every shifted code refused with CFG_ERR as a receive and as a turnaround transmit. The boundary code commits in three frames on four instances, RX_TS and CIR0 bit-exact with the model and within −1 to +1 units | make test (test_code_shift.py) |
+| Payloads at the spacing and silence boundary, receives opened in the payload and restarts on payload bursts and pattern symbols, L = 8, 16 and 31, B = 1, 5 and 16, five data sets, three patterns, noiseless | no marker other than the frame's own | through itc_top, three receives opened inside a payload at S = 576 (L = 16, B = 5) end by the abort with no timestamp group, equal to the model, and every layout boundary of the transmit and the receive refuses one step past it. On the model, 270 opened receives, 5,670 restarts on payload bursts and 1,665 restarts on pattern symbols commit no marker, and 135 restarts ahead of the pattern commit the true one within 3 units. The 128 ns layout that the rules refuse commits a marker 388.6 payload symbols late on the model | make test (test_payload_spacing.py, test_payload_pass_model.py) |
 | Start-of-frame noise run, receives seeded on a pattern symbol or up to 32 symbols after the frame, L = 8, 16 and 127, clock offsets up to ±40 ppm, at 12 dB per symbol and at the acquisition-target SNR (14.96 dB) | no wrong marker | 0 wrong markers in 10,000 receives at each SNR (1,418 and 1,450 refused as CIR short, the rest ended by the SFD timeout). make test runs 6 receives at each SNR | make sfd-noise (test_sfd_noise.py, model) |
 | Start-of-frame with a 1,024-symbol preamble at the acquisition-target SNR, RX_ACC 64, 200 model packets at each of L = 8 and 127, random delay and offset up to ±40 ppm, the receive patterns of the test plan in turn | no wrong marker, and no packet lost to a fault | 0 wrong markers on the model. 199 of 200 at L = 8 (packet 70 lost to pattern symbol 2, a 0 decided −1 at a projection of −0.59 against a noise of 0.160, 3.7 sigma, where 0.49 such losses are expected) and 200 of 200 at L = 127. Measured on the model. Through itc_top one packet of it runs (next row, known issue 22) | make sfd-long-preamble (sfd_long_preamble.py, model) |
 | Start-of-frame through itc_top with a 1,024-symbol preamble at the acquisition-target SNR, L = 127, RX_ACC 64, packet 84 of make sfd-long-preamble (pattern 'alternating', +27.45 ppm, carrier seed 14.97° per symbol off, reference turned by 173.8° between the seed and the pattern), the same samples into four instances | a right timestamp, bit-exact with the model | the true marker on 4 of 4 instances, +17.7 units (277 ps) from the arrival, bit-exact with the model in STATUS, the timestamp group, CIR0, the rf_rx_on and irq edges, the gain pulses, 1,029 symbol records and 1,018 changes each of the NCO word and CLOCK_OFFSET. On the model the same packet without the stepped carrier gain is refused on the negated pattern. 2.3 minutes and 2.3 CPU-minutes with the testbench built | make turnover-packet |
