@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, and the payload receiver with its Viterbi decoder also have unit testbenches, which take their expected values from the same model. The pattern rule of the control unit has a unit testbench that computes the rule from the interface specification. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
+The block is verified at the top level, with four itc_top instances on one timebase, against a bit-exact transaction model in Python written from this specification. The correlator, the CIR engine, the tracking arithmetic, the first-path search, the start-of-frame unit, the sequence generator and transmitter, and the payload receiver with its Viterbi decoder also have unit testbenches, which take their expected values from the same model. The pattern rule and the code checks (sidelobe and shift rules) of the control unit have unit testbenches that compute the rules from the interface specification. Every test runs with the bound assertion checkers of rtl/chk/ and from random initial state, on fixed seeds. Statistical targets are measured on the model.
 
 Tests in place
 --------------
