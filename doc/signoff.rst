@@ -161,7 +161,7 @@ itc_cir is laid out whole from this state, with its detailed routing on three co
 
 itc_sfd, itc_fpd and itc_dem are laid out whole from this state, each routed with no other detailed routing beside it. itc_sfd and itc_fpd meet every target. The detailed routing of itc_sfd took 27 minutes on six cores at a peak of 15.2 GB, and that of itc_fpd 44 minutes on five cores at 16.9 GB, from 17,682 violations after its first pass. The first itc_dem layout, without the hold margin, met every target except the hold at BC, −17.1 ps at the write data of a Viterbi survivor macro (wdata_in[44]), which asks 50 ps, and its detailed routing took 36 minutes on six cores at 17.6 GB. With the hold margin of 40 ps itc_dem meets every target, with +16 ps of hold at BC, and its detailed routing took 30 minutes on five cores at 17.8 GB.
 
-itc_ctl of this state has no layout. Its sidelobe check of all lags in parallel mapped to about 120,000 cells and was made serial (design review, L1). Hold repair at WC must delay every result and status input that goes straight to a flop by the whole insertion delay of the unit's tree less the 100 ps of the port hold budget. The 62,079 cells of this state passed clock-tree synthesis at 45% with 11,168 hold buffers and every cell placed. Global routing at the platform's layer adjustment of 0.25 ended with 546 overflows beside the ports, and at 0.10 (design review, P7) it passed with +185 ps of setup and +0.8 ps of hold at WC. Detailed routing on five cores was stopped after 8 passes and 76 minutes at a peak of 22.5 GB, with 32,411, 8,535, 7,529, 3,073, 2,683, 2,361 and 2,310 violations after the passes that completed, because nothing else could run beside it on the 24 GB machine. The 62,218 cells of the state before the shift and payload rules failed in clock-tree synthesis at three utilizations. The worst hold before repair was −355 ps at 30% and −313 ps at 45%. At 30% the repair stopped at its buffer limit after 14,737 buffers with −119 ps left. At 45% and 38% it met hold with 11,619 and 13,770 buffers, but detailed placement could not place 203 and 435 cells, most of them hold and input buffers beside the ports. A port hold budget that follows the clock latency of each side at WC, or hold repair against the latency of the driving unit's tree, would remove most of these buffers, and neither was tried.
+itc_ctl of this state has no layout. Its sidelobe check of all lags in parallel mapped to about 120,000 cells and was made serial (design review, L1). Hold repair at WC must delay every result and status input that goes straight to a flop by the whole insertion delay of the unit's tree less the 100 ps of the port hold budget. The 62,079 cells of this state passed clock-tree synthesis at 45% with 11,168 hold buffers and every cell placed. Global routing at the platform's layer adjustment of 0.25 ended with 546 overflows beside the ports, and at 0.10 (design review, P7) it passed with +185 ps of setup and +0.8 ps of hold at WC. Detailed routing on five cores was stopped after 8 passes and 76 minutes at a peak of 22.5 GB, with 32,411, 8,535, 7,529, 3,073, 2,683, 2,361 and 2,310 violations after the passes that completed, because nothing else could run beside it on the 24 GB machine. A port hold budget that follows the clock latency of each side at WC, or hold repair against the latency of the driving unit's tree, would remove most of these buffers, and neither was tried.
 
 Port hold budget
 ----------------
@@ -380,7 +380,7 @@ Top-level cases on a unit netlist
 
 ``make gate-top UNIT=<unit>`` replaces the unit's RTL by its synthesized netlist in all four instances of the top-level testbench and runs the unit's cases of dv/gate/gate_top.py. The checkers of the swapped unit and of its sub-modules are left out, because they bind to internal signals of the RTL, and the checkers of every other unit stay in. The case's own comparison with the model decides the result. CPU time covers the Verilator build and the run, with ITC_BUILD_JOBS=2 on the shared machine. The memory is the peak of one process, which is Verilator's translation of the netlist.
 
-The rows of itc_cir, itc_ctl, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table. For itc_ctl the cases of this state add the refusals of the shift and payload rules at their boundaries, a receive at the boundary code and a receive opened inside a payload at the spacing boundary, and those of the state before added the refusal of three delay-lock loop settings at L = 127 followed by a receive at the least accepted rate shift (loop_rate_boundary_l127), and the refusal of a code whose sidelobe reaches the first-path threshold (code_sidelobe_quarter). For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. Before its sidelobe check was made serial, the itc_ctl netlist of 180,590 cells took 33 minutes to build and run the same four cases, 14 minutes of it in Verilator's translation at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
+The rows of itc_cir, itc_ctl, itc_fpd and itc_sfd run the synthesized netlists of this state in the reset table. For itc_ctl the cases of this state add the refusals of the shift and payload rules at their boundaries, a receive at the boundary code and a receive opened inside a payload at the spacing boundary. For itc_fpd they add a first path more than half a symbol ahead of the path that acquisition holds (first_path_beyond_half_symbol). The rows marked as of an earlier state run the netlists of that state, whose RTL is the same, and the itc_dem netlist of this state has the same 55,996 cells. Before its sidelobe check was made serial, the itc_ctl netlist of 180,590 cells took 33 minutes to build and run the same four cases, 14 minutes of it in Verilator's translation at 12.9 GB. The builds of itc_trk and itc_rxin were stopped, in Verilator's translation at 6.6 GB and in the C++ compile, when a layout in detailed routing needed the memory, and were not run again. No top-level case has been run on the whole block's netlist.
 
 .. list-table::
    :header-rows: 1
@@ -454,9 +454,9 @@ The rows of itc_cir, itc_ctl, itc_fpd and itc_sfd run the synthesized netlists o
      - 8.9 GB
    * - itc_ctl
      - synthesized
-     - test_regs.py read_write_strobes, test_rx.py single_path and the 5 cases of test_code_shift.py and test_payload_spacing.py, and on the netlist of the state before the shift and payload rules test_loop_and_interpolation.py loop_rate_boundary_l127, test_receive_faults.py code_sidelobe_quarter and the 8 cases of test_code_check_wait.py
+     - test_regs.py read_write_strobes, test_rx.py single_path and the 5 cases of test_code_shift.py and test_payload_spacing.py
      - passed
-     - 578 s, and 909 s and 247 s before
+     - 578 s
      - 5.1 GB
 
 The netlist builds were run with the default seed only.

@@ -106,7 +106,7 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | The same, one sequence per phase named in the test plan | as above | 12 of 12 sequences bit-exact, and the four sequences of the gain-settle case, one of which failed before the settle fix | make test (test_abort_restart.py) |
 | Whole block after synthesis, before placement | 3.0 ns at the slow corner | +794 ps setup on the data paths at the slow corner, 677,327 instances in the floorplan (87,129 µm²), mapped with the area script because ABC's speed script fails on itc_ctl_check in the hierarchical flow. Not counted: the reset recovery paths (−1,964 ps) with the reset net unbuffered before placement, and −71 ps of hold at the output led_dump[0] before hold repair. The fast corner was not read | make synth |
 | Every unit's synthesized netlist at gate level | every control output known after reset from an unknown state | 11 of 11 units with every control output known in reset, after it and after 16 idle cycles in Icarus: itc_rxin, itc_trk, itc_cir, itc_fpd, itc_sfd, itc_dem and itc_ctl of this state, and itc_tx, itc_led, itc_sts and itc_acq of an earlier state with the same RTL. The whole block's netlist only of the state before the serial sidelobe check (known issue 24), with the inputs at zero and with them unknown in reset, and the routed netlists of itc_sfd of this state and of itc_tx and itc_led on the present constraints | `make synth UNIT=<unit>`, `make gate-reset UNIT=<unit>` (GATE_FROM=pnr for a routed netlist) |
-| Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path and the 5 cases of test_code_shift.py and test_payload_spacing.py, and on the state before the shift and payload rules loop_rate_boundary_l127, code_sidelobe_quarter and the 8 cases of test_code_check_wait.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 24). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
+| Every unit's synthesized netlist in one top-level case, in all four instances | the netlist passes one top-level test | 9 of 11 pass and 2 were not run. Of this state, test_rx.py single_path passes for itc_cir, itc_fpd (with first_path_beyond_half_symbol) and itc_sfd, and itc_ctl passes read_write_strobes, single_path and the 5 cases of test_code_shift.py and test_payload_spacing.py. Of an earlier state with the same RTL, single_path for itc_acq, frame_across_timebase_wrap for itc_tx, target_one_decision_time for itc_led, commit_order_and_end for itc_sts and loop_back_short_payloads for itc_dem. itc_trk and itc_rxin of this state were not run (known issue 24). No case on the whole block's netlist | `make gate-top UNIT=<unit>` |
 | itc_tx synthesized netlist at gate level | every control output known after reset, the unit cases pass | known in reset, after it and after 16 idle cycles in Icarus, and 7 of 7 itc_tx unit cases pass on Verilator | make synth UNIT=itc_tx, make gate |
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd and itc_dem whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. Not met by itc_ctl, whose detailed routing of this state was stopped with 2,310 violations after clock-tree synthesis and global routing had passed, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
@@ -146,7 +146,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 5. The sequence check is refused below L = 16 (design review, F4), because the path from the last pattern prompt to the coefficient select cannot meet ⌊N/6⌋ cycles at L = 8, so the loop-back at 8 chips runs at 16. A sequence of fewer than 28 block chips (K·L) is refused as well, because no sequence threshold up to 0xF0 keeps the sidelobes of a random block off the first path with a probability of 1e-6 (sequence specification, Sequence threshold), so at L = 16 to 27 a sequence needs K ≥ 2.
 6. The payload phase loop cannot recover a carrier phase error of more than a quarter turn at the first payload symbol and relies on the carrier loop through the sequence. The soft values are not visible at the ports, so the top-level payload tests compare bytes and groups and only bound the payload result cycle.
 7. An ADC cycle without valid between the look-back block and the scan shifts the taps, so the scan is not confirmed and acquisition takes one more symbol (design review, J3). The acquisition settings per code length were measured at L = 8, 9, 16 and 127 only.
-8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd, itc_dem, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_ctl has no layout. Its 62,079 cells of this state passed clock-tree synthesis at 45% utilization, where hold repair at WC met hold with 11,168 buffers, because every result and status input that goes straight to a flop must be delayed by the insertion delay of the unit's tree less the 100 ps of the port hold budget. Global routing then left 546 overflows beside the ports at the platform's layer adjustment of 0.25, and passed at 0.10 (syn/config.mk) with +185 ps of setup and +0.8 ps of hold at WC. Detailed routing was stopped after 8 passes and 76 minutes at a peak of 22.5 GB, with its violations down from 32,411 to 2,310 and falling by about 2% a pass, because the machine had no memory for anything beside it and the session's time was short. That is the best figure, the second attempt of this state. The three attempts of the state before the shift and payload rules (62,218 cells) failed in clock-tree synthesis at 30%, 45% and 38% (sign-off chapter, Layouts). itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
+8. The layout sign-off is not complete. On the present constraints, which give every port one hold figure of 100 ps on both sides, itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd, itc_dem, itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops are laid out, and all of them meet every target. itc_ctl has no layout. Its 62,079 cells of this state passed clock-tree synthesis at 45% utilization, where hold repair at WC met hold with 11,168 buffers, because every result and status input that goes straight to a flop must be delayed by the insertion delay of the unit's tree less the 100 ps of the port hold budget. Global routing then left 546 overflows beside the ports at the platform's layer adjustment of 0.25, and passed at 0.10 (syn/config.mk) with +185 ps of setup and +0.8 ps of hold at WC. Detailed routing was stopped after 8 passes and 76 minutes at a peak of 22.5 GB, with its violations down from 32,411 to 2,310 and falling by about 2% a pass, because the machine had no memory for anything beside it and the session's time was short. That is the best figure, the second attempt of this state. The fix that remains is a port hold budget that follows the clock latency of the driving side at WC, which would remove most of the hold buffers (sign-off chapter, Layouts). itc_acq_line is not laid out again as it stands. On the earlier constraints it missed its target in both attempts: at 45% utilization its 5,768 ports did not fit the die edge, and at 35% global routing left −207 ps of setup at WC on 5,364 tap outputs, because its flops drive pins spread along the die edge where in the correlator they feed the adjacent trees. itc_acq and itc_trk are laid out only as sub-modules, whose setup is split at each crossing and whose gated-clock crossings leave out the delay of the clock gate. No timing of the assembled block after clock-tree synthesis exists, so a skew of more than 40 ps between the clock pins of two units and the part of the block's tree in front of each unit's clock pin are checked by no layout (sign-off chapter, Port hold budget). No top-level case has run on the whole block's netlist, and every gate-level run uses the RAM models of dv/gate, because the platform has no usable simulation model of its RAM macros.
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state killed the other 37 rows and left no survivor. Rows 11, 12, 13 and 28 follow their lines of itc_fpd and itc_fpd_word to the line numbers of this state. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
