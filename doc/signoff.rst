@@ -456,8 +456,8 @@ The rows of itc_cir, itc_ctl, itc_fpd and itc_sfd run the synthesized netlists o
      - synthesized
      - test_regs.py read_write_strobes, test_rx.py single_path and the 5 cases of test_code_shift.py and test_payload_spacing.py
      - passed
-     - 578 s
-     - 5.1 GB
+     - 578 s (906 CPU-seconds)
+     - not recorded
 
 The netlist builds were run with the default seed only.
 
