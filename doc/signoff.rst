@@ -469,7 +469,7 @@ Unit cases on the itc_tx netlist
 CI run time
 -----------
 
-``.ci/run`` runs the six CI targets in order. The requirements aim at ten minutes for lint, test and elab and at half an hour for all six, and CI stops a run at two hours. The first run below is of a clean clone with an empty HOME.
+``.ci/run`` runs the six CI targets in order. The requirements aim at ten minutes for lint, test and elab and at half an hour for all six, and CI stops a run at two hours. The first run below is of a clean clone with an empty HOME, and the others are of earlier states.
 
 .. list-table::
    :header-rows: 1
@@ -484,6 +484,15 @@ CI run time
      - Coverage
      - Formal
      - Mutants
+   * - Eight otherwise idle cores, a clean clone of this state before its last documentation commits (763 cases, 38 mutant rows)
+     - 20.9 min
+     - 119 min
+     - 6 s
+     - 12.2 min
+     - 6 s
+     - 6 s
+     - 1.5 min
+     - 6.9 min
    * - Eight cores shared with layouts and gate-level runs, TEST_JOBS=3, this state before its last documentation, config and coverage-exclusion commits (673 cases). make coverage failed on an exclusion row whose line the CMD wait had removed, and passed on the same build once the row was dropped
      - 35.6 min
      - 102 min

@@ -111,8 +111,8 @@ Each figure names the target that measured it. Synthesis and layout figures come
 | Unit layouts at 333.33 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, with separate minimum and maximum delays on all ports | On the present constraints (one hold figure of 100 ps at every port, a driving cell and a load), met by itc_rxin, itc_sts, itc_led, itc_tx, itc_cir, itc_sfd, itc_fpd and itc_dem whole and by the sub-modules itc_acq_stat_gated, itc_acq_tree, itc_acq_tl, itc_acq_seq, itc_trk_farrow, itc_trk_delay, itc_trk_frame and itc_trk_loops with their port budget. Not met by itc_ctl, whose detailed routing of this state was stopped with 2,310 violations after clock-tree synthesis and global routing had passed, and itc_acq_line missed on the earlier constraints (known issue 8) | make pnr, make pnr-report |
 | Gated correlator clock after clock-tree synthesis (design review, G2) | no negative setup or hold slack on the gated registers and the gate's enable at both corners | met on itc_acq_stat_gated after clock-tree synthesis and after routing, the least margin +0.9 ps hold of the gated registers at WC after clock-tree synthesis | make pnr UNIT=itc_acq_stat_gated, make pnr-clock-gate UNIT=itc_acq_stat_gated (GATE_STAGE=4_cts for the clock-tree stage) |
 | Line and branch coverage of the RTL, planned cover points | 90% of lines and branches, every cover point | 99.0% of lines (1,503 of 1,518), 98.6% of branches (1,667 of 1,690), 12 of 12 cover points, the reciprocal table excluded with its reason | make test COVERAGE=1, make coverage (.ci/run) |
-| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 1.4 minutes on three jobs beside layouts, most of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
-| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | Not met in this state: 35.6 minutes and 102 CPU-minutes on eight cores with three test jobs (TEST_JOBS=3) beside layouts and gate-level runs, of which make test COVERAGE=1 23.2 minutes for 673 cases, make formal 1.4 minutes and make mutants 10.7 minutes. In that run make coverage failed on an exclusion row whose line the CMD wait removed, and it passed on the same build with the row dropped. The run was of the state before the last documentation, config and exclusion commits, and .ci/run was not run again on the final commit. Not timed on idle cores or on two cores in this state | .ci/run |
+| Formal properties of the APB port, the key window, the sequence code buffer, the Viterbi decoder, the CIR ownership and the CIR bank accesses | proved at small sizes | 12 of 12 jobs pass (six proofs by induction, six cover jobs) in 1.5 minutes on eight idle cores, most of it the Viterbi cover job, which reaches its covers at step 154 with Bitwuzla. The CIR engine proof is by k-induction at depth 12 | make formal (.ci/run) |
+| CI time of `.ci/run` | lint, test and elab within ten minutes, all six targets within half an hour, and CI stops a run at two hours | All six within half an hour, lint, test and elab not within ten minutes: 20.9 minutes and 119 CPU-minutes on eight otherwise idle cores, of which make test COVERAGE=1 12.2 minutes for 763 cases, make formal 1.5 minutes and make mutants 6.9 minutes. The run was of a clean clone of this state before its last documentation commits. Not timed on two cores in this state | .ci/run |
 
 The layouts below were made with `make pnr UNIT=<unit>` on the present constraints (one hold figure of 100 ps at every port) and read with `make pnr-report PNR_UNITS=<unit>`. The slacks are the worst over every path group with the parasitics extracted from the routing, the cells exclude the fill cells, and the area includes the RAM macros. Every layout is placed at 45% core utilization, and itc_dem has a hold margin of 40 ps. Units and sub-modules without a row have no layout on these constraints (known issue 8).
 
@@ -150,7 +150,7 @@ Features not built yet, targets not met, checks skipped or waived, and weaknesse
 9. The lines still missed by the instrumented run include the saturation arms of functions, which Verilator 5.052 counts as missed when an if arm ends in return, the live first-path take in itc_ctl_res, which needs the first-path result in the cycle of the timestamp commit, and a dwell that passes in the closing scan cycle of itc_acq_tl.
 10. The formal harnesses read internal signals, replace AES by the identity and cut the RAMs to free outputs, and the CIR engine proof leaves out the sequence pass and the first-path reads of bank 1 after it and assumes that a word loses at most two tap labels in one visit (at least four lanes apart). Its cover job at depth 14 does not reach the OWE state of the owed lanes, a run to depth 24 was stopped when each step took twice as long as the one before, and the CIR proofs assume first-path reads only while a receive owns the banks, which a_fpd_owned checks in simulation.
 11. The mutant table holds 38 rows, and row 4 is waived as equivalent, with its reason in dv/mutants/waivers.tsv. make mutants on this state killed the other 37 rows and left no survivor. Rows 11, 12, 13 and 28 follow their lines of itc_fpd and itc_fpd_word to the line numbers of this state. Row 26 is caught by the unique case assertion of its line when the start lane is 2, not by the zero phase offset that it gives lane 1.
-12. .ci/run of this state took 35.6 minutes and 102 CPU-minutes on eight cores with three test jobs beside layouts, over the half hour that the six targets aim at, and lint, test and elab took 23.4 minutes of it, over their ten minutes. On two cores it is expected near 60 to 90 minutes, inside the two-hour limit, and was not timed there. An earlier state took 79.3 minutes on two cores (sign-off chapter, CI run time).
+12. .ci/run of this state took 20.9 minutes and 119 CPU-minutes on eight idle cores, inside the half hour that the six targets aim at, but lint, test and elab took 12.3 minutes of it, over their ten minutes. On two cores it is expected near 60 to 90 minutes, inside the two-hour limit, and was not timed there. An earlier state took 79.3 minutes on two cores (sign-off chapter, CI run time).
 13. The model-only case test_rx.py test_prompt_ahead_of_first_symbol no longer reaches a tap-p lane ahead of the first symbol start with the present tracking latency and stays xfail. That condition is run through the RTL by test_rx_b2b.py tap_p_ahead_of_first_symbol.
 14. After an aborted sweep the ADE window reads PSLVERR until the next complete sweep, because the ADE memory has one copy.
 15. A timebase step in the last 16 cycles before chip 0 of a transmit, or during the frame, moves the pulses with it. Such a step comes with tb_sync, which marks the operation TS_INVALID.
