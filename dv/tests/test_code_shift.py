@@ -68,6 +68,39 @@ def check_cases():
     ]
 
 
+async def start_and_check(tb, instance, label: str, op: int, turn: bool, accepted: bool) -> list[str]:
+    """Start one judged configuration and compare CFG_ERR, STATE, the RF enables and the frame number with the
+    model. An accepted start is aborted again, and the status is cleared."""
+    failures = []
+    trace = Trace(tb, instance.antenna).start()
+    command = await instance.command(op, turn=turn)
+    state = await instance.state()
+    await tb.cycles(20)
+    trace.stop()
+    value = await instance.status()
+    if accepted:
+        if value & regs.status("CFG_ERR") or state["op"] != op or state["frame"] != instance.model.frame:
+            failures.append(f"{label}: STATUS {regs.status_names(value)}, STATE {state}, expected a start")
+        await instance.abort()
+        instance.model.judge(regs.Command(regs.OP_ABORT, regs.WHEN_NOW, False))
+        value = await instance.status()
+        if value & regs.status("ABORTED", "OP_END") != regs.status("ABORTED", "OP_END"):
+            failures.append(f"{label}: STATUS {regs.status_names(value)} after the abort")
+    else:
+        started = [name for name in ("rf_rx_on", "rf_tx_on") if trace.cycles_where(name, first=command.cycle)]
+        if value != regs.status("CFG_ERR") or state["op"] != 0 or state["frame"] != instance.model.frame:
+            failures.append(f"{label}: STATUS {regs.status_names(value)}, STATE {state}, expected CFG_ERR "
+                            f"and frame {instance.model.frame}")
+        if started:
+            failures.append(f"{label}: {', '.join(started)} rose after the refused start")
+        if state["op"]:
+            # keep the later cases apart from a start that should not have been taken
+            await instance.abort()
+            instance.model.frame = state["frame"]
+    await instance.clear_status()
+    return failures
+
+
 @cocotb.test()
 async def shift_codes_refused(dut):
     """A receive, or a transmit with TURN, whose code equals a cyclic shift of itself or of its negation is
@@ -90,31 +123,7 @@ async def shift_codes_refused(dut):
             assert outcome.kind == "config" and outcome.errors == (SHIFT_ERROR,), (
                 f"{label}: the model judges {outcome.kind} {outcome.errors}, not the shift rule alone")
 
-        trace = Trace(tb, instance.antenna).start()
-        command = await instance.command(op, turn=turn)
-        state = await instance.state()
-        await tb.cycles(20)
-        trace.stop()
-        value = await instance.status()
-        if accepted:
-            if value & regs.status("CFG_ERR") or state["op"] != op or state["frame"] != instance.model.frame:
-                failures.append(f"{label}: STATUS {regs.status_names(value)}, STATE {state}, expected a start")
-            await instance.abort()
-            instance.model.judge(regs.Command(regs.OP_ABORT, regs.WHEN_NOW, False))
-            value = await instance.status()
-            if value & regs.status("ABORTED", "OP_END") != regs.status("ABORTED", "OP_END"):
-                failures.append(f"{label}: STATUS {regs.status_names(value)} after the abort")
-        else:
-            started = [name for name in ("rf_rx_on", "rf_tx_on") if trace.cycles_where(name, first=command.cycle)]
-            if value != regs.status("CFG_ERR") or state["op"] != 0 or state["frame"] != instance.model.frame:
-                failures.append(f"{label}: STATUS {regs.status_names(value)}, STATE {state}, expected CFG_ERR "
-                                f"and frame {instance.model.frame}")
-            if started:
-                failures.append(f"{label}: {', '.join(started)} rose after the refused start")
-            if state["op"]:
-                # keep the later cases apart from a start that should not have been taken
-                await instance.abort()
-                instance.model.frame = state["frame"]
+        failures += await start_and_check(tb, instance, label, op, turn, accepted)
         await instance.clear_status()
     report(failures)
 

@@ -6,7 +6,7 @@ from itc_env import run, status_mask, time_add, time_difference
 from model import channel, regs, tx
 from model.receive import ReceiveChain, RxConfig, msequence, port_stream_from_reception
 from model.timebase import TB_STEP, TIME_MASK
-from test_regs import Trace, bench, keep_adc_valid
+from test_regs import bench, keep_adc_valid
 from test_rx import (
     RF_RX_ON,
     SETTLE_CYCLES,
@@ -18,6 +18,7 @@ from test_rx import (
     level_edges,
     report,
 )
+from test_code_shift import start_and_check
 from test_sts import TX_BUF_WINDOW, model_air
 
 # a payload symbol of N ns with a burst of five pulses 8 ns apart is a symbol of this code
@@ -157,29 +158,7 @@ async def judge_cases(tb, instance, cases) -> list[str]:
             assert outcome.kind == "config" and set(outcome.errors) <= layout_errors, (
                 f"{label}: the model judges {outcome.kind} {outcome.errors}, not a layout rule alone")
 
-        trace = Trace(tb, instance.antenna).start()
-        command = await instance.command(op, turn=turn)
-        state = await instance.state()
-        await tb.cycles(20)
-        trace.stop()
-        value = await instance.status()
-        if accepted:
-            if value & regs.status("CFG_ERR") or state["op"] != op or state["frame"] != instance.model.frame:
-                failures.append(f"{label}: STATUS {regs.status_names(value)}, STATE {state}, expected a start")
-            await instance.abort()
-            instance.model.judge(regs.Command(regs.OP_ABORT, regs.WHEN_NOW, False))
-        else:
-            started = [name for name in ("rf_rx_on", "rf_tx_on") if trace.cycles_where(name, first=command.cycle)]
-            if value != regs.status("CFG_ERR") or state["op"] != 0 or state["frame"] != instance.model.frame:
-                failures.append(f"{label}: STATUS {regs.status_names(value)}, STATE {state}, expected CFG_ERR "
-                                f"and frame {instance.model.frame}")
-            if started:
-                failures.append(f"{label}: {', '.join(started)} rose after the refused start")
-            if state["op"]:
-                # keep the later cases apart from a start that should not have been taken
-                await instance.abort()
-                instance.model.frame = state["frame"]
-        await instance.clear_status()
+        failures += await start_and_check(tb, instance, label, op, turn, accepted)
     return failures
 
 
